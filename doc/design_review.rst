@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan of the block was reviewed before any design work by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+it and reported only faults they could show. A second reading of the plan
+against the requirements added the cases D1 to D5. Each finding below has
+its failing case, its severity, the fix now in the plan or the
+specification, and the test or run that covers it. A covering test that does
+not exist yet is marked as planned, and the feature it needs is listed in
+the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 8 30 32
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two TLP contexts with a latency of 1,024 cycles finish 40 dumps of
+       one sample after 20,480 cycles, and 30 updates are late.
+     - high
+     - TLP latency at most 256 cycles with four contexts in flight,
+       lock estimators and controller inside the budget, 3,072 cycles for
+       40 dumps against 5,120.
+     - planned: 40-channel same-sample dump test with the late-update flag
+       and the worst dump-to-apply time (tracking loops not built)
+   * - R2
+     - A channel reacquired while the record writer is stalled is recorded
+       as locked next to a phase from the search, and one latch lets the
+       next epoch overwrite a half-read record.
+     - high
+     - State, lock flags and C/N0 travel in the update and are latched by
+       the slot on the epoch sample. Two measurement banks, and an epoch
+       that finds both full is dropped whole and counted.
+     - the banks and epoch drops: top-level test ``measurements``; the
+       record test with a stalled memory is planned (record writer not
+       built)
+   * - R3
+     - A host overlay index or code step pending when the next loop update
+       arrives is lost or applied one epoch off.
+     - high
+     - Separate pending registers for host commands and loop updates, loop
+       update first on a shared sample, SLVERR for a second command while
+       one is pending.
+     - engine tests ``update_and_cmd_same_sample`` and
+       ``second_cmd_pending``
+   * - R4
+     - A core reset after 6 of 16 beats leaves the interconnect owing 10
+       beats and a response, which corrupt the next record.
+     - high
+     - ``rst_core_n`` is the ARESETn of both AXI ports and the interconnect
+       is reset with it, as the interface specification states.
+     - top-level test ``reset_core_mid`` for the slave; the burst case is
+       planned (record writer not built)
+   * - R5
+     - The dump integrated on the old replica is processed with the new
+       TLP gains, or the reverse, depending on bus timing.
+     - medium-high
+     - Discriminator mode, weights and coefficient bank are shadowed with
+       the replica settings and switch at the dump.
+     - top-level test ``commit_protocol`` checks that every dump carries the
+       set it was integrated with; the TLP side is planned
+   * - R6
+     - A handoff at +3,200 Hz finds the TLP integrator stale, and the first
+       update pulls the carrier 3.2 kHz away.
+     - high
+     - The dump carries the frequency words in force, which seed the loop
+       integrators, and a restart flag clears the rest of the loop state.
+     - the dump fields: every top-level test; the loop side is planned
+   * - R7
+     - Acquisition summed coherently across a code epoch cancels the peak.
+     - high
+     - Windows start so that a coherent span stays inside one code period.
+     - planned (acquisition engine not built)
+   * - R8
+     - Pull-in settles at half a cycle and the overlay match never
+       succeeds.
+     - high
+     - Overlay match against inverted rotations and a half-cycle carrier
+       step in the update.
+     - the carrier step path: engine test ``update_basic``; the controller
+       side is planned
+   * - R9
+     - A data prompt after a two-chip back step needs a dropped word, and an
+       edge tap at an overlay word boundary or at the overlay wrap needs a
+       bit outside the window.
+     - medium
+     - Three pilot and three data words and three overlay bits per slot.
+     - top-level tests ``overlay`` and ``code_step_minus2``, engine test
+       ``code_step_window``
+   * - R10
+     - The acquisition memory was undercounted.
+     - major
+     - About 2.9 Mbit in about 45 macros.
+     - planned (acquisition engine not built)
+   * - R11
+     - Tracking-accuracy runs with overlay sync take 100 ms per level, too
+       long for CI.
+     - major
+     - Handoff with the overlay index, levels in parallel jobs, overlay sync
+       tested alone.
+     - planned (tracking loops not built); the measured simulation speed is
+       in the README
+   * - D1
+     - A loop update in flight after a host handoff restores the old
+       satellite's frequency at its apply sample.
+     - high
+     - The dump and the update carry a count of applied host commands, and
+       a slot drops an update whose count is stale.
+     - engine test ``stale_update_after_handoff``
+   * - D2
+     - L1C acquisition cannot integrate past 4 ms, and a second
+       non-coherent block crosses a code epoch.
+     - high
+     - Not built yet. The acquisition specification must store ten code
+       spectra, sum in passes and keep every block inside one code period.
+     - planned (acquisition engine not built)
+   * - D3
+     - A handoff with a new code length starts with the old length, because
+       shadowed settings switch only at a dump.
+     - high
+     - The handoff copies the committed settings when it arms, 32 samples
+       before its start sample, and the window is refilled with them.
+     - top-level test ``handoff_new_length``
+   * - D4
+     - A host command whose apply sample has passed blocks the channel or
+       loads a stale phase.
+     - high
+     - ``CMD_ISSUE`` requires the apply sample 64 to 2^31 - 1 samples
+       ahead, otherwise SLVERR and nothing changes.
+     - top-level test ``cmd_late``
+   * - D5
+     - A dump between two setting writes activates half of a settings
+       change.
+     - medium
+     - Settings are copied only after a commit write, and setting writes
+       answer SLVERR until the copy.
+     - top-level test ``commit_protocol``

@@ -1,0 +1,1097 @@
+Chlef-GNSS interface specification
+===================================
+
+Chlef-GNSS takes 8-bit complex samples at 40.92 Msps on its ADC port and
+correlates them in four engines of ten channel slots each. This document
+gives everything that is seen at the ports and registers: the signals, the
+register map, the arithmetic of every channel slot to the bit, the records
+that pass between the units, and the sample on which each request takes
+effect. You can write a reference model and tests from it without reading
+the RTL.
+
+Channel ``c`` lives in engine ``c / 10``, slot ``c % 10``. All numbers are
+two's complement unless a field is marked unsigned. Bit 0 is the least
+significant bit.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - ADC
+     - ``clk_adc``, 40.92 MHz
+     - ``rst_adc_n``
+     - ADC input register, write side of the sample FIFO, ``agc_gain``
+       output register
+   * - Core
+     - ``clk_core``, 409.2 MHz
+     - ``rst_core_n``
+     - everything else, both AXI ports included
+
+The clocks are frequency-locked at 10:1 with no known phase, so every
+crossing is asynchronous. Both resets are active low, asserted
+asynchronously and released through synchronizers, so the logic of a domain
+leaves reset two to three of its own clock cycles after its reset input
+rises.
+
+A reset of the ADC domain alone empties the sample FIFO. The core sees no
+samples while the ADC domain is in reset, so the engines and the sample
+counter stop, and the core raises the sticky ``SAMPLE_GAP`` flag when no
+sample has arrived for more than 32 core cycles. Samples that were in the FIFO when the reset was asserted
+are lost. The sample index carries on from where it stopped, so no slot
+ever skips or repeats a sample index. ``agc_gain`` returns to its reset
+value 32 and is updated again from the core register.
+
+A reset of the core domain alone clears every register and slot, empties
+the sample FIFO from both sides and discards ADC samples until the core
+leaves reset. ``agc_gain`` holds its last value. While the core is in reset
+both AXI ports accept nothing: ``awready``, ``wready``, ``arready``,
+``bvalid``, ``rvalid`` and every ``m_axi`` valid are low. ``rst_core_n`` is
+the ARESETn of both AXI ports, so the interconnect on each port must be reset
+with the core. A transfer that is presented during or right after the reset
+waits for ``ready`` as AXI requires and completes normally once the core has
+left reset. The sample counter restarts at 0.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Domain
+     - Description
+   * - ``clk_adc``
+     - in
+     - 1
+     -
+     - sample clock
+   * - ``rst_adc_n``
+     - in
+     - 1
+     - async
+     - ADC domain reset, active low
+   * - ``clk_core``
+     - in
+     - 1
+     -
+     - core clock, ten times ``clk_adc``
+   * - ``rst_core_n``
+     - in
+     - 1
+     - async
+     - core domain reset and ARESETn of both AXI ports, active low
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 8 each
+     - ADC
+     - one signed sample on every rising edge of ``clk_adc``
+   * - ``agc_gain``
+     - out
+     - 6
+     - ADC
+     - RF gain word, unsigned, from the ``FE_GAIN`` register
+   * - ``pps_out``
+     - out
+     - 1
+     - core
+     - pulse per second (low until the timebase drives it)
+   * - ``event_in``
+     - in
+     - 2
+     - async
+     - event-mark inputs, synchronized into the core
+   * - ``s_axil_req``
+     - in
+     - ``cg_axil_req_t``
+     - core
+     - AXI4-Lite slave request: AW, W and AR channels and ``bready``,
+       ``rready``; 20-bit address, 32-bit data
+   * - ``s_axil_rsp``
+     - out
+     - ``cg_axil_rsp_t``
+     - core
+     - AXI4-Lite slave response
+   * - ``m_axi_req``
+     - out
+     - ``cg_axi_wr_req_t``
+     - core
+     - AXI4 write master request: AW and W channels and ``bready``; 40-bit
+       address, 64-bit data, 4-bit ID
+   * - ``m_axi_rsp``
+     - in
+     - ``cg_axi_wr_rsp_t``
+     - core
+     - AXI4 write master response
+   * - ``irq``
+     - out
+     - 1
+     - core
+     - level interrupt, active high
+
+The bus structs and every record below are defined in the package
+``cg_pkg``. The memory master issues no reads and has no AR or R channel.
+Until the record writer is built the master keeps ``awvalid`` and
+``wvalid`` low and ``bready`` high.
+
+Sample path
+-----------
+
+The ADC input register takes ``adc_i`` and ``adc_q`` on every rising edge
+of ``clk_adc`` and writes them into a 16-entry asynchronous FIFO on the next
+edge. A sample that finds the FIFO full is dropped and raises the sticky
+``FIFO_OVERFLOW`` flag. The 10:1 clock ratio never fills the FIFO in normal
+operation.
+
+The pacer in the core reads the FIFO. It issues a sample strobe only when
+the FIFO holds a sample and at least ten core cycles have passed since the
+previous strobe, so the engines see at most one sample per ten cycles. Each
+strobe is numbered by the 64-bit sample counter, which counts strobes from 0
+after a core reset. This number is the sample index ``n`` used everywhere
+below. If more than 32 core cycles pass without a strobe after at least one
+strobe since the core reset, the sticky ``SAMPLE_GAP`` flag is raised.
+
+Requantizer
+~~~~~~~~~~~
+
+Each 8-bit rail ``x`` is mapped to a 4-bit value ``y`` in the range -7 to 7
+with the unsigned scale ``s`` from ``FE_CTRL``:
+
+.. code-block:: text
+
+   p = x * s + 128          (signed, exact)
+   y = clamp(p >>> 8, -7, 7)   (arithmetic shift, so floor division by 256)
+
+The reset scale 16 maps the full 8-bit range onto -7 to 7.
+
+Channel slot arithmetic
+-----------------------
+
+Every slot keeps the state below. The engine processes every slot once for
+every strobe, in slot order, and the result equals the algorithm in
+`Processing of one sample`_ run for each slot on every sample in order.
+
+.. list-table:: Slot state
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - ``active``
+     - 1
+     - the slot runs; after reset every slot is idle
+   * - ``arming``
+     - 1
+     - a handoff is about to start (see `Host commands`_)
+   * - ``carr_phase``
+     - 32, unsigned
+     - carrier phase in 2^-32 cycle
+   * - ``carr_cycles``
+     - 32
+     - carrier cycle count; ``{carr_cycles, carr_phase}`` is the 64-bit
+       accumulated carrier phase
+   * - ``carr_freq``
+     - 32
+     - carrier phase increment per sample in 2^-32 cycle
+   * - ``code_frac``
+     - 32, unsigned
+     - prompt code phase within the chip in 2^-32 chip
+   * - ``code_freq``
+     - 32, unsigned
+     - code phase increment per sample in 2^-32 chip
+   * - ``chip``
+     - 14, unsigned
+     - prompt chip index in the code, 0 to ``L - 1``
+   * - ``chip_in_ms``
+     - 10, unsigned
+     - prompt chip within the millisecond, 0 to 1,022
+   * - ``ms_in_code``
+     - 4, unsigned
+     - millisecond within the code period, 0 to ``code_ms - 1``
+   * - ``mod33``
+     - 6, unsigned
+     - ``chip_in_ms`` modulo 33, the TMBOC mask index
+   * - ``period_count``
+     - 32, unsigned
+     - code period count, counts code epochs
+   * - ``overlay_index``
+     - 11, unsigned
+     - overlay bit of the current code period, 0 to ``overlay_len - 1``
+   * - ``ms_count``
+     - 5, unsigned
+     - milliseconds completed since the last dump
+   * - ``dump_due``
+     - 1
+     - the next sample is a dump sample
+   * - ``dump_ms``, ``overlay_wipe``
+     - 5, 1
+     - dump period in ms and overlay wipe of the running integration
+   * - ``next_dump_ms``, ``next_wipe``, ``next_valid``
+     - 5, 1, 1
+     - staged dump period and overlay wipe for the next integration
+   * - ``acc[9]``
+     - 2 x 26 each
+     - complex accumulators
+   * - ``saturated``
+     - 1
+     - an accumulator saturated during the running integration
+   * - ``restart``
+     - 1
+     - a host command was applied during the running integration
+   * - ``cmd_seq``
+     - 4, unsigned
+     - count of applied host commands, modulo 16
+   * - ``state``, ``lock``, ``cn0``
+     - 4, 2, 8
+     - channel state, lock flags and C/N0 as last delivered
+   * - ``active_set``, ``shadow_set``, ``committed``
+     - see `Channel settings`_
+     - settings in use, settings written by the host, commit flag
+
+The code length is ``L = 1023 * code_ms`` chips, so a code period is
+``code_ms`` milliseconds (4,092 chips and 4 ms for the Galileo E1 codes,
+10,230 chips and 10 ms for L1C). Every code length is a multiple of 33, so
+the mask index restarts on every code epoch.
+
+Carrier wipeoff
+~~~~~~~~~~~~~~~
+
+The carrier table is indexed by ``k = carr_phase[31:28]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - ``cos``
+     - 3
+     - 2
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -3
+     - -3
+     - -2
+     - -2
+     - -1
+     - 1
+     - 2
+     - 2
+     - 3
+   * - ``sin``
+     - 1
+     - 2
+     - 2
+     - 3
+     - 3
+     - 2
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -3
+     - -3
+     - -2
+     - -2
+     - -1
+
+The values are ``round(3 cos(2 pi (k + 1/2) / 16))`` and the same for
+``sin``. For a 4-bit sample ``(i, q)`` the wiped-off sample is
+
+.. code-block:: text
+
+   wi = i * cos[k] + q * sin[k]
+   wq = q * cos[k] - i * sin[k]
+
+which multiplies the sample by ``exp(-j theta)``. Both lie in -28 to 28.
+
+Tap positions
+~~~~~~~~~~~~~
+
+The prompt position is ``(chip, code_frac)``. A tap with signed offset ``o``
+in 1/64 chip has the position
+
+.. code-block:: text
+
+   t        = code_frac[31:26] + o            (signed, -96 to 159)
+   dc       = t >>> 6                          (-2 to 2 chips)
+   tap_frac = {t[5:0], code_frac[25:0]}
+   tap_chip = chip + dc, wrapped into 0 .. L-1
+   tap_mod  = mod33 + dc, wrapped into 0 .. 32
+   epoch    = +1 if chip + dc >= L, -1 if chip + dc < 0, else 0
+
+The pilot prompt, BOC(6,1) prompt and data prompt use offset 0. The other
+taps use the offsets of the active set: VE, E, L and VL for the pilot taps
+and E6 and L6 for the BOC(6,1) early and late taps. Offsets are limited to
+-96 to 96 (1.5 chips).
+
+Replica signs
+~~~~~~~~~~~~~
+
+Every sign below is +1 for a 0 bit and -1 for a 1 bit.
+
+.. code-block:: text
+
+   code  = pilot code bit tap_chip           (data code bit for the data tap)
+   b11   = tap_frac[31]
+   v     = (12 * tap_frac[31:16]) >> 16      (0 to 11)
+   b61   = v[0] XOR b6_invert
+   ovl   = overlay bit (overlay_index + epoch) mod overlay_len, if overlay_wipe, else 0
+   mask  = mask bit tap_mod
+
+The replica value ``r`` of each tap is -1, 0 or +1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taps
+     - Setting
+     - ``r``
+   * - pilot VE, E, P, L, VL
+     - ``pilot_sel`` 0, BOC(1,1)
+     - ``code * b11 * ovl``
+   * -
+     - ``pilot_sel`` 1, BOC(6,1)
+     - ``code * b61 * ovl``
+   * -
+     - ``pilot_sel`` 2, BOC(1,1) blanked on mask chips
+     - 0 where ``mask`` is 1, else ``code * b11 * ovl``
+   * -
+     - ``pilot_sel`` 3, BOC(6,1) blanked off mask chips
+     - ``code * b61 * ovl`` where ``mask`` is 1, else 0
+   * - BOC(6,1) E6, P6, L6
+     - ``b6_blank`` 0
+     - ``code * b61 * ovl``
+   * -
+     - ``b6_blank`` 1
+     - ``code * b61 * ovl`` where ``mask`` is 1, else 0
+   * - data prompt
+     - always
+     - ``data code * b11`` at the prompt, no overlay and no blanking
+
+Accumulation
+~~~~~~~~~~~~
+
+Each tap adds ``r * wi`` and ``r * wq`` to its accumulator, in that order of
+rails, and the sum saturates to the 26-bit range -33,554,432 to 33,554,431.
+A sum that is clamped sets ``saturated``.
+
+Processing of one sample
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For sample ``n`` a slot performs the steps below in order. Each step sees the
+results of the steps before it.
+
+1. Dump. If ``dump_due`` is set, the slot emits a dump record (see
+   `Dump record`_) with the accumulators as they stand, then clears the
+   accumulators, ``saturated``, ``restart`` and ``ms_count``. If
+   ``committed`` is set, ``active_set`` takes ``shadow_set`` and
+   ``committed`` is cleared. If ``next_valid`` is set, ``dump_ms`` and
+   ``overlay_wipe`` take ``next_dump_ms`` and ``next_wipe`` and
+   ``next_valid`` is cleared. ``dump_due`` is cleared.
+2. Loop update. A pending loop update whose apply sample is ``n`` is taken
+   from the pending register (see `Loop updates`_).
+3. Host command. A pending host command whose apply sample is ``n`` is
+   executed and leaves the pending register. A pending handoff whose apply
+   sample is ``n + 32`` starts arming instead and stays pending.
+4. Measurement. If the strobe carries the epoch flag, the slot writes its
+   measurement latch (see `Measurements`_).
+5. Correlation. If ``active`` is set and ``arming`` is clear, the nine
+   replica values are formed from the current position and each
+   accumulator adds its product with the wiped-off sample.
+6. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
+
+   .. code-block:: text
+
+      {carr_cycles, carr_phase} += sign_extend(carr_freq)
+      {carry, code_frac}         = code_frac + code_freq
+      if carry:
+          chip += 1, mod33 += 1 (wrap at 33), chip_in_ms += 1
+          if chip_in_ms == 1023:                       (millisecond boundary)
+              chip_in_ms = 0, mod33 = 0, ms_in_code += 1, ms_count += 1
+              epoch = (ms_in_code == code_ms)
+              if epoch:
+                  ms_in_code = 0, chip = 0, period_count += 1
+                  overlay_index += 1 (wrap at overlay_len)
+              dump_due = (ms_count >= dump_ms) or (epoch and dump_ms <= code_ms)
+
+``ms_count`` saturates at 31. A dump is therefore on the first sample of a
+millisecond, the sample on which the prompt has just crossed the boundary,
+and it ends the integration on the sample before it. The accumulators
+restart with the dump sample itself. When the dump period does not exceed the
+code period, every code epoch also ends an integration, so integrations stay
+aligned to the code epoch. A longer dump period is aligned to the code
+epoch when the integration before it ended on a code epoch and the period is
+a multiple of the code period. The channel controller changes the period
+only at such a dump.
+
+Phase steps
+~~~~~~~~~~~
+
+A carrier phase step ``d`` (32 bits, signed) adds ``sign_extend(d)`` to
+``{carr_cycles, carr_phase}``. A code phase step ``s`` (8 bits, signed, in
+1/64 chip, -2 to +1.98 chips) moves the prompt by ``s`` sixty-fourths of a
+chip: ``code_frac[31:26]`` takes the low six bits of
+``code_frac[31:26] + s`` and the chip counters move by the carry, which is
+-2 to 2 chips. ``chip``, ``chip_in_ms``, ``mod33``, ``ms_in_code``,
+``period_count`` and ``overlay_index`` all wrap in both directions as they
+do when the NCO advances. A step is not a millisecond boundary: it never
+changes ``ms_count`` or ``dump_due``.
+
+Channel settings
+----------------
+
+The settings in the table below are written to a shadow set and used from
+the active set. A write to ``SET_COMMIT`` marks the shadow set as
+committed. The next dump or handoff arming of the slot copies the whole
+committed shadow set into the active set and clears the commit. A setting
+written but never committed is never used. While a commit is outstanding,
+every write to a setting register or to ``SET_COMMIT`` answers SLVERR and
+changes nothing, so one integration never mixes two sets and the TLP always
+processes a dump with the settings that match its replica.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``pilot_sel``
+     - 2
+     - pilot tap replica, see `Replica signs`_
+   * - ``b6_blank``
+     - 1
+     - blank the BOC(6,1) taps off the mask chips
+   * - ``b6_invert``
+     - 1
+     - invert the BOC(6,1) subcarrier (CBOC('-') pilots)
+   * - ``code_ms``
+     - 4
+     - code period in ms, 1 to 10
+   * - ``overlay_len``
+     - 12
+     - overlay length in bits, 1 to 2,048
+   * - ``mask``
+     - 33
+     - TMBOC mask, bit ``j`` set where chips with ``chip mod 33 = j`` carry
+       BOC(6,1)
+   * - ``off_ve``, ``off_e``, ``off_l``, ``off_vl``, ``off_e6``, ``off_l6``
+     - 8 each
+     - tap offsets in 1/64 chip, -96 to 96
+   * - ``rho``, ``beta``
+     - 16 each
+     - dual-correlator weights used by the TLP
+   * - ``tlp_mode``
+     - 8
+     - discriminator and loop mode used by the TLP
+   * - ``coef_bank``
+     - 1
+     - coefficient bank used by the TLP
+
+The reset value of both sets is all zeros except ``code_ms`` = 4 and
+``overlay_len`` = 25.
+
+A new ``code_ms`` or ``overlay_len`` must reach a running channel through a
+handoff, which refills the code window for it. If a commit changes either
+on a running channel at a dump, that channel gives undefined correlations
+until its next handoff, and no other channel is affected.
+
+Host commands
+-------------
+
+The host programs a command in the ``CMD_*`` registers of a channel and
+issues it by writing its kind to ``CMD_ISSUE``. The write copies the
+parameters into the slot's pending command register together with the apply
+sample ``a`` from ``CMD_APPLY``. The write is refused with SLVERR, and
+nothing changes, when a command is already pending, when the kind is 0, or
+when the apply sample is not far enough ahead. With ``m`` the index of the
+last strobe the engine processed before the write, the distance
+``(a - m) mod 2^32`` must lie from 64 to 2^31 - 1. Before the first strobe
+after a core reset, ``m`` is taken as -1. A command is therefore
+never applied late, and a command whose time has passed is refused rather
+than blocking the channel.
+
+A pending command is executed on the sample whose index has the low 32 bits
+``a``, in step 3, after the loop update of that sample. Every executed
+command increments ``cmd_seq`` and sets ``restart``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Effect at the apply sample
+   * - 1
+     - handoff
+     - Starts the channel at a new code phase. See below.
+   * - 2
+     - NCO
+     - ``carr_freq`` and ``code_freq`` take ``CMD_CARR_FREQ`` and
+       ``CMD_CODE_FREQ``. The carrier step ``CMD_CARR_PHASE`` and the code
+       step ``CMD_CODE_STEP`` are added as phase steps. If
+       ``CMD_DUMP.stage`` is set, ``next_dump_ms`` and ``next_wipe`` take
+       ``CMD_DUMP`` and ``next_valid`` is set.
+   * - 3
+     - stop
+     - ``active`` and ``arming`` are cleared, ``state`` becomes 0 (idle),
+       ``lock`` and ``cn0`` become 0, ``dump_due`` is cleared and a pending
+       loop update is dropped. No dump is emitted, and the accumulators
+       keep their values until the next handoff clears them.
+
+A handoff refills the channel's code window before its start sample. On the
+sample ``a - 32`` the slot sets ``arming``, which stops its accumulation, its
+NCOs and its dumps, and drops a pending loop update. A dump that is due on
+that sample is still emitted in step 1. If
+``committed`` is set, the shadow set is copied into the active set. The window
+is then refilled with the new code length for the new code phase. On the
+sample ``a`` the handoff sets:
+
+.. code-block:: text
+
+   active = 1, arming = 0
+   carr_phase = CMD_CARR_PHASE, carr_cycles = 0
+   carr_freq = CMD_CARR_FREQ, code_freq = CMD_CODE_FREQ
+   code_frac = CMD_CODE_FRAC
+   chip_in_ms, ms_in_code = CMD_CODE_POS
+   chip = 1023 * ms_in_code + chip_in_ms, mod33 = chip_in_ms mod 33
+   period_count = CMD_PERIOD, overlay_index = CMD_OVERLAY
+   dump_ms, overlay_wipe = CMD_DUMP, next_valid = 0
+   ms_count = 0, dump_due = 0
+   acc = 0, saturated = 0, restart = 1
+   state = 2 (pull-in), lock = 0, cn0 = 0
+
+The partial integration of the channel's previous use is discarded without a
+dump. A handoff with ``chip_in_ms`` above 1,022, ``ms_in_code`` not below
+the active ``code_ms``, ``overlay_index`` not below ``overlay_len`` or a
+dump period outside 1 to 20 gives undefined correlations on that channel
+only.
+
+Loop updates
+------------
+
+Each slot has one pending loop update register, separate from the pending
+command register. An update record (see `Update record`_) names its apply
+sample, which the tracking loops set to the dump sample plus 512. In step 2
+of the apply sample the slot takes the update out of the register and
+applies it as follows:
+
+* If the update's ``cmd_seq`` differs from the slot's ``cmd_seq``, a host
+  command was applied after the dump it was computed from. The update is
+  dropped whole and ``UPDATE_DISCARD`` is set in ``CH_FLAGS``. The loops
+  have seen no dump of the new setting yet, so their frequencies and steps
+  belong to the old one.
+* Otherwise ``carr_freq`` and ``code_freq`` take the update's words, the
+  carrier and code steps are added, ``next_dump_ms`` and ``next_wipe`` take
+  the update's fields and ``next_valid`` is set, and ``state``, ``lock`` and
+  ``cn0`` take the update's fields.
+
+Steps 2 and 3 also run on idle and arming slots, so an update or an NCO
+command changes the words of an idle slot, and a stop of an idle slot still
+increments ``cmd_seq``.
+
+An update that reaches the slot after the slot has processed its apply
+sample is applied on the next sample the slot processes and raises the
+sticky ``LATE_UPDATE`` flag of the channel and of ``IRQ_STATUS``. An update
+that arrives while another is pending replaces it and raises
+``UPDATE_OVERRUN``. When an update and a host command fall on one sample the
+update is applied first, so frequencies from the host replace the loop's and
+phase steps add.
+
+Records
+-------
+
+Dump record
+~~~~~~~~~~~
+
+``cg_dump_t`` carries one dump of one slot. The dump arbiter takes dumps
+round-robin from the four engines and passes them on in the order each
+engine emitted them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``channel``
+     - 6
+     - channel number ``10 * engine + slot``
+   * - ``sample``
+     - 64
+     - the dump sample ``n``, the first sample of the next integration
+   * - ``period_count``, ``ms_in_code``, ``overlay_index``
+     - 32, 4, 11
+     - prompt counters at the start of sample ``n``
+   * - ``carr_freq``, ``code_freq``
+     - 32 each
+     - NCO words in force on sample ``n - 1``
+   * - ``settings``
+     - ``cg_settings_t``
+     - the active set of the finished integration
+   * - ``dump_ms``, ``overlay_wipe``
+     - 5, 1
+     - of the finished integration
+   * - ``saturated``, ``restart``
+     - 1 each
+     - of the finished integration
+   * - ``cmd_seq``
+     - 4
+     - the slot's ``cmd_seq`` at the start of sample ``n``
+   * - ``acc[0..8]``
+     - 2 x 26 each
+     - VE, E, P, L, VL, E6, P6, L6 and data prompt, ``i`` then ``q``
+
+An engine holds one dump per slot. A slot that dumps while its previous
+dump has not been taken drops the new dump and raises the sticky
+``DUMP_OVERRUN`` flag of the channel and of ``IRQ_STATUS``.
+
+Update record
+~~~~~~~~~~~~~
+
+``cg_update_t`` carries one loop update to one slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``channel``
+     - 6
+     - target channel
+   * - ``apply``
+     - 32
+     - low 32 bits of the apply sample
+   * - ``cmd_seq``
+     - 4
+     - copied from the dump the update was computed from
+   * - ``carr_freq``, ``code_freq``
+     - 32 each
+     - new NCO words
+   * - ``code_step``
+     - 8
+     - code phase step in 1/64 chip
+   * - ``carr_step``
+     - 32
+     - carrier phase step in 2^-32 cycle
+   * - ``dump_ms``, ``overlay_wipe``
+     - 5, 1
+     - for the next integration
+   * - ``state``, ``lock``, ``cn0``
+     - 4, 2, 8
+     - channel state, lock flags (bit 0 phase lock, bit 1 code lock) and
+       C/N0 in dB-Hz
+
+Measurements
+~~~~~~~~~~~~
+
+The timebase raises the epoch flag on one strobe. Every slot, idle or
+active, then writes its measurement latch in step 4 with ``active``,
+``state``, ``lock``, ``cn0``, ``period_count``, ``chip``, ``code_frac``,
+``carr_cycles`` and ``carr_phase`` as they stand after steps 1 to 3. The
+latches have two banks. An epoch fills a free bank for all 40 channels at
+once and marks it full. An epoch that finds both banks full is dropped
+whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
+the oldest full bank through the ``MEAS_*`` registers and frees it with
+``MEAS_RELEASE``.
+
+Register map
+------------
+
+Every register is 32 bits wide and word aligned. An address that is not a
+multiple of 4 answers SLVERR. A write must set all four ``wstrb`` bits,
+otherwise it answers SLVERR and changes nothing. An access to an address
+that is not in the map answers SLVERR, and a read of it returns 0. A write
+to a read-only register answers OKAY and is ignored, and a read of a
+write-only register returns 0. Reserved bits read 0 and ignore writes.
+``awprot`` and ``arprot`` are ignored.
+
+.. list-table:: Address blocks
+   :header-rows: 1
+
+   * - Base
+     - Block
+   * - ``0x00000``
+     - global
+   * - ``0x00100``
+     - timebase and measurements
+   * - ``0x00200``
+     - front end
+   * - ``0x10000 + 0x1000 * e + 0x100 * s``
+     - channel in engine ``e`` (0 to 3), slot ``s`` (0 to 9)
+   * - ``0x80000 + 0x10000 * e + 0x1000 * s``
+     - code memory of engine ``e``, slot ``s``
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x43474E31``
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+   * - ``0x008``
+     - ``CONFIG``
+     - RO
+     - [7:0] channels (40), [11:8] engines (4), [15:12] slots per engine
+       (10), [31:16] update delay in samples (512)
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - W1C
+     - sticky event bits, see below
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - one enable per ``IRQ_STATUS`` bit
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle
+after either changes. A status bit that is set by hardware on the same cycle
+that a write clears it stays set.
+
+.. list-table:: ``IRQ_STATUS`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``SAMPLE_GAP``
+     - no strobe for more than 32 core cycles after the first strobe
+   * - 1
+     - ``FIFO_OVERFLOW``
+     - an ADC sample found the FIFO full
+   * - 2
+     - ``DUMP_OVERRUN``
+     - any channel dropped a dump
+   * - 3
+     - ``LATE_UPDATE``
+     - any channel applied an update after its apply sample
+   * - 4
+     - ``UPDATE_OVERRUN``
+     - any channel had a pending update replaced
+   * - 5
+     - ``MEAS_READY``
+     - an epoch filled a measurement bank
+   * - 6
+     - ``EPOCH_DROP``
+     - an epoch was dropped
+
+Timebase and measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x100``
+     - ``SAMPLE_LO``
+     - RO
+     - number of strobes since the core reset, which is the index the next
+       strobe will carry, [31:0]; the read also captures [63:32]
+   * - ``0x104``
+     - ``SAMPLE_HI``
+     - RO
+     - sample counter [63:32] as captured by the last ``SAMPLE_LO`` read
+   * - ``0x108``
+     - ``EPOCH_PERIOD``
+     - RW
+     - samples between epochs; 0 gives a single epoch
+   * - ``0x10C``
+     - ``EPOCH_NEXT_LO``
+     - RW
+     - sample index of the next epoch [31:0]
+   * - ``0x110``
+     - ``EPOCH_NEXT_HI``
+     - RW
+     - sample index of the next epoch [63:32]
+   * - ``0x114``
+     - ``EPOCH_CTRL``
+     - RW
+     - [0] enable
+   * - ``0x118``
+     - ``MEAS_STATUS``
+     - RO
+     - [0] bank 0 full, [1] bank 1 full, [2] bank read next (the oldest
+       full bank, or the bank the next epoch fills when none is full)
+   * - ``0x11C``
+     - ``MEAS_RELEASE``
+     - WO
+     - any write frees the oldest full bank; SLVERR when no bank is full
+   * - ``0x120``
+     - ``MEAS_SAMPLE_LO``
+     - RO
+     - epoch sample of the oldest full bank [31:0]
+   * - ``0x124``
+     - ``MEAS_SAMPLE_HI``
+     - RO
+     - epoch sample of the oldest full bank [63:32]
+   * - ``0x128``
+     - ``EPOCH_DROPS``
+     - RO
+     - dropped epochs, saturating
+
+While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
+``EPOCH_NEXT`` carries the epoch flag, and ``EPOCH_NEXT`` then advances by
+``EPOCH_PERIOD``. With a period of 0 the enable clears after the epoch.
+The banks are filled alternately, starting with bank 0 after a reset, and
+are read in the order they were filled. A bank becomes readable, and
+``MEAS_READY`` is raised, 32 core cycles after its epoch strobe leaves the
+timebase, once every slot has written its latch. Until then it reads as not
+full, although it already counts as full for the next epoch. A dropped epoch raises no epoch flag
+on its strobe, and ``EPOCH_NEXT`` still advances.
+``MEAS_SAMPLE_*`` read 0 and ``MEAS_*`` channel registers answer SLVERR when
+no bank is full.
+
+Front end
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x200``
+     - ``FE_CTRL``
+     - RW
+     - [7:0] requantizer scale, reset 16
+   * - ``0x204``
+     - ``FE_STATUS``
+     - RO
+     - [0] a strobe was issued in the last 32 core cycles
+   * - ``0x208``
+     - ``FE_GAIN``
+     - RW
+     - [5:0] gain word sent to ``agc_gain``, reset 32
+
+A ``FE_GAIN`` write reaches ``agc_gain`` within eight ``clk_adc`` cycles.
+A write made while the previous value is still crossing is sent after it.
+
+Channel
+~~~~~~~
+
+Offsets are from the channel base. Writes to the setting registers answer
+SLVERR while ``SET_COMMIT`` reads 1, and also when a field is out of range:
+``code_ms`` outside 1 to 10, ``overlay_len`` outside 1 to 2,048 or a tap
+offset outside -96 to 96.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``SET_REPLICA``
+     - RW
+     - [1:0] ``pilot_sel``, [2] ``b6_blank``, [3] ``b6_invert``, [7:4]
+       ``code_ms``, [19:8] ``overlay_len``
+   * - ``0x04``
+     - ``SET_MASK_LO``
+     - RW
+     - ``mask[31:0]``
+   * - ``0x08``
+     - ``SET_MASK_HI``
+     - RW
+     - [0] ``mask[32]``
+   * - ``0x0C``
+     - ``SET_TAPS``
+     - RW
+     - [7:0] ``off_ve``, [15:8] ``off_e``, [23:16] ``off_l``, [31:24]
+       ``off_vl``
+   * - ``0x10``
+     - ``SET_TAPS6``
+     - RW
+     - [7:0] ``off_e6``, [15:8] ``off_l6``
+   * - ``0x14``
+     - ``SET_WEIGHTS``
+     - RW
+     - [15:0] ``rho``, [31:16] ``beta``
+   * - ``0x18``
+     - ``SET_TLP``
+     - RW
+     - [7:0] ``tlp_mode``, [8] ``coef_bank``
+   * - ``0x1C``
+     - ``SET_COMMIT``
+     - RW
+     - write 1 to bit 0 to commit; reads 1 until the copy; writing 0 does
+       nothing
+   * - ``0x20``
+     - ``CMD_APPLY``
+     - RW
+     - apply sample [31:0]
+   * - ``0x24``
+     - ``CMD_CARR_FREQ``
+     - RW
+     - carrier frequency word
+   * - ``0x28``
+     - ``CMD_CODE_FREQ``
+     - RW
+     - code frequency word
+   * - ``0x2C``
+     - ``CMD_CARR_PHASE``
+     - RW
+     - handoff: carrier phase; NCO: carrier phase step
+   * - ``0x30``
+     - ``CMD_CODE_FRAC``
+     - RW
+     - handoff: ``code_frac``
+   * - ``0x34``
+     - ``CMD_CODE_POS``
+     - RW
+     - handoff: [9:0] ``chip_in_ms``, [13:10] ``ms_in_code``
+   * - ``0x38``
+     - ``CMD_CODE_STEP``
+     - RW
+     - NCO: [7:0] code phase step
+   * - ``0x3C``
+     - ``CMD_OVERLAY``
+     - RW
+     - handoff: [10:0] ``overlay_index``
+   * - ``0x40``
+     - ``CMD_PERIOD``
+     - RW
+     - handoff: ``period_count``
+   * - ``0x44``
+     - ``CMD_DUMP``
+     - RW
+     - [4:0] dump period in ms, [8] overlay wipe, [9] stage (NCO only)
+   * - ``0x48``
+     - ``CMD_ISSUE``
+     - RW
+     - write [1:0] kind to issue; reads [0] pending
+   * - ``0x50``
+     - ``CH_STATUS``
+     - RO
+     - [0] active, [1] arming, [2] command pending, [3] update pending,
+       [7:4] state, [9:8] lock, [23:16] C/N0, [27:24] ``cmd_seq``
+   * - ``0x54``
+     - ``CH_FLAGS``
+     - W1C
+     - [0] ``DUMP_OVERRUN``, [1] ``LATE_UPDATE``, [2] ``UPDATE_OVERRUN``,
+       [3] ``UPDATE_DISCARD``
+   * - ``0x58``
+     - ``CH_CARR_FREQ``
+     - RO
+     - ``carr_freq`` in force
+   * - ``0x5C``
+     - ``CH_CODE_FREQ``
+     - RO
+     - ``code_freq`` in force
+   * - ``0x60``
+     - ``MEAS_PERIOD``
+     - RO
+     - ``period_count`` of the oldest full bank
+   * - ``0x64``
+     - ``MEAS_CHIP``
+     - RO
+     - [13:0] ``chip``
+   * - ``0x68``
+     - ``MEAS_CODE_FRAC``
+     - RO
+     - ``code_frac``
+   * - ``0x6C``
+     - ``MEAS_CYCLES``
+     - RO
+     - ``carr_cycles``
+   * - ``0x70``
+     - ``MEAS_CARR_FRAC``
+     - RO
+     - ``carr_phase``
+   * - ``0x74``
+     - ``MEAS_STATE``
+     - RO
+     - [0] active, [7:4] state, [9:8] lock, [23:16] C/N0
+   * - ``0x80`` to ``0x98``
+     - ``ACT_*``
+     - RO
+     - the active set, in the layout of ``0x00`` to ``0x18``
+
+The command parameter registers hold their values after an issue, so a
+series of commands needs only the registers that change. The ``CMD_*`` and
+``SET_*`` registers reset to 0, except ``SET_REPLICA`` as given in
+`Channel settings`_.
+
+Code memory
+~~~~~~~~~~~
+
+Each slot has 320 words of pilot code, 320 words of data code and 64 words
+of overlay, read and written as 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Content
+   * - ``0x000`` to ``0x4FC``
+     - pilot code word ``k`` at ``4 k``
+   * - ``0x800`` to ``0xCFC``
+     - data code word ``k`` at ``0x800 + 4 k``
+   * - ``0xE00`` to ``0xEFC``
+     - overlay word ``k`` at ``0xE00 + 4 k``
+
+Bit ``j`` of word ``k`` is chip (or overlay bit) ``32 k + j``. A code bit of
+1 is the chip value -1. Accesses wait for the memory arbiter, which serves
+window refills first, acquisition reads second and the host last. You can
+load one channel while the others run. A running channel whose own code is
+rewritten gives undefined correlations until its next handoff, and no other
+channel is affected. The contents are not reset.
+
+Host interface timing
+---------------------
+
+The slave handles one access at a time. A write needs both its AW and W
+beats, which can arrive in either order. When a read and a write are both
+waiting, the order between them is free and software must not rely on it.
+Register writes take effect when the response is sent, so a write is seen by
+every sample whose strobe the engine processes after the B response. The
+response to a ``CMD_ISSUE`` write reports whether the command was accepted.
+
+Internal observation points
+---------------------------
+
+The testbench watches two internal streams of ``cg_top``: the sample
+strobe that leaves the timebase (``cg_strobe_t``) and the dump stream that
+leaves the dump arbiter (``cg_dump_t`` with valid and ready). These are
+unit boundaries of the design and are reached by hierarchical reference from
+the testbench wrapper.

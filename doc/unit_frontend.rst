@@ -1,0 +1,305 @@
+Front end, timebase and clock crossings
+=======================================
+
+The front end takes one 8-bit complex sample per ``clk_adc`` cycle, carries
+it into the core clock through an asynchronous FIFO and hands it to the
+timebase as a requantized 4-bit sample at most once per ten core cycles. The
+timebase numbers every sample, marks the measurement epochs and keeps the two
+measurement banks. The clock crossings and reset synchronizers sit in small
+wrappers in ``rtl/common`` that you can reuse elsewhere.
+
+Sample path
+-----------
+
+The ADC input register (``cg_frontend``) takes ``adc_i`` and ``adc_q`` on
+every rising edge of ``clk_adc`` and writes them into the 16-entry sample
+FIFO on the next edge. A sample that finds the FIFO full is dropped and
+gives one ``overflow_evt_o`` pulse in the core domain.
+
+In the core domain the pacer (``cg_fe_pacer``) pops the FIFO when it holds a
+sample and at least ten core cycles have passed since the previous pop. The
+popped pair is registered and then passes the requantizer
+(``cg_fe_requant``), which has two stages: the scale multiply, then rounding,
+shift and clamp. ``sample_o`` is registered, and the timebase registers it
+once more into ``strobe_o``.
+
+.. list-table:: Core-domain latency
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t``
+     - pacer pops the FIFO
+   * - ``t + 1``
+     - FIFO register, scale multiply
+   * - ``t + 2``
+     - round, shift and clamp
+   * - ``t + 3``
+     - ``sample_o.valid``, timebase compares the sample index
+   * - ``t + 5``
+     - ``strobe_o.valid`` with index, epoch flag and bank
+
+Requantizer
+~~~~~~~~~~~
+
+Each rail is mapped as ``y = clamp((x * s + 128) >>> 8, -7, 7)`` with the
+scale ``s`` from ``FE_CTRL[7:0]``. The product is 17 bits signed and needs no
+saturation before the clamp.
+
+A write to ``FE_CTRL`` is held until no sample lies between the multiply and
+``sample_o``, which takes at most three cycles. Every strobe is then
+requantized with exactly one scale, and the new scale applies to every strobe
+that leaves the timebase after the write's response.
+
+Signal conditioning
+~~~~~~~~~~~~~~~~~~~
+
+DC removal, the pulse blanker, the notch filters and the AGC statistics will
+be placed between the FIFO register and the requantizer (the ``clean``
+signals in ``cg_frontend``). The pacer gives them ten cycles per sample, so
+each can share its multipliers across those cycles. Every stage that you add
+there must carry the valid flag along with its data, and the hold of
+``FE_CTRL`` writes only has to cover the stages after the scale multiply.
+
+Gaps and status
+~~~~~~~~~~~~~~~
+
+The pacer counts the cycles since its last pop. After the first pop since a
+core reset, the 33rd consecutive cycle without a pop raises one
+``gap_evt_o`` pulse, and the next pop re-arms the check, so a long gap gives
+exactly one event. ``FE_STATUS[0]`` reads 1 while the last pop lies at most
+32 cycles back.
+
+Clock crossings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Wrapper
+     - Direction
+   * - sample pair
+     - ``cg_async_fifo``, 16 entries, gray-coded pointers
+     - ADC to core
+   * - FIFO overflow
+     - ``cg_pulse_sync``, one toggle per event
+     - ADC to core
+   * - gain word
+     - ``cg_bus_sync``, request and acknowledge toggles
+     - core to ADC
+   * - event marks
+     - ``cg_sync_2ff``, in the top level
+     - asynchronous to core
+   * - resets
+     - ``cg_reset_sync``, asynchronous assertion, two-flop release
+     - each domain
+
+The FIFO, the pulse synchronizer and the bus synchronizer each contain a
+reset bridge. Each side of the crossing is held in reset by a
+``cg_reset_sync`` whose input is the AND of both domain resets, so a reset of
+either domain clears both sides at once and releases each side two cycles of
+its own clock after both resets have risen. The pointers, toggles and
+synchronizer flops therefore always restart together, and neither side sees a
+change that the other did not make. The FIFO storage and the word register of
+the bus synchronizer are not reset, because a source reset must not change
+data that the destination may be sampling at that moment.
+
+The FIFO read data is taken straight from the write-domain storage through
+the read pointer. Its entry was written at least two read-clock cycles before
+the synchronized write pointer shows it, so the path needs only the usual
+maximum-delay constraint of an asynchronous FIFO.
+
+Gain word
+~~~~~~~~~
+
+A ``FE_GAIN`` write stores the word in the core and asks ``cg_bus_sync`` to
+send it. The word is launched when the previous one has been acknowledged,
+and the ADC side loads it into ``agc_gain_o`` two to four ``clk_adc`` cycles
+after the launch. A write made while an earlier word is crossing is sent
+after it, and several such writes send only the latest value.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sample path
+     - ``agc_gain``
+   * - ADC reset alone
+     - FIFO emptied from both sides, the core sees no samples, one gap event,
+       the sample counter holds and carries on afterwards
+     - 32 during the reset, then ``FE_GAIN`` is sent again
+   * - Core reset alone
+     - FIFO emptied from both sides, ADC samples discarded until the write
+       side is released, core pipeline and counters cleared
+     - holds its value; ``FE_GAIN`` reads 32 and is sent only when written
+
+The bus synchronizer knows a destination reset from a source reset by a third
+``cg_reset_sync`` that watches the ADC reset alone in the core clock. While
+it is low, the current ``FE_GAIN`` is marked for sending, and it is sent once
+the handshake leaves reset.
+
+Timebase
+--------
+
+``cg_timebase`` counts strobes in a 64-bit sample counter that starts at 0
+after a core reset. The counter, the epoch compare and the epoch advance are
+split into 32-bit halves. The lower halves are compared and incremented in
+the cycle of ``sample_i.valid``, and the upper halves follow in the next
+cycle. This is allowed because samples arrive at least ten cycles apart, and
+every result is complete before the next sample.
+
+Epochs
+~~~~~~
+
+While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
+``EPOCH_NEXT`` is an epoch hit. ``EPOCH_NEXT`` then advances by
+``EPOCH_PERIOD``, and with a period of 0 the enable clears. A hit takes a free
+measurement bank and carries the epoch flag and the bank number on its strobe.
+A hit that finds both banks full is dropped: its strobe carries no epoch flag,
+``EPOCH_DROPS`` counts it (saturating) and ``epoch_drop_evt_o`` pulses.
+``EPOCH_NEXT`` advances for a dropped hit as well.
+
+Measurement banks
+~~~~~~~~~~~~~~~~~
+
+The timebase keeps a full flag and the epoch sample of each bank, and a
+pointer to the oldest bank.
+
+* An epoch fills the oldest bank when no bank is full, otherwise the other
+  one. After reset the first epoch fills bank 0, and when both banks are free
+  the next epoch fills the bank after the last one filled.
+* ``MEAS_RELEASE`` frees the oldest full bank and moves the pointer to the
+  other bank. It answers an error when no bank is full.
+* ``meas_bank_o`` is the oldest bank and ``meas_full_o`` says whether any bank
+  is full. ``MEAS_STATUS[2]`` and ``MEAS_SAMPLE_*`` read 0 when no bank is
+  full.
+* ``meas_ready_evt_o`` pulses with the strobe of every epoch that fills a
+  bank.
+
+A bank is marked full in the cycle its epoch strobe leaves the timebase,
+before the engines have written their latches. An engine must therefore hold
+a ``MEAS_*`` read while an epoch strobe is still in its own pipeline.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+A timebase access waits while a sample is in the timebase pipeline, which is
+at most three cycles. A host write and a hardware update of the epoch
+registers or banks never fall in the same cycle, and a write takes effect
+between two strobes, so it applies to every strobe after its response. A
+``SAMPLE_LO`` read returns the number of strobes issued so far and captures
+the upper half for ``SAMPLE_HI``.
+
+Accesses to read-only registers are ignored and answer without an error, and
+a read of ``MEAS_RELEASE`` returns 0. Undefined offsets in either block answer
+an error.
+
+``pps_o`` is held low and ``event_i`` is not used yet. The PPS generator and
+the event time stamps will be added to ``cg_timebase``.
+
+Ports
+-----
+
+.. list-table:: ``cg_frontend``
+   :header-rows: 1
+
+   * - Port
+     - Domain
+     - Description
+   * - ``clk_adc``, ``rst_adc_n``
+     - ADC
+     - sample clock and its synchronized reset
+   * - ``adc_i``, ``adc_q``
+     - ADC
+     - 8-bit signed rails
+   * - ``agc_gain_o``
+     - ADC
+     - 6-bit gain word, reset 32
+   * - ``clk_core``, ``rst_core_n``
+     - core
+     - core clock and its synchronized reset
+   * - ``sample_o``
+     - core
+     - ``cg_sample_t``, valid at most once per ten cycles
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - core
+     - register block ``0x00200``
+   * - ``gap_evt_o``, ``overflow_evt_o``
+     - core
+     - one-cycle event pulses
+
+.. list-table:: ``cg_timebase``
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``sample_i``
+     - ``cg_sample_t`` from the front end
+   * - ``strobe_o``
+     - ``cg_strobe_t``, registered, two cycles after ``sample_i``
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - register block ``0x00100``
+   * - ``meas_bank_o``, ``meas_full_o``
+     - oldest bank, and whether a bank is full
+   * - ``meas_ready_evt_o``, ``epoch_drop_evt_o``
+     - one-cycle event pulses, aligned with ``strobe_o``
+   * - ``pps_o``, ``event_i``
+     - PPS output (low) and synchronized event marks (unused)
+
+.. list-table:: Wrappers
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``cg_reset_sync``
+     - ``Stages`` (2)
+     - ``clk``, ``rst_n``, ``rst_sync_n``
+   * - ``cg_sync_2ff``
+     - ``Width``, ``ResetValue``
+     - ``clk``, ``rst_n``, ``d_i``, ``q_o``
+   * - ``cg_pulse_sync``
+     -
+     - ``src_clk``, ``src_rst_n``, ``src_pulse_i``, ``dst_clk``,
+       ``dst_rst_n``, ``dst_pulse_o``
+   * - ``cg_bus_sync``
+     - ``Width``, ``ResetValue``
+     - ``src_clk``, ``src_rst_n``, ``src_data_i``, ``src_send_i``,
+       ``src_busy_o``, ``dst_clk``, ``dst_rst_n``, ``dst_data_o``
+   * - ``cg_async_fifo``
+     - ``data_t``, ``Depth``
+     - ``wr_clk``, ``wr_rst_n``, ``wr_valid_i``, ``wr_data_i``,
+       ``wr_ready_o``, ``wr_full_o``, ``rd_clk``, ``rd_rst_n``,
+       ``rd_valid_o``, ``rd_data_o``, ``rd_ready_i``
+
+``wr_ready_o`` and ``rd_valid_o`` are low while the side is in reset.
+``wr_full_o`` is high only out of reset, so the front end counts a refused
+sample as an overflow only when the FIFO is really full. The pulse
+synchronizer needs a destination clock fast enough to see every toggle, which
+holds for the ADC-to-core direction.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Checks
+   * - ``cg_async_fifo``
+     - no write when full, no read when empty, each gray pointer changes at
+       most one bit per cycle and matches its binary pointer
+   * - ``cg_bus_sync``
+     - the word is stable while it crosses, and a launch waits for the
+       acknowledge
+   * - ``cg_fe_pacer``, ``cg_frontend``
+     - pops and samples at least ten cycles apart, one gap event per gap,
+       the scale never changes under a sample, register handshake
+   * - ``cg_timebase``
+     - input spacing, strobe index equal to the counter and counter still
+       between strobes, oldest bank full whenever a bank is full, no release
+       on an epoch cycle, saturating drop count, register handshake

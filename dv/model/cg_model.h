@@ -1,0 +1,247 @@
+// Chlef-GNSS transaction-level model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+
+namespace cg {
+
+constexpr int kNumEngines = 4;
+constexpr int kNumSlots = 10;
+constexpr int kNumChannels = kNumEngines * kNumSlots;
+constexpr int kNumTaps = 9;
+constexpr int kAccWidth = 26;
+constexpr uint32_t kUpdateDelay = 512;
+
+struct Settings {
+  uint8_t pilot_sel = 0;
+  bool b6_blank = false;
+  bool b6_invert = false;
+  uint8_t code_ms = 4;
+  uint16_t overlay_len = 25;
+  uint64_t mask = 0;  // 33 bits
+  int8_t off_ve = 0, off_e = 0, off_l = 0, off_vl = 0, off_e6 = 0, off_l6 = 0;
+  int16_t rho = 0, beta = 0;
+  uint8_t tlp_mode = 0;
+  bool coef_bank = false;
+  bool operator==(const Settings &) const = default;
+};
+
+struct Acc {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool operator==(const Acc &) const = default;
+};
+
+struct DumpRecord {
+  uint8_t channel = 0;
+  uint64_t sample = 0;
+  uint32_t period_count = 0;
+  uint8_t ms_in_code = 0;
+  uint16_t overlay_index = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_freq = 0;
+  Settings settings;
+  uint8_t dump_ms = 0;
+  bool overlay_wipe = false;
+  bool saturated = false;
+  bool restart = false;
+  uint8_t cmd_seq = 0;
+  std::array<Acc, kNumTaps> acc{};
+  bool operator==(const DumpRecord &) const = default;
+};
+
+struct UpdateRecord {
+  uint8_t channel = 0;
+  uint32_t apply = 0;
+  uint8_t cmd_seq = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_freq = 0;
+  int8_t code_step = 0;
+  int32_t carr_step = 0;
+  uint8_t dump_ms = 1;
+  bool overlay_wipe = false;
+  uint8_t state = 0;
+  uint8_t lock = 0;
+  uint8_t cn0 = 0;
+};
+
+struct MeasRecord {
+  bool active = false;
+  uint8_t state = 0;
+  uint8_t lock = 0;
+  uint8_t cn0 = 0;
+  uint32_t period_count = 0;
+  uint16_t chip = 0;
+  uint32_t code_frac = 0;
+  uint32_t carr_cycles = 0;
+  uint32_t carr_frac = 0;
+  bool operator==(const MeasRecord &) const = default;
+};
+
+// Sticky event bits, in IRQ_STATUS order
+enum IrqBit : uint32_t {
+  kIrqSampleGap = 1u << 0,
+  kIrqFifoOverflow = 1u << 1,
+  kIrqDumpOverrun = 1u << 2,
+  kIrqLateUpdate = 1u << 3,
+  kIrqUpdateOverrun = 1u << 4,
+  kIrqMeasReady = 1u << 5,
+  kIrqEpochDrop = 1u << 6,
+};
+
+// Requantizer of one 8-bit rail with the FE_CTRL scale
+int8_t requantize(int8_t x, uint8_t scale);
+
+// CH_FLAGS bits
+enum ChannelFlag : uint32_t {
+  kFlagDumpOverrun = 1u << 0,
+  kFlagLateUpdate = 1u << 1,
+  kFlagUpdateOverrun = 1u << 2,
+  kFlagUpdateDiscard = 1u << 3,
+};
+
+// Host command kinds
+enum CommandKind : uint8_t {
+  kCmdNone = 0,
+  kCmdHandoff = 1,
+  kCmdNco = 2,
+  kCmdStop = 3,
+};
+
+// Parameters copied from the CMD_* registers when a command is issued
+struct Command {
+  uint8_t kind = kCmdNone;
+  uint32_t apply = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_freq = 0;
+  uint32_t carr_phase = 0;
+  uint32_t code_frac = 0;
+  uint16_t chip_in_ms = 0;
+  uint8_t ms_in_code = 0;
+  int8_t code_step = 0;
+  uint16_t overlay_index = 0;
+  uint32_t period_count = 0;
+  uint8_t dump_ms = 0;
+  bool overlay_wipe = false;
+  bool stage = false;
+};
+
+// Visible state of one channel slot, named as in the slot state table
+struct SlotState {
+  bool active = false;
+  bool arming = false;
+  uint32_t carr_phase = 0;
+  uint32_t carr_cycles = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_frac = 0;
+  uint32_t code_freq = 0;
+  uint16_t chip = 0;
+  uint16_t chip_in_ms = 0;
+  uint8_t ms_in_code = 0;
+  uint8_t mod33 = 0;
+  uint32_t period_count = 0;
+  uint16_t overlay_index = 0;
+  uint8_t ms_count = 0;
+  bool dump_due = false;
+  uint8_t dump_ms = 0;
+  bool overlay_wipe = false;
+  uint8_t next_dump_ms = 0;
+  bool next_wipe = false;
+  bool next_valid = false;
+  std::array<Acc, kNumTaps> acc{};
+  bool saturated = false;
+  bool restart = false;
+  uint8_t cmd_seq = 0;
+  uint8_t state = 0;
+  uint8_t lock = 0;
+  uint8_t cn0 = 0;
+  Settings active_set;
+  Settings shadow_set;
+  bool committed = false;
+
+  // Pending registers
+  bool update_pending = false;
+  bool update_late = false;
+  UpdateRecord update;
+  bool command_pending = false;
+  Command command;
+
+  // CH_FLAGS
+  uint32_t flags = 0;
+};
+
+class ModelImpl;
+
+// Bit-exact model of the block as seen at its ports, registers and
+// internal records. Time advances only by strobe(); register accesses and
+// updates are applied between two strobes.
+class Model {
+ public:
+  Model();
+  ~Model();
+  Model(const Model &) = delete;
+  Model &operator=(const Model &) = delete;
+
+  // Core reset: every register and slot to its reset value, sample index 0
+  void reset_core();
+
+  // One strobe carrying the ADC sample (8-bit rails) that produced it;
+  // the model requantizes with its own FE_CTRL scale
+  void strobe(int8_t adc_i, int8_t adc_q);
+
+  // Host access applied before the next strobe; false means SLVERR
+  bool write(uint32_t addr, uint32_t data);
+  bool read(uint32_t addr, uint32_t &data);
+
+  // Loop update delivered to a slot before the next strobe
+  void update(const UpdateRecord &record);
+
+  // Index the next strobe will carry
+  uint64_t next_sample() const;
+
+  // Requantized rails of the last strobe
+  int8_t last_i() const;
+  int8_t last_q() const;
+
+  // Epoch flag of the last strobe
+  bool last_epoch() const;
+
+  // Dumps emitted so far, oldest first; the caller pops them
+  std::deque<DumpRecord> &dumps();
+
+  // Sticky IRQ_STATUS as the model holds it
+  uint32_t irq_status() const;
+
+  // Level of the irq output
+  bool irq() const;
+
+  // Events that depend on cycle timing are reported by the testbench.
+  // sample_gap() clears FE_STATUS and raises SAMPLE_GAP after the first
+  // strobe. dump_overrun() sets the flags only, so the testbench also
+  // removes the dropped dump from dumps().
+  void raise_irq(uint32_t bits);
+  void sample_gap();
+  void dump_overrun(int channel);
+
+  // True when the last strobe carried an epoch that was dropped whole
+  bool last_epoch_dropped() const;
+
+  // Bank filled by the last epoch
+  int last_epoch_bank() const;
+
+  // Measurement banks
+  bool meas_full(int bank) const;
+  uint64_t meas_sample(int bank) const;
+  const MeasRecord &meas(int bank, int channel) const;
+
+  // Slot state between strobes
+  const SlotState &slot(int channel) const;
+
+ private:
+  ModelImpl *impl_;
+};
+
+}  // namespace cg

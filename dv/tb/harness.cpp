@@ -1,0 +1,957 @@
+// Top-level test harness
+
+#include "harness.h"
+
+#include <chrono>
+#include <cstdarg>
+#include <cstdio>
+#include <string>
+
+#include "Vtb_top.h"
+#include "regmap.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kTicksPerCore = 8;
+constexpr uint64_t kTicksPerAdc = 80;
+constexpr uint64_t kGapCycles = 32;
+constexpr uint64_t kStrobeSpacing = 10;
+constexpr size_t kResyncLength = 12;
+constexpr size_t kResyncSearch = 64;
+constexpr size_t kKeptAtRelease = 3;
+constexpr int kMaxMessages = 60;
+constexpr uint64_t kMaxAssertionFailures = 20;
+constexpr uint64_t kProgressCycles = 5'000'000;
+
+double now_seconds() {
+  using Clock = std::chrono::steady_clock;
+  return std::chrono::duration<double>(Clock::now().time_since_epoch()).count();
+}
+
+int32_t sign_extend(uint32_t value, int width) {
+  const uint32_t sign = 1u << (width - 1);
+  value &= (width == 32) ? 0xFFFFFFFFu : ((1u << width) - 1);
+  return static_cast<int32_t>((value ^ sign) - sign);
+}
+
+// Bit field of a wide Verilator port
+uint32_t wide_field(const uint32_t *words, int lsb, int width) {
+  uint64_t pair = words[lsb / 32];
+  if ((lsb % 32) + width > 32) pair |= static_cast<uint64_t>(words[lsb / 32 + 1]) << 32;
+  return static_cast<uint32_t>((pair >> (lsb % 32)) & ((1ull << width) - 1));
+}
+
+std::string describe_settings_diff(const cg::Settings &a, const cg::Settings &b) {
+  std::string out;
+  auto field = [&](const char *name, long long x, long long y) {
+    if (x == y) return;
+    char text[96];
+    std::snprintf(text, sizeof text, " settings.%s %lld/%lld", name, x, y);
+    out += text;
+  };
+  field("pilot_sel", a.pilot_sel, b.pilot_sel);
+  field("b6_blank", a.b6_blank, b.b6_blank);
+  field("b6_invert", a.b6_invert, b.b6_invert);
+  field("code_ms", a.code_ms, b.code_ms);
+  field("overlay_len", a.overlay_len, b.overlay_len);
+  field("mask", static_cast<long long>(a.mask), static_cast<long long>(b.mask));
+  field("off_ve", a.off_ve, b.off_ve);
+  field("off_e", a.off_e, b.off_e);
+  field("off_l", a.off_l, b.off_l);
+  field("off_vl", a.off_vl, b.off_vl);
+  field("off_e6", a.off_e6, b.off_e6);
+  field("off_l6", a.off_l6, b.off_l6);
+  field("rho", a.rho, b.rho);
+  field("beta", a.beta, b.beta);
+  field("tlp_mode", a.tlp_mode, b.tlp_mode);
+  field("coef_bank", a.coef_bank, b.coef_bank);
+  return out;
+}
+
+}  // namespace
+
+struct Harness::Sampled {
+  bool awready = false, wready = false, bvalid = false, arready = false, rvalid = false;
+  uint32_t bresp = 0, rresp = 0, rdata = 0;
+
+  bool m_awvalid = false, m_wvalid = false, m_wlast = false, m_bready = false;
+  uint32_t m_awid = 0;
+
+  bool strobe_valid = false;
+  uint64_t strobe_index = 0;
+  bool strobe_epoch = false;
+  int8_t strobe_i = 0, strobe_q = 0;
+
+  bool dump_fire = false;
+  cg::DumpRecord dump;
+};
+
+Harness::Harness(const Options &options)
+    : options_(options),
+      context_(std::make_unique<VerilatedContext>()),
+      synth_(options.seed * 7919 + 17),
+      rng_(options.seed) {
+  // Start from random flop values and keep going past assertion failures
+  context_->randReset(options.rand_reset);
+  context_->randSeed(static_cast<int>(options.seed % 1000003) + 1);
+  context_->fatalOnError(false);
+  context_->errorLimit(1 << 30);
+  context_->assertOn(options.assertions);
+  top_ = std::make_unique<Vtb_top>(context_.get(), "tb_top");
+
+  adc_phase_ = options.adc_phase >= 0 ? options.adc_phase % static_cast<int>(kTicksPerAdc)
+                                      : static_cast<int>(rng_() % kTicksPerAdc);
+
+  // Hold both domains in reset
+  top_->clk_core = 0;
+  top_->clk_adc = 0;
+  top_->rst_core_n = 1;
+  top_->rst_adc_n = 1;
+  top_->event_in = 0;
+  top_->s_awvalid = 0;
+  top_->s_wvalid = 0;
+  top_->s_arvalid = 0;
+  top_->s_bready = 0;
+  top_->s_rready = 0;
+  top_->s_awprot = 0;
+  top_->s_arprot = 0;
+  top_->m_awready = 0;
+  top_->m_wready = 0;
+  top_->m_bvalid = 0;
+  top_->m_bid = 0;
+  top_->m_bresp = 0;
+  pins_.k = synth_.index();
+  synth_.next(pins_.i, pins_.q);
+  top_->adc_i = static_cast<uint8_t>(pins_.i);
+  top_->adc_q = static_cast<uint8_t>(pins_.q);
+  eval();
+
+  // Assert the resets with a falling edge, which the asynchronous resets need
+  top_->rst_core_n = 0;
+  top_->rst_adc_n = 0;
+  eval();
+
+  start_time_ = now_seconds();
+  next_progress_ = kProgressCycles;
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::eval() {
+  context_->time(cycle_);
+  top_->eval();
+}
+
+double Harness::wall_seconds() const { return now_seconds() - start_time_; }
+
+// Messages
+
+void Harness::info(const char *format, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("[%s] %10llu  %s\n", options_.test.c_str(), static_cast<unsigned long long>(cycle_),
+              text);
+  std::fflush(stdout);
+}
+
+void Harness::error(const char *format, ...) {
+  ++errors_;
+  if (errors_ > kMaxMessages) return;
+  char text[2048];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("[%s] %10llu  ERROR %s\n", options_.test.c_str(),
+              static_cast<unsigned long long>(cycle_), text);
+  if (errors_ == kMaxMessages) {
+    std::printf("[%s] further errors are counted only\n", options_.test.c_str());
+  }
+  std::fflush(stdout);
+}
+
+void Harness::check(bool condition, const char *format, ...) {
+  if (condition) return;
+  char text[2048];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  error("%s", text);
+}
+
+int Harness::errors() const { return errors_ + static_cast<int>(context_->errorCount()); }
+
+bool Harness::irq() const { return top_->irq; }
+
+uint32_t Harness::agc_gain() const { return top_->agc_gain; }
+
+uint64_t Harness::synth_index_of(uint64_t sample) const {
+  if (!stream_known_) throw TestAbort("ADC stream position unknown");
+  return static_cast<uint64_t>(static_cast<int64_t>(sample) + stream_offset_);
+}
+
+uint64_t Harness::dumps_matched_total() const {
+  uint64_t total = 0;
+  for (uint64_t count : matched_) total += count;
+  return total;
+}
+
+void Harness::clear_dump_log() {
+  for (auto &log : dump_log_) log.clear();
+}
+
+// Clocks
+
+void Harness::step() {
+  const uint64_t end = (cycle_ + 1) * kTicksPerCore;
+  for (uint64_t t = tick_ + 1; t <= end; ++t) {
+    const bool core_rise = t % kTicksPerCore == 0;
+    const bool core_fall = t % kTicksPerCore == kTicksPerCore / 2;
+    const uint64_t adc_tick = t % kTicksPerAdc;
+    const bool adc_rise = adc_tick == static_cast<uint64_t>(adc_phase_);
+    const bool adc_fall = adc_tick == (static_cast<uint64_t>(adc_phase_) + kTicksPerAdc / 2) % kTicksPerAdc;
+    if (!core_rise && !core_fall && !adc_rise && !adc_fall) continue;
+
+    // Sample everything a rising edge will act on
+    Sampled sampled;
+    if (core_rise) sample_outputs(sampled);
+    if (adc_rise && !adc_reset_) adc_queue_.push_back(pins_);
+
+    if (core_rise) top_->clk_core = 1;
+    if (core_fall) top_->clk_core = 0;
+    if (adc_rise) top_->clk_adc = 1;
+    if (adc_fall) top_->clk_adc = 0;
+    eval();
+
+    // Drive the next ADC sample
+    if (adc_rise) {
+      ++adc_edges_;
+      pins_.k = synth_.index();
+      synth_.next(pins_.i, pins_.q);
+      top_->adc_i = static_cast<uint8_t>(pins_.i);
+      top_->adc_q = static_cast<uint8_t>(pins_.q);
+    }
+
+    if (core_rise) {
+      ++cycle_;
+      on_axi(sampled);
+      on_memory(sampled);
+      on_strobe(sampled);
+      on_dump(sampled);
+      check_gap();
+      drive_axi();
+      drive_memory();
+      process_events(false);
+    }
+  }
+  tick_ = end;
+
+  if (cycle_ >= next_progress_) {
+    next_progress_ += kProgressCycles;
+    const double seconds = wall_seconds();
+    info("sample %llu, %llu dumps compared, %.0f core cycles/s",
+         static_cast<unsigned long long>(last_index_),
+         static_cast<unsigned long long>(dumps_matched_total()),
+         seconds > 0 ? static_cast<double>(cycle_) / seconds : 0.0);
+  }
+  if (context_->errorCount() > kMaxAssertionFailures) {
+    throw TestAbort("more than " + std::to_string(kMaxAssertionFailures) + " assertion failures");
+  }
+  if (cycle_ > options_.watchdog_cycles) {
+    throw TestAbort("watchdog expired after " + std::to_string(cycle_) + " core cycles");
+  }
+}
+
+void Harness::run_cycles(uint64_t cycles) {
+  for (uint64_t n = 0; n < cycles; ++n) step();
+}
+
+void Harness::run_samples(uint64_t samples) {
+  const uint64_t target = strobes_since_reset_ + samples;
+  const uint64_t limit = cycle_ + samples * 40 + 1000;
+  while (strobes_since_reset_ < target) {
+    step();
+    if (cycle_ > limit) throw TestAbort("strobes stopped");
+  }
+}
+
+void Harness::run_until_sample(uint64_t index) {
+  if (strobe_seen() && last_index_ >= index) return;
+  const uint64_t ahead = strobe_seen() ? index - last_index_ : index + 1;
+  const uint64_t limit = cycle_ + ahead * 40 + 1000;
+  while (!strobe_seen() || last_index_ < index) {
+    step();
+    if (cycle_ > limit) throw TestAbort("strobes stopped before sample " + std::to_string(index));
+  }
+}
+
+void Harness::run_until(const std::function<bool()> &done, uint64_t max_cycles, const char *what) {
+  const uint64_t limit = cycle_ + max_cycles;
+  while (!done()) {
+    step();
+    if (cycle_ > limit) throw TestAbort(std::string("timed out waiting for ") + what);
+  }
+}
+
+// Resets
+
+void Harness::power_on() {
+  events_.push_back(Event{EventKind::kCoreReset, cycle_});
+  run_cycles(40 + rng_() % 40);
+
+  // Release the two domains in a seeded order
+  if (rng_() % 2) {
+    set_adc_reset(false);
+    run_cycles(rng_() % 30);
+    set_core_reset(false);
+  } else {
+    set_core_reset(false);
+    run_cycles(rng_() % 30);
+    set_adc_reset(false);
+  }
+  run_until([this] { return strobe_seen(); }, 2000, "the first strobe");
+  run_samples(kResyncLength + 2);
+  sync_model();
+  info("out of reset, ADC edge %d/80 of a sample period after the core edge", adc_phase_);
+}
+
+void Harness::set_core_reset(bool asserted) {
+  if (asserted == core_reset_) return;
+  top_->rst_core_n = !asserted;
+  if (asserted) {
+    // The master is reset with the core, so outstanding accesses are lost
+    drop_pending_host();
+    mem_bids_.clear();
+    mem_beats_ = 0;
+    m_awready_ = m_wready_ = m_bvalid_ = false;
+    top_->m_awready = 0;
+    top_->m_wready = 0;
+    top_->m_bvalid = 0;
+    if (resync_count_ > 0) resync(true);
+    events_.push_back(Event{EventKind::kCoreReset, cycle_});
+    strobes_since_reset_ = 0;
+    gap_raised_ = false;
+  } else {
+    if (resync_count_ > 0) resync(true);
+    trim_adc_queue();
+    resync_ = true;
+  }
+  core_reset_ = asserted;
+  eval();
+}
+
+void Harness::set_adc_reset(bool asserted) {
+  if (asserted == adc_reset_) return;
+  top_->rst_adc_n = !asserted;
+  if (!asserted) {
+    if (resync_count_ > 0) resync(true);
+    trim_adc_queue();
+    resync_ = true;
+  }
+  adc_reset_ = asserted;
+  eval();
+}
+
+void Harness::drop_pending_host() {
+  for (AccessPtr *op : {&write_op_, &read_op_}) {
+    if (!*op) continue;
+    (*op)->aborted = true;
+    (*op)->done = true;
+    op->reset();
+  }
+  awvalid_ = wvalid_ = arvalid_ = false;
+  top_->s_awvalid = 0;
+  top_->s_wvalid = 0;
+  top_->s_arvalid = 0;
+}
+
+// Outputs before a rising edge
+
+void Harness::sample_outputs(Sampled &s) const {
+  const Vtb_top &t = *top_;
+  s.awready = t.s_awready;
+  s.wready = t.s_wready;
+  s.bvalid = t.s_bvalid;
+  s.bresp = t.s_bresp;
+  s.arready = t.s_arready;
+  s.rvalid = t.s_rvalid;
+  s.rresp = t.s_rresp;
+  s.rdata = t.s_rdata;
+
+  s.m_awvalid = t.m_awvalid;
+  s.m_wvalid = t.m_wvalid;
+  s.m_wlast = t.m_wlast;
+  s.m_bready = t.m_bready;
+  s.m_awid = t.m_awid;
+
+  s.strobe_valid = t.strobe_valid;
+  if (s.strobe_valid) {
+    s.strobe_index = t.strobe_index;
+    s.strobe_epoch = t.strobe_epoch;
+    s.strobe_i = static_cast<int8_t>(sign_extend(t.strobe_i, 4));
+    s.strobe_q = static_cast<int8_t>(sign_extend(t.strobe_q, 4));
+  }
+
+  s.dump_fire = t.dump_valid && t.dump_ready;
+  if (!s.dump_fire) return;
+  cg::DumpRecord &d = s.dump;
+  d.channel = t.dump_channel;
+  d.sample = t.dump_sample;
+  d.period_count = t.dump_period_count;
+  d.ms_in_code = t.dump_ms_in_code;
+  d.overlay_index = t.dump_overlay_index;
+  d.carr_freq = static_cast<int32_t>(t.dump_carr_freq);
+  d.code_freq = t.dump_code_freq;
+  d.settings.pilot_sel = t.dump_pilot_sel;
+  d.settings.b6_blank = t.dump_b6_blank;
+  d.settings.b6_invert = t.dump_b6_invert;
+  d.settings.code_ms = t.dump_code_ms;
+  d.settings.overlay_len = t.dump_overlay_len;
+  d.settings.mask = t.dump_mask;
+  const uint64_t offsets = t.dump_offsets;
+  d.settings.off_ve = static_cast<int8_t>(offsets >> 0);
+  d.settings.off_e = static_cast<int8_t>(offsets >> 8);
+  d.settings.off_l = static_cast<int8_t>(offsets >> 16);
+  d.settings.off_vl = static_cast<int8_t>(offsets >> 24);
+  d.settings.off_e6 = static_cast<int8_t>(offsets >> 32);
+  d.settings.off_l6 = static_cast<int8_t>(offsets >> 40);
+  d.settings.rho = static_cast<int16_t>(t.dump_rho);
+  d.settings.beta = static_cast<int16_t>(t.dump_beta);
+  d.settings.tlp_mode = t.dump_tlp_mode;
+  d.settings.coef_bank = t.dump_coef_bank;
+  d.dump_ms = t.dump_dump_ms;
+  d.overlay_wipe = t.dump_overlay_wipe;
+  d.saturated = t.dump_saturated;
+  d.restart = t.dump_restart;
+  d.cmd_seq = t.dump_cmd_seq;
+  for (int tap = 0; tap < cg::kNumTaps; ++tap) {
+    d.acc[tap].i = sign_extend(wide_field(t.dump_acc_i.data(), tap * cg::kAccWidth, cg::kAccWidth),
+                               cg::kAccWidth);
+    d.acc[tap].q = sign_extend(wide_field(t.dump_acc_q.data(), tap * cg::kAccWidth, cg::kAccWidth),
+                               cg::kAccWidth);
+  }
+}
+
+// Host master
+
+AccessPtr Harness::post_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  auto access = std::make_shared<Access>();
+  access->write = true;
+  access->addr = addr;
+  access->data = data;
+  access->strb = strb;
+  host_queue_.push_back(access);
+  return access;
+}
+
+AccessPtr Harness::post_read(uint32_t addr) {
+  auto access = std::make_shared<Access>();
+  access->addr = addr;
+  host_queue_.push_back(access);
+  return access;
+}
+
+void Harness::wait(const AccessPtr &access, uint64_t max_cycles) {
+  const uint64_t limit = cycle_ + max_cycles;
+  while (!access->done) {
+    step();
+    if (cycle_ > limit) {
+      char text[128];
+      std::snprintf(text, sizeof text, "no response to the %s of 0x%05x", access->write ? "write" : "read",
+                    access->addr);
+      throw TestAbort(text);
+    }
+  }
+}
+
+bool Harness::write(uint32_t addr, uint32_t data, uint8_t strb) {
+  AccessPtr access = post_write(addr, data, strb);
+  wait(access);
+  return !access->slverr && !access->aborted;
+}
+
+uint32_t Harness::read(uint32_t addr, bool *okay) {
+  AccessPtr access = post_read(addr);
+  wait(access);
+  if (okay) *okay = !access->slverr && !access->aborted;
+  return access->rdata;
+}
+
+void Harness::wait_host_idle(uint64_t max_cycles) {
+  run_until([this] { return host_queue_.empty() && !write_op_ && !read_op_; }, max_cycles,
+            "the host accesses to finish");
+}
+
+void Harness::cancel_queued() {
+  for (const AccessPtr &access : host_queue_) {
+    access->aborted = true;
+    access->done = true;
+  }
+  host_queue_.clear();
+}
+
+void Harness::on_axi(const Sampled &s) {
+  // Write address, data and response
+  if (write_op_) {
+    const bool both_done = aw_done_ && w_done_;
+    if (awvalid_ && s.awready) aw_done_ = true;
+    if (wvalid_ && s.wready) w_done_ = true;
+    if (s.bvalid) {
+      if (!both_done) error("bvalid before the AW and W handshakes of the write to 0x%05x", write_op_->addr);
+      if (!b_seen_) {
+        b_seen_ = true;
+        write_op_->slverr = s.bresp != 0;
+        write_op_->response_cycle = cycle_;
+        events_.push_back(Event{EventKind::kAccess, cycle_, {}, true, {}, write_op_});
+      }
+      if (bready_) {
+        write_op_->done = true;
+        write_op_.reset();
+      }
+    }
+  } else if (s.bvalid && !core_reset_) {
+    error("bvalid with no write outstanding");
+  }
+
+  // Read address and data
+  if (read_op_) {
+    const bool ar_was_done = ar_done_;
+    if (arvalid_ && s.arready) ar_done_ = true;
+    if (s.rvalid) {
+      if (!ar_was_done) error("rvalid before the AR handshake of the read of 0x%05x", read_op_->addr);
+      if (!r_seen_) {
+        r_seen_ = true;
+        read_op_->slverr = s.rresp != 0;
+        read_op_->rdata = s.rdata;
+        read_op_->response_cycle = cycle_;
+        events_.push_back(Event{EventKind::kAccess, cycle_, {}, true, {}, read_op_});
+      }
+      if (rready_) {
+        read_op_->done = true;
+        read_op_.reset();
+      }
+    }
+  } else if (s.rvalid && !core_reset_) {
+    error("rvalid with no read outstanding");
+  }
+}
+
+void Harness::drive_axi() {
+  std::uniform_int_distribution<int> delay(0, std::max(0, timing_.max_valid_delay));
+  std::bernoulli_distribution ready(timing_.ready_prob);
+
+  // Start queued accesses in order
+  while (!core_reset_ && !host_queue_.empty()) {
+    const AccessPtr &next = host_queue_.front();
+    if (timing_.serial && (write_op_ || read_op_)) break;
+    if (next->write && !write_op_) {
+      write_op_ = next;
+      aw_delay_ = delay(rng_);
+      w_delay_ = delay(rng_);
+      aw_done_ = w_done_ = b_seen_ = false;
+    } else if (!next->write && !read_op_) {
+      read_op_ = next;
+      ar_delay_ = delay(rng_);
+      ar_done_ = r_seen_ = false;
+    } else {
+      break;
+    }
+    next->issue_cycle = cycle_;
+    host_queue_.pop_front();
+  }
+
+  // Raise each valid after its delay and hold it to the handshake
+  auto hold = [](bool done, int &countdown) {
+    if (done) return false;
+    if (countdown > 0) {
+      --countdown;
+      return false;
+    }
+    return true;
+  };
+  awvalid_ = write_op_ && hold(aw_done_, aw_delay_);
+  wvalid_ = write_op_ && hold(w_done_, w_delay_);
+  arvalid_ = read_op_ && hold(ar_done_, ar_delay_);
+  bready_ = ready(rng_);
+  rready_ = ready(rng_);
+
+  Vtb_top &t = *top_;
+  t.s_awvalid = awvalid_;
+  t.s_wvalid = wvalid_;
+  t.s_arvalid = arvalid_;
+  t.s_bready = bready_;
+  t.s_rready = rready_;
+  if (write_op_) {
+    t.s_awaddr = write_op_->addr;
+    t.s_wdata = write_op_->data;
+    t.s_wstrb = write_op_->strb;
+    t.s_awprot = write_op_->addr & 7;
+  }
+  if (read_op_) {
+    t.s_araddr = read_op_->addr;
+    t.s_arprot = (read_op_->addr >> 2) & 7;
+  }
+}
+
+// Memory responder
+
+void Harness::on_memory(const Sampled &s) {
+  if (core_reset_) return;
+  if (s.m_awvalid && m_awready_) mem_bids_.push_back(s.m_awid);
+  if (s.m_wvalid && m_wready_ && s.m_wlast) ++mem_beats_;
+  if (m_bvalid_ && s.m_bready) m_bvalid_ = false;
+}
+
+void Harness::drive_memory() {
+  if (core_reset_) return;
+  std::bernoulli_distribution ready(0.7);
+  m_awready_ = ready(rng_);
+  m_wready_ = ready(rng_);
+  if (!m_bvalid_ && mem_beats_ > 0 && !mem_bids_.empty()) {
+    m_bvalid_ = true;
+    m_bid_ = mem_bids_.front();
+    mem_bids_.pop_front();
+    --mem_beats_;
+  }
+  top_->m_awready = m_awready_;
+  top_->m_wready = m_wready_;
+  top_->m_bvalid = m_bvalid_;
+  top_->m_bid = m_bid_;
+  top_->m_bresp = 0;
+}
+
+// Strobe monitor
+
+void Harness::on_strobe(const Sampled &s) {
+  if (!s.strobe_valid) return;
+  if (core_reset_) {
+    error("strobe %llu during core reset", static_cast<unsigned long long>(s.strobe_index));
+    return;
+  }
+
+  // Every index once, in order, at most one per ten cycles
+  const uint64_t expected = strobes_since_reset_ == 0 ? 0 : last_index_ + 1;
+  check(s.strobe_index == expected, "strobe carries sample %llu, expected %llu",
+        static_cast<unsigned long long>(s.strobe_index), static_cast<unsigned long long>(expected));
+  if (strobes_since_reset_ > 0) {
+    check(cycle_ - last_strobe_cycle_ >= kStrobeSpacing, "strobes %llu cycles apart",
+          static_cast<unsigned long long>(cycle_ - last_strobe_cycle_));
+  }
+  last_index_ = s.strobe_index;
+  last_strobe_cycle_ = cycle_;
+  ++strobes_since_reset_;
+  gap_raised_ = false;
+
+  Event event{EventKind::kStrobe, cycle_};
+  event.strobe = StrobeSeen{s.strobe_index, s.strobe_epoch, s.strobe_i, s.strobe_q};
+
+  // Pair the strobe with the oldest ADC sample still in flight
+  if (!resync_) {
+    if (adc_queue_.empty()) {
+      error("strobe %llu with no ADC sample in flight", static_cast<unsigned long long>(s.strobe_index));
+    } else {
+      event.adc = adc_queue_.front();
+      adc_queue_.pop_front();
+      stream_offset_ = static_cast<int64_t>(event.adc.k) - static_cast<int64_t>(s.strobe_index);
+      stream_known_ = true;
+    }
+    event.resolved = true;
+    events_.push_back(event);
+    return;
+  }
+  events_.push_back(event);
+  ++resync_count_;
+  resync(false);
+}
+
+// A reset empties the sample FIFO, and the samples it held never reach a
+// strobe. The stream is found again as the first run of queued ADC samples
+// whose requantized rails equal those of the next twelve strobes.
+void Harness::resync(bool force) {
+  if (resync_count_ == 0) return;
+  if (resync_count_ < kResyncLength && !force) return;
+
+  // Scale of the requantizer, back at 16 after a pending core reset
+  uint32_t scale = 16;
+  bool reset_pending = false;
+  for (const Event &event : events_) reset_pending |= event.kind == EventKind::kCoreReset;
+  if (!reset_pending) {
+    model_.read(reg::kFeCtrl, scale);
+    scale &= 0xFF;
+  }
+
+  // Unresolved strobes are the newest ones, because processing stops at them
+  const size_t count = resync_count_;
+  std::vector<Event *> strobes;
+  for (size_t n = events_.size(); n-- > 0 && strobes.size() < count;) {
+    if (events_[n].kind == EventKind::kStrobe && !events_[n].resolved) {
+      strobes.insert(strobes.begin(), &events_[n]);
+    }
+  }
+
+  size_t offset = 0;
+  bool found = false;
+  for (size_t d = 0; d <= kResyncSearch && d + count <= adc_queue_.size(); ++d) {
+    bool all = true;
+    for (size_t j = 0; j < count && all; ++j) {
+      const AdcSample &adc = adc_queue_[d + j];
+      const StrobeSeen &seen = strobes[j]->strobe;
+      all = cg::requantize(adc.i, static_cast<uint8_t>(scale)) == seen.i &&
+            cg::requantize(adc.q, static_cast<uint8_t>(scale)) == seen.q;
+    }
+    if (all) {
+      offset = d;
+      found = true;
+      break;
+    }
+  }
+  if (!found) {
+    error("no run of ADC samples matches the %zu strobes after the reset", count);
+  }
+
+  // Drop the samples the reset discarded and pair the rest
+  for (size_t d = 0; d < offset; ++d) adc_queue_.pop_front();
+  for (Event *event : strobes) {
+    if (!adc_queue_.empty()) {
+      event->adc = adc_queue_.front();
+      adc_queue_.pop_front();
+    }
+    event->resolved = true;
+  }
+  if (!strobes.empty()) {
+    stream_offset_ = static_cast<int64_t>(strobes.back()->adc.k) -
+                     static_cast<int64_t>(strobes.back()->strobe.index);
+    stream_known_ = true;
+  }
+  if (options_.verbose) info("ADC stream aligned after dropping %zu samples", offset);
+  resync_count_ = 0;
+  resync_ = false;
+}
+
+// Keep only the last few samples before a reset ends, so that the search
+// after it need not assume how long the synchronizers take
+void Harness::trim_adc_queue() {
+  while (adc_queue_.size() > kKeptAtRelease) adc_queue_.pop_front();
+}
+
+void Harness::check_gap() {
+  if (core_reset_ || strobes_since_reset_ == 0 || gap_raised_) return;
+  if (cycle_ - last_strobe_cycle_ > kGapCycles) {
+    gap_raised_ = true;
+    events_.push_back(Event{EventKind::kGap, cycle_});
+  }
+}
+
+// Dump monitor
+
+void Harness::on_dump(const Sampled &s) {
+  if (!s.dump_fire) return;
+  if (core_reset_) {
+    error("dump during core reset");
+    return;
+  }
+  const int channel = s.dump.channel;
+  if (channel >= cg::kNumChannels) {
+    error("dump from channel %d", channel);
+    return;
+  }
+  dut_dumps_[channel].push_back(s.dump);
+  match_dumps(channel);
+}
+
+void Harness::match_dumps(int channel) {
+  auto &ref = model_dumps_[channel];
+  auto &dut = dut_dumps_[channel];
+  while (!ref.empty() && !dut.empty()) {
+    compare_dump(dut.front(), ref.front());
+    dump_log_[channel].push_back(ref.front());
+    ++matched_[channel];
+    ref.pop_front();
+    dut.pop_front();
+  }
+
+  const uint64_t now = model_.next_sample();
+  while (!ref.empty() && ref.front().sample + kDumpLag < now) {
+    error("channel %d: the dump of sample %llu never reached the probe", channel,
+          static_cast<unsigned long long>(ref.front().sample));
+    ref.pop_front();
+  }
+  while (!dut.empty() && ref.empty() && dut.front().sample < now) {
+    error("channel %d: the design dumped on sample %llu, the model did not", channel,
+          static_cast<unsigned long long>(dut.front().sample));
+    dut.pop_front();
+  }
+}
+
+void Harness::compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref) {
+  if (dut == ref) return;
+  std::string diff;
+  auto field = [&](const char *name, long long x, long long y) {
+    if (x == y) return;
+    char text[96];
+    std::snprintf(text, sizeof text, " %s %lld/%lld", name, x, y);
+    diff += text;
+  };
+  field("channel", dut.channel, ref.channel);
+  field("sample", static_cast<long long>(dut.sample), static_cast<long long>(ref.sample));
+  field("period_count", dut.period_count, ref.period_count);
+  field("ms_in_code", dut.ms_in_code, ref.ms_in_code);
+  field("overlay_index", dut.overlay_index, ref.overlay_index);
+  field("carr_freq", dut.carr_freq, ref.carr_freq);
+  field("code_freq", dut.code_freq, ref.code_freq);
+  diff += describe_settings_diff(dut.settings, ref.settings);
+  field("dump_ms", dut.dump_ms, ref.dump_ms);
+  field("overlay_wipe", dut.overlay_wipe, ref.overlay_wipe);
+  field("saturated", dut.saturated, ref.saturated);
+  field("restart", dut.restart, ref.restart);
+  field("cmd_seq", dut.cmd_seq, ref.cmd_seq);
+  static const char *const kTaps[cg::kNumTaps] = {"VE", "E", "P", "L", "VL", "E6", "P6", "L6", "DP"};
+  for (int tap = 0; tap < cg::kNumTaps; ++tap) {
+    char name[16];
+    std::snprintf(name, sizeof name, "%s.i", kTaps[tap]);
+    field(name, dut.acc[tap].i, ref.acc[tap].i);
+    std::snprintf(name, sizeof name, "%s.q", kTaps[tap]);
+    field(name, dut.acc[tap].q, ref.acc[tap].q);
+  }
+  error("channel %d dump of sample %llu differs (design/model):%s", ref.channel,
+        static_cast<unsigned long long>(ref.sample), diff.c_str());
+}
+
+// Model events
+
+void Harness::process_events(bool force) {
+  while (!events_.empty()) {
+    Event &event = events_.front();
+    switch (event.kind) {
+      case EventKind::kStrobe: {
+        if (!event.resolved) {
+          if (!force) return;
+          resync(true);
+        }
+        if (!force && cycle_ < event.cycle + kReadWindow) return;
+
+        // A read answered shortly after this strobe may show the state
+        // before it, because the engines take several cycles per rotation
+        for (size_t n = 1; n < events_.size(); ++n) {
+          Event &later = events_[n];
+          if (later.kind == EventKind::kStrobe) continue;
+          if (later.kind == EventKind::kAccess && !later.access->write &&
+              later.cycle < event.cycle + kReadWindow) {
+            uint32_t data = 0;
+            const bool okay = model_.read(later.access->addr, data);
+            later.access->candidates.emplace_back(okay, data);
+          }
+          break;
+        }
+        apply_strobe(event);
+        break;
+      }
+      case EventKind::kAccess:
+        apply_access(event);
+        break;
+      case EventKind::kCoreReset:
+        model_.reset_core();
+        for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+          model_dumps_[channel].clear();
+          for (const cg::DumpRecord &dump : dut_dumps_[channel]) {
+            error("channel %d: the design dumped on sample %llu, the model did not", channel,
+                  static_cast<unsigned long long>(dump.sample));
+          }
+          dut_dumps_[channel].clear();
+        }
+        break;
+      case EventKind::kGap:
+        model_.sample_gap();
+        break;
+    }
+    events_.pop_front();
+  }
+}
+
+void Harness::apply_strobe(Event &event) {
+  const StrobeSeen &seen = event.strobe;
+  if (model_.next_sample() != seen.index) {
+    error("model expects sample %llu, the strobe carries %llu",
+          static_cast<unsigned long long>(model_.next_sample()), static_cast<unsigned long long>(seen.index));
+  }
+  model_.strobe(event.adc.i, event.adc.q);
+
+  // The strobe carries the requantized ADC sample it came from
+  if (model_.last_i() != seen.i || model_.last_q() != seen.q) {
+    error("strobe %llu carries (%d, %d), ADC sample %llu (%d, %d) requantizes to (%d, %d)",
+          static_cast<unsigned long long>(seen.index), seen.i, seen.q,
+          static_cast<unsigned long long>(event.adc.k), event.adc.i, event.adc.q, model_.last_i(),
+          model_.last_q());
+  }
+  if (model_.last_epoch() != seen.epoch) {
+    error("strobe %llu epoch flag %d, model %d", static_cast<unsigned long long>(seen.index), seen.epoch,
+          model_.last_epoch());
+  }
+
+  // Collect the model's dumps and pair them
+  auto &dumps = model_.dumps();
+  uint64_t touched = 0;
+  while (!dumps.empty()) {
+    const int channel = dumps.front().channel;
+    model_dumps_[channel].push_back(dumps.front());
+    dumps.pop_front();
+    touched |= 1ull << channel;
+  }
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    if ((touched >> channel) & 1 || seen.index % 64 == 0) match_dumps(channel);
+  }
+}
+
+void Harness::apply_access(Event &event) {
+  Access &access = *event.access;
+  bool okay = false;
+  uint32_t data = 0;
+  if (access.write) {
+    // A write without all four strobes answers SLVERR and changes nothing
+    okay = (access.strb & 0xF) == 0xF && model_.write(access.addr, access.data);
+    check(access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s", access.data,
+          access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
+  } else {
+    okay = model_.read(access.addr, data);
+    access.candidates.emplace_back(okay, data);
+    bool any = false;
+    for (const auto &[candidate_okay, candidate_data] : access.candidates) {
+      any |= candidate_okay == !access.slverr && candidate_data == access.rdata;
+    }
+    check(any, "read of 0x%05x: design %s 0x%08x, model %s 0x%08x", access.addr,
+          access.slverr ? "SLVERR" : "OKAY", access.rdata, okay ? "OKAY" : "SLVERR", data);
+  }
+  access.compared = true;
+  access.model_okay = okay;
+  access.model_data = data;
+}
+
+void Harness::sync_model() {
+  process_events(true);
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) match_dumps(channel);
+}
+
+void Harness::finish() {
+  wait_host_idle();
+  run_samples(kDumpLag + 50);
+  sync_model();
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    for (const cg::DumpRecord &dump : dut_dumps_[channel]) {
+      error("channel %d: the design dumped on sample %llu, the model did not", channel,
+            static_cast<unsigned long long>(dump.sample));
+    }
+    dut_dumps_[channel].clear();
+  }
+  if (context_->errorCount() > 0) {
+    info("%d assertion failures in the design or wrapper", static_cast<int>(context_->errorCount()));
+  }
+}
+
+}  // namespace tb

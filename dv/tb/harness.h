@@ -1,0 +1,247 @@
+// Top-level test harness
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "cg_model.h"
+#include "synth.h"
+
+class Vtb_top;
+class VerilatedContext;
+
+namespace tb {
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t watchdog_cycles = 20'000'000;
+  int adc_phase = -1;  // ADC edge in 1/8 core cycle after a core edge; -1 draws it
+  bool verbose = false;
+  int rand_reset = 2;  // Verilator initial values: 0 zeros, 2 random
+  bool assertions = true;
+};
+
+// Raised when a test runs out of time or cannot go on
+struct TestAbort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// Random timing of the AXI4-Lite master
+struct AxiTiming {
+  int max_valid_delay = 3;  // cycles before AW, W or AR is raised
+  double ready_prob = 0.6;  // chance of bready or rready in a cycle
+  bool serial = true;       // start an access only when the previous one is done
+};
+
+// One AXI4-Lite access and its outcome
+struct Access {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint8_t strb = 0xF;
+
+  // Design side
+  bool done = false;
+  bool aborted = false;
+  bool slverr = false;
+  uint32_t rdata = 0;
+  uint64_t issue_cycle = 0;
+  uint64_t response_cycle = 0;
+
+  // Model side
+  bool compared = false;
+  bool model_okay = true;
+  uint32_t model_data = 0;
+  std::vector<std::pair<bool, uint32_t>> candidates;  // reads: values before nearby strobes
+};
+using AccessPtr = std::shared_ptr<Access>;
+
+class Harness {
+ public:
+  explicit Harness(const Options &options);
+  ~Harness();
+  Harness(const Harness &) = delete;
+  Harness &operator=(const Harness &) = delete;
+
+  // Time
+  void step();  // one core cycle
+  void run_cycles(uint64_t cycles);
+  void run_samples(uint64_t samples);
+  void run_until_sample(uint64_t index);
+  void run_until(const std::function<bool()> &done, uint64_t max_cycles, const char *what);
+  uint64_t cycle() const { return cycle_; }
+  uint64_t sample() const { return last_index_; }  // index of the last strobe seen
+  bool strobe_seen() const { return strobes_since_reset_ > 0; }
+
+  // Resets
+  void power_on();  // both domains through reset, up to the first strobe
+  void set_core_reset(bool asserted);
+  void set_adc_reset(bool asserted);
+  bool in_core_reset() const { return core_reset_; }
+
+  // Host accesses; every response is compared with the model
+  AccessPtr post_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  AccessPtr post_read(uint32_t addr);
+  void wait(const AccessPtr &access, uint64_t max_cycles = 20000);
+  bool write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);  // true on OKAY
+  uint32_t read(uint32_t addr, bool *okay = nullptr);
+  void wait_host_idle(uint64_t max_cycles = 100000);
+  void cancel_queued();  // drop accesses that have not started
+  AxiTiming &axi_timing() { return timing_; }
+
+  // Reference model, a few cycles behind the design
+  cg::Model &model() { return model_; }
+  void sync_model();  // apply every event seen so far
+
+  // Dumps compared with the model, per channel
+  const std::vector<cg::DumpRecord> &dump_log(int channel) const { return dump_log_[channel]; }
+  uint64_t dumps_matched(int channel) const { return matched_[channel]; }
+  uint64_t dumps_matched_total() const;
+  void clear_dump_log();
+
+  // Drain the pipelines and run the closing checks
+  void finish();
+
+  // Checks and messages
+  void check(bool condition, const char *format, ...) __attribute__((format(printf, 3, 4)));
+  void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  void info(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  int errors() const;
+
+  // Stimulus
+  Synth &synth() { return synth_; }
+  std::mt19937_64 &rng() { return rng_; }
+  uint64_t synth_index_of(uint64_t sample) const;  // ADC sample behind a strobe index
+
+  // Pins
+  bool irq() const;
+  uint32_t agc_gain() const;
+  uint64_t adc_cycles() const { return adc_edges_; }
+
+  double wall_seconds() const;
+
+ private:
+  struct AdcSample {
+    uint64_t k;
+    int8_t i;
+    int8_t q;
+  };
+
+  struct StrobeSeen {
+    uint64_t index;
+    bool epoch;
+    int8_t i;  // requantized rails
+    int8_t q;
+  };
+
+  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap };
+
+  struct Event {
+    EventKind kind;
+    uint64_t cycle;
+    StrobeSeen strobe{};
+    bool resolved = false;
+    AdcSample adc{};
+    AccessPtr access;
+  };
+
+  struct Sampled;
+
+  // Simulation steps
+  void eval();
+  void sample_outputs(Sampled &s) const;
+  void core_edge();
+  void adc_rising();
+  void drive_axi();
+  void drive_memory();
+
+  // Monitors
+  void on_axi(const Sampled &s);
+  void on_memory(const Sampled &s);
+  void on_strobe(const Sampled &s);
+  void on_dump(const Sampled &s);
+  void check_gap();
+  void trim_adc_queue();
+
+  // Model side
+  void process_events(bool force);
+  void apply_strobe(Event &event);
+  void apply_access(Event &event);
+  void resync(bool force);
+  void match_dumps(int channel);
+  void compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref);
+  void drop_pending_host();
+
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_top> top_;
+  cg::Model model_;
+  Synth synth_;
+  std::mt19937_64 rng_;
+
+  // Clocks in 1/8 core cycle
+  uint64_t tick_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t adc_edges_ = 0;
+  int adc_phase_ = 0;
+  bool core_reset_ = true;
+  bool adc_reset_ = true;
+
+  // ADC stream
+  std::deque<AdcSample> adc_queue_;
+  AdcSample pins_{};
+  bool resync_ = false;
+  size_t resync_count_ = 0;
+  bool stream_known_ = false;
+  int64_t stream_offset_ = 0;  // synth index minus strobe index
+
+  // Strobes
+  uint64_t last_index_ = 0;
+  uint64_t last_strobe_cycle_ = 0;
+  uint64_t strobes_since_reset_ = 0;
+  bool gap_raised_ = false;
+
+  // Host master
+  AxiTiming timing_;
+  std::deque<AccessPtr> host_queue_;
+  AccessPtr write_op_, read_op_;
+  int aw_delay_ = 0, w_delay_ = 0, ar_delay_ = 0;
+  bool aw_done_ = false, w_done_ = false, ar_done_ = false;
+  bool b_seen_ = false, r_seen_ = false;
+  bool awvalid_ = false, wvalid_ = false, arvalid_ = false, bready_ = false, rready_ = false;
+  std::vector<AccessPtr> outstanding_;
+
+  // Memory responder
+  std::deque<uint32_t> mem_bids_;
+  int mem_beats_ = 0;
+  bool m_awready_ = false, m_wready_ = false, m_bvalid_ = false;
+  uint32_t m_bid_ = 0;
+
+  // Model events
+  std::deque<Event> events_;
+  static constexpr uint64_t kReadWindow = 24;   // cycles a read may lag a strobe
+  static constexpr uint64_t kDumpLag = 600;     // samples a dump may take to the probe
+
+  // Dumps
+  std::array<std::deque<cg::DumpRecord>, cg::kNumChannels> model_dumps_;
+  std::array<std::deque<cg::DumpRecord>, cg::kNumChannels> dut_dumps_;
+  std::array<std::vector<cg::DumpRecord>, cg::kNumChannels> dump_log_;
+  std::array<uint64_t, cg::kNumChannels> matched_{};
+  int dump_diffs_reported_ = 0;
+
+  // Result
+  int errors_ = 0;
+  uint64_t next_progress_ = 0;
+  double start_time_ = 0.0;
+};
+
+}  // namespace tb

@@ -1,0 +1,93 @@
+// Register map seen by the testbench
+
+#pragma once
+
+#include <cstdint>
+
+namespace tb::reg {
+
+// Global
+constexpr uint32_t kId = 0x00000;
+constexpr uint32_t kVersion = 0x00004;
+constexpr uint32_t kConfig = 0x00008;
+constexpr uint32_t kIrqStatus = 0x00010;
+constexpr uint32_t kIrqEnable = 0x00014;
+
+// Timebase and measurements
+constexpr uint32_t kSampleLo = 0x00100;
+constexpr uint32_t kSampleHi = 0x00104;
+constexpr uint32_t kEpochPeriod = 0x00108;
+constexpr uint32_t kEpochNextLo = 0x0010C;
+constexpr uint32_t kEpochNextHi = 0x00110;
+constexpr uint32_t kEpochCtrl = 0x00114;
+constexpr uint32_t kMeasStatus = 0x00118;
+constexpr uint32_t kMeasRelease = 0x0011C;
+constexpr uint32_t kMeasSampleLo = 0x00120;
+constexpr uint32_t kMeasSampleHi = 0x00124;
+constexpr uint32_t kEpochDrops = 0x00128;
+
+// Front end
+constexpr uint32_t kFeCtrl = 0x00200;
+constexpr uint32_t kFeStatus = 0x00204;
+constexpr uint32_t kFeGain = 0x00208;
+
+// Channel block offsets
+constexpr uint32_t kSetReplica = 0x00;
+constexpr uint32_t kSetMaskLo = 0x04;
+constexpr uint32_t kSetMaskHi = 0x08;
+constexpr uint32_t kSetTaps = 0x0C;
+constexpr uint32_t kSetTaps6 = 0x10;
+constexpr uint32_t kSetWeights = 0x14;
+constexpr uint32_t kSetTlp = 0x18;
+constexpr uint32_t kSetCommit = 0x1C;
+constexpr uint32_t kCmdApply = 0x20;
+constexpr uint32_t kCmdCarrFreq = 0x24;
+constexpr uint32_t kCmdCodeFreq = 0x28;
+constexpr uint32_t kCmdCarrPhase = 0x2C;
+constexpr uint32_t kCmdCodeFrac = 0x30;
+constexpr uint32_t kCmdCodePos = 0x34;
+constexpr uint32_t kCmdCodeStep = 0x38;
+constexpr uint32_t kCmdOverlay = 0x3C;
+constexpr uint32_t kCmdPeriod = 0x40;
+constexpr uint32_t kCmdDump = 0x44;
+constexpr uint32_t kCmdIssue = 0x48;
+constexpr uint32_t kChStatus = 0x50;
+constexpr uint32_t kChFlags = 0x54;
+constexpr uint32_t kChCarrFreq = 0x58;
+constexpr uint32_t kChCodeFreq = 0x5C;
+constexpr uint32_t kMeasPeriod = 0x60;
+constexpr uint32_t kMeasChip = 0x64;
+constexpr uint32_t kMeasCodeFrac = 0x68;
+constexpr uint32_t kMeasCycles = 0x6C;
+constexpr uint32_t kMeasCarrFrac = 0x70;
+constexpr uint32_t kMeasState = 0x74;
+constexpr uint32_t kActBase = 0x80;
+
+// Code memory offsets
+constexpr uint32_t kCodePilot = 0x000;
+constexpr uint32_t kCodeData = 0x800;
+constexpr uint32_t kCodeOverlay = 0xE00;
+
+// Command kinds
+constexpr uint32_t kCmdHandoff = 1;
+constexpr uint32_t kCmdNco = 2;
+constexpr uint32_t kCmdStop = 3;
+
+// IRQ_STATUS bits
+constexpr uint32_t kIrqSampleGap = 1u << 0;
+constexpr uint32_t kIrqFifoOverflow = 1u << 1;
+constexpr uint32_t kIrqDumpOverrun = 1u << 2;
+constexpr uint32_t kIrqLateUpdate = 1u << 3;
+constexpr uint32_t kIrqUpdateOverrun = 1u << 4;
+constexpr uint32_t kIrqMeasReady = 1u << 5;
+constexpr uint32_t kIrqEpochDrop = 1u << 6;
+
+inline uint32_t channel(int ch) {
+  return 0x10000u + 0x1000u * static_cast<uint32_t>(ch / 10) + 0x100u * static_cast<uint32_t>(ch % 10);
+}
+
+inline uint32_t code_mem(int ch) {
+  return 0x80000u + 0x10000u * static_cast<uint32_t>(ch / 10) + 0x1000u * static_cast<uint32_t>(ch % 10);
+}
+
+}  // namespace tb::reg

@@ -1,0 +1,116 @@
+// Signal synthesizer
+
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+namespace tb {
+
+constexpr double kSampleRate = 40.92e6;
+constexpr double kChipRate = 1.023e6;
+constexpr double kCarrierL1 = 1575.42e6;
+constexpr int kChipsPerMs = 1023;
+
+enum class SignalKind {
+  kGalileoE1,  // CBOC('-') pilot E1-C and CBOC('+') data E1-B
+  kGpsL1c,     // TMBOC pilot and BOC(1,1) data
+};
+
+// One satellite: codes, dynamics and power
+struct Satellite {
+  SignalKind kind = SignalKind::kGalileoE1;
+  int code_ms = 4;
+  std::vector<uint8_t> pilot_code;  // one bit per chip, 1 means chip -1
+  std::vector<uint8_t> data_code;
+  std::vector<uint8_t> overlay;     // one bit per code period
+  std::vector<uint8_t> symbols;     // data symbol per code period, cycled
+  uint64_t mask = 0;                // 33-bit TMBOC position mask
+
+  double cn0_dbhz = 45.0;
+  double doppler_hz = 0.0;
+  double code_phase_chips = 0.0;    // chip position at synth sample 0
+  double carrier_phase_cycles = 0.0;
+  uint32_t first_period = 0;        // code period count at synth sample 0
+
+  // Reflected path
+  double echo_delay_chips = 0.0;
+  double echo_amplitude = 0.0;      // relative to the direct path
+  double echo_phase_cycles = 0.0;
+
+  bool enabled = true;
+
+  int code_length() const { return kChipsPerMs * code_ms; }
+  double code_rate() const { return kChipRate * (1.0 + doppler_hz / kCarrierL1); }
+
+  // Prompt position at a synth sample: whole chips since the start of
+  // period first_period, and the chip fraction
+  double chips_at(uint64_t k) const;
+};
+
+struct Interferer {
+  double freq_hz = 0.0;
+  double amplitude = 0.0;  // in ADC LSB
+  double phase_cycles = 0.0;
+};
+
+// Code position in the terms of a handoff command
+struct HandoffPosition {
+  uint32_t code_frac = 0;
+  uint16_t chip_in_ms = 0;
+  uint8_t ms_in_code = 0;
+  uint32_t period = 0;
+  uint16_t overlay_index = 0;
+  uint32_t carr_phase = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_freq = 0;
+};
+
+class Synth {
+ public:
+  explicit Synth(uint64_t seed);
+
+  // Add a satellite with seeded random codes; returns its index
+  int add_satellite(SignalKind kind, int code_ms, int overlay_len);
+  Satellite &sat(int index) { return sats_[index]; }
+  int num_satellites() const { return static_cast<int>(sats_.size()); }
+
+  void add_interferer(const Interferer &cw) { cws_.push_back(cw); }
+  std::vector<Interferer> &interferers() { return cws_; }
+
+  // Thermal noise per rail in ADC LSB; it also scales the signal amplitude
+  // for the set C/N0, so the noise can be switched off on its own
+  void set_noise_sigma(double sigma) { noise_sigma_ = sigma; }
+  double noise_sigma() const { return noise_sigma_; }
+  void set_noise_enabled(bool on) { noise_on_ = on; }
+
+  // Next ADC sample, 8-bit two's complement on each rail
+  void next(int8_t &adc_i, int8_t &adc_q);
+  uint64_t index() const { return index_; }
+
+  // Command words that put a channel on a satellite at a given synth sample
+  HandoffPosition position_at(int sat_index, uint64_t k) const;
+
+  // Code memory words (bit j of word w is chip 32 w + j)
+  static std::vector<uint32_t> pack(const std::vector<uint8_t> &bits);
+
+  std::mt19937_64 &rng() { return rng_; }
+
+ private:
+  double composite(const Satellite &sat, double chips) const;
+
+  std::mt19937_64 rng_;
+  std::mt19937_64 noise_rng_;
+  std::normal_distribution<double> gauss_{0.0, 1.0};
+  std::vector<Satellite> sats_;
+  std::vector<Interferer> cws_;
+  double noise_sigma_ = 20.0;
+  bool noise_on_ = true;
+  uint64_t index_ = 0;
+};
+
+// Galileo pilot, L1C pilot: standard TMBOC positions 0, 4, 6 and 29 of 33
+constexpr uint64_t kTmbocMask = (1ull << 0) | (1ull << 4) | (1ull << 6) | (1ull << 29);
+
+}  // namespace tb

@@ -1,0 +1,243 @@
+// Top-level testbench wrapper
+
+module tb_top
+  import cg_pkg::*;
+(
+    input  logic                         clk_adc,
+    input  logic                         rst_adc_n,
+    input  logic                         clk_core,
+    input  logic                         rst_core_n,
+    input  logic [          AdcBits-1:0] adc_i,
+    input  logic [          AdcBits-1:0] adc_q,
+    output logic [         GainBits-1:0] agc_gain,
+    output logic                         pps_out,
+    input  logic [                  1:0] event_in,
+    output logic                         irq,
+
+    // Host slave
+    input  logic [    HostAddrWidth-1:0] s_awaddr,
+    input  logic [                  2:0] s_awprot,
+    input  logic                         s_awvalid,
+    output logic                         s_awready,
+    input  logic [    HostDataWidth-1:0] s_wdata,
+    input  logic [  HostDataWidth/8-1:0] s_wstrb,
+    input  logic                         s_wvalid,
+    output logic                         s_wready,
+    output logic [                  1:0] s_bresp,
+    output logic                         s_bvalid,
+    input  logic                         s_bready,
+    input  logic [    HostAddrWidth-1:0] s_araddr,
+    input  logic [                  2:0] s_arprot,
+    input  logic                         s_arvalid,
+    output logic                         s_arready,
+    output logic [    HostDataWidth-1:0] s_rdata,
+    output logic [                  1:0] s_rresp,
+    output logic                         s_rvalid,
+    input  logic                         s_rready,
+
+    // Memory master
+    output logic [       MemIdWidth-1:0] m_awid,
+    output logic [     MemAddrWidth-1:0] m_awaddr,
+    output logic [                  7:0] m_awlen,
+    output logic [                  2:0] m_awsize,
+    output logic [                  1:0] m_awburst,
+    output logic                         m_awvalid,
+    input  logic                         m_awready,
+    output logic [     MemDataWidth-1:0] m_wdata,
+    output logic [   MemDataWidth/8-1:0] m_wstrb,
+    output logic                         m_wlast,
+    output logic                         m_wvalid,
+    input  logic                         m_wready,
+    input  logic [       MemIdWidth-1:0] m_bid,
+    input  logic [                  1:0] m_bresp,
+    input  logic                         m_bvalid,
+    output logic                         m_bready,
+
+    // Sample strobe probe
+    output logic                         strobe_valid,
+    output logic [      SampleWidth-1:0] strobe_index,
+    output logic                         strobe_epoch,
+    output logic [       SampleBits-1:0] strobe_i,
+    output logic [       SampleBits-1:0] strobe_q,
+
+    // Dump stream probe
+    output logic                         dump_valid,
+    output logic                         dump_ready,
+    output logic [     ChannelWidth-1:0] dump_channel,
+    output logic [      SampleWidth-1:0] dump_sample,
+    output logic [                 31:0] dump_period_count,
+    output logic [    MsInCodeWidth-1:0] dump_ms_in_code,
+    output logic [OverlayIndexWidth-1:0] dump_overlay_index,
+    output logic [                 31:0] dump_carr_freq,
+    output logic [                 31:0] dump_code_freq,
+    output logic [                  1:0] dump_pilot_sel,
+    output logic                         dump_b6_blank,
+    output logic                         dump_b6_invert,
+    output logic [    MsInCodeWidth-1:0] dump_code_ms,
+    output logic [  OverlayLenWidth-1:0] dump_overlay_len,
+    output logic [          MaskLen-1:0] dump_mask,
+    output logic [ 6*TapOffsetWidth-1:0] dump_offsets,
+    output logic [      WeightWidth-1:0] dump_rho,
+    output logic [      WeightWidth-1:0] dump_beta,
+    output logic [     TlpModeWidth-1:0] dump_tlp_mode,
+    output logic                         dump_coef_bank,
+    output logic [      DumpMsWidth-1:0] dump_dump_ms,
+    output logic                         dump_overlay_wipe,
+    output logic                         dump_saturated,
+    output logic                         dump_restart,
+    output logic [      CmdSeqWidth-1:0] dump_cmd_seq,
+    output logic [ NumTaps*AccWidth-1:0] dump_acc_i,
+    output logic [ NumTaps*AccWidth-1:0] dump_acc_q
+);
+
+  cg_axil_req_t   s_axil_req;
+  cg_axil_rsp_t   s_axil_rsp;
+  cg_axi_wr_req_t m_axi_req;
+  cg_axi_wr_rsp_t m_axi_rsp;
+
+  // Pack the host request
+  always_comb begin
+    s_axil_req         = '0;
+    s_axil_req.awaddr  = s_awaddr;
+    s_axil_req.awprot  = s_awprot;
+    s_axil_req.awvalid = s_awvalid;
+    s_axil_req.wdata   = s_wdata;
+    s_axil_req.wstrb   = s_wstrb;
+    s_axil_req.wvalid  = s_wvalid;
+    s_axil_req.bready  = s_bready;
+    s_axil_req.araddr  = s_araddr;
+    s_axil_req.arprot  = s_arprot;
+    s_axil_req.arvalid = s_arvalid;
+    s_axil_req.rready  = s_rready;
+  end
+
+  assign s_awready = s_axil_rsp.awready;
+  assign s_wready  = s_axil_rsp.wready;
+  assign s_bresp   = s_axil_rsp.bresp;
+  assign s_bvalid  = s_axil_rsp.bvalid;
+  assign s_arready = s_axil_rsp.arready;
+  assign s_rdata   = s_axil_rsp.rdata;
+  assign s_rresp   = s_axil_rsp.rresp;
+  assign s_rvalid  = s_axil_rsp.rvalid;
+
+  // Pack the memory response
+  always_comb begin
+    m_axi_rsp         = '0;
+    m_axi_rsp.awready = m_awready;
+    m_axi_rsp.wready  = m_wready;
+    m_axi_rsp.bid     = m_bid;
+    m_axi_rsp.bresp   = m_bresp;
+    m_axi_rsp.bvalid  = m_bvalid;
+  end
+
+  assign m_awid    = m_axi_req.awid;
+  assign m_awaddr  = m_axi_req.awaddr;
+  assign m_awlen   = m_axi_req.awlen;
+  assign m_awsize  = m_axi_req.awsize;
+  assign m_awburst = m_axi_req.awburst;
+  assign m_awvalid = m_axi_req.awvalid;
+  assign m_wdata   = m_axi_req.wdata;
+  assign m_wstrb   = m_axi_req.wstrb;
+  assign m_wlast   = m_axi_req.wlast;
+  assign m_wvalid  = m_axi_req.wvalid;
+  assign m_bready  = m_axi_req.bready;
+
+  cg_top dut (
+      .clk_adc   (clk_adc),
+      .rst_adc_n (rst_adc_n),
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .adc_i     (adc_i),
+      .adc_q     (adc_q),
+      .agc_gain  (agc_gain),
+      .pps_out   (pps_out),
+      .event_in  (event_in),
+      .s_axil_req(s_axil_req),
+      .s_axil_rsp(s_axil_rsp),
+      .m_axi_req (m_axi_req),
+      .m_axi_rsp (m_axi_rsp),
+      .irq       (irq)
+  );
+
+  // Observation points
+  cg_strobe_t strobe;
+  cg_dump_t   dump;
+
+  assign strobe     = dut.strobe;
+  assign dump       = dut.dump_out;
+  assign dump_valid = dut.dump_out_valid;
+  assign dump_ready = dut.dump_out_ready;
+
+  assign strobe_valid = strobe.valid;
+  assign strobe_index = strobe.index;
+  assign strobe_epoch = strobe.epoch;
+  assign strobe_i     = strobe.i;
+  assign strobe_q     = strobe.q;
+
+  // Flatten the dump record
+  assign dump_channel       = dump.channel;
+  assign dump_sample        = dump.sample;
+  assign dump_period_count  = dump.period_count;
+  assign dump_ms_in_code    = dump.ms_in_code;
+  assign dump_overlay_index = dump.overlay_index;
+  assign dump_carr_freq     = dump.carr_freq;
+  assign dump_code_freq     = dump.code_freq;
+  assign dump_pilot_sel     = dump.settings.pilot_sel;
+  assign dump_b6_blank      = dump.settings.b6_blank;
+  assign dump_b6_invert     = dump.settings.b6_invert;
+  assign dump_code_ms       = dump.settings.code_ms;
+  assign dump_overlay_len   = dump.settings.overlay_len;
+  assign dump_mask          = dump.settings.mask;
+  assign dump_offsets       = {
+    dump.settings.off_l6,
+    dump.settings.off_e6,
+    dump.settings.off_vl,
+    dump.settings.off_l,
+    dump.settings.off_e,
+    dump.settings.off_ve
+  };
+  assign dump_rho           = dump.settings.rho;
+  assign dump_beta          = dump.settings.beta;
+  assign dump_tlp_mode      = dump.settings.tlp_mode;
+  assign dump_coef_bank     = dump.settings.coef_bank;
+  assign dump_dump_ms       = dump.dump_ms;
+  assign dump_overlay_wipe  = dump.overlay_wipe;
+  assign dump_saturated     = dump.saturated;
+  assign dump_restart       = dump.restart;
+  assign dump_cmd_seq       = dump.cmd_seq;
+
+  for (genvar tap = 0; tap < NumTaps; tap++) begin : g_tap
+    assign dump_acc_i[tap*AccWidth+:AccWidth] = dump.acc[tap].i;
+    assign dump_acc_q[tap*AccWidth+:AccWidth] = dump.acc[tap].q;
+  end
+
+  // Host slave holds its responses
+  a_bvalid_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    s_bvalid && !s_bready |=> s_bvalid && $stable(s_bresp));
+
+  a_rvalid_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    s_rvalid && !s_rready |=> s_rvalid && $stable(s_rdata) && $stable(s_rresp));
+
+  // Both AXI ports are quiet in core reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk_core)
+    !rst_core_n |-> !s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid
+                    && !m_awvalid && !m_wvalid);
+
+  // Dump stream holds a record until it is taken
+  a_dump_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    dump_valid && !dump_ready |=> dump_valid && $stable(dump));
+
+  // Responses are OKAY or SLVERR
+  a_bresp_legal :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    s_bvalid |-> s_bresp == AxiRespOkay || s_bresp == AxiRespSlvErr);
+
+  a_rresp_legal :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    s_rvalid |-> s_rresp == AxiRespOkay || s_rresp == AxiRespSlvErr);
+
+endmodule

@@ -1,0 +1,31 @@
+// Test table
+
+#include "tests.h"
+
+namespace tb {
+
+const std::vector<TestCase> &test_table() {
+  static const std::vector<TestCase> table = {
+      {"reg_smoke", test_reg_smoke, 3'000'000},
+      {"open_loop_one", test_open_loop_one, 12'000'000},
+      {"open_loop_all40", test_open_loop_all40, 20'000'000},
+      {"replica_kinds", test_replica_kinds, 30'000'000},
+      {"code_lengths", test_code_lengths, 20'000'000},
+      {"dump_periods", test_dump_periods, 30'000'000},
+      {"overlay", test_overlay, 30'000'000},
+      {"code_step_minus2", test_code_step_minus2, 15'000'000},
+      {"cmd_on_epoch", test_cmd_on_epoch, 15'000'000},
+      {"accum_saturation", test_accum_saturation, 25'000'000},
+      {"code_load_while_running", test_code_load_while_running, 20'000'000},
+      {"reset_adc_mid", test_reset_adc_mid, 12'000'000},
+      {"reset_core_mid", test_reset_core_mid, 12'000'000},
+      {"axil_random", test_axil_random, 5'000'000},
+      {"handoff_running", test_handoff_running, 15'000'000},
+      {"cmd_apply_passed", test_cmd_apply_passed, 5'000'000},
+      {"commit_protocol", test_commit_protocol, 15'000'000},
+      {"handoff_new_length", test_handoff_new_length, 20'000'000},
+  };
+  return table;
+}
+
+}  // namespace tb

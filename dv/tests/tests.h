@@ -1,0 +1,48 @@
+// Top-level test cases
+
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "harness.h"
+
+namespace tb {
+
+using TestFunction = void (*)(Harness &);
+
+struct TestCase {
+  const char *name;
+  TestFunction run;
+  uint64_t watchdog_cycles;
+};
+
+const std::vector<TestCase> &test_table();
+
+// Registers and host port
+void test_reg_smoke(Harness &h);
+void test_axil_random(Harness &h);
+
+// Open-loop tracking
+void test_open_loop_one(Harness &h);
+void test_open_loop_all40(Harness &h);
+void test_replica_kinds(Harness &h);
+void test_code_lengths(Harness &h);
+void test_dump_periods(Harness &h);
+void test_overlay(Harness &h);
+void test_code_step_minus2(Harness &h);
+void test_cmd_on_epoch(Harness &h);
+void test_accum_saturation(Harness &h);
+void test_code_load_while_running(Harness &h);
+
+// Resets in traffic
+void test_reset_adc_mid(Harness &h);
+void test_reset_core_mid(Harness &h);
+
+// Cases from the design review
+void test_handoff_running(Harness &h);
+void test_cmd_apply_passed(Harness &h);
+void test_commit_protocol(Harness &h);
+void test_handoff_new_length(Harness &h);
+
+}  // namespace tb

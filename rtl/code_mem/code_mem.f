@@ -1,0 +1,1 @@
+rtl/code_mem/cg_code_mem.sv

@@ -1,0 +1,3 @@
+rtl/frontend/cg_fe_pacer.sv
+rtl/frontend/cg_fe_requant.sv
+rtl/frontend/cg_frontend.sv

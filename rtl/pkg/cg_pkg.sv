@@ -1,0 +1,356 @@
+// Chlef-GNSS package
+
+package cg_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned num_engines;
+    int unsigned slots_per_engine;
+    int unsigned acc_width;
+    int unsigned update_delay;
+    int unsigned host_lead;
+    int unsigned handoff_refill;
+    int unsigned sample_fifo_depth;
+    int unsigned pacer_interval;
+    int unsigned gap_cycles;
+    int unsigned code_words;
+    int unsigned overlay_words;
+    int unsigned code_macros;
+    int unsigned macro_depth;
+    int unsigned macro_width;
+    int unsigned max_dump_ms;
+    int unsigned max_code_ms;
+    int unsigned max_overlay_len;
+    int unsigned max_tap_offset;
+  } cg_cfg_t;
+
+  localparam cg_cfg_t CG_CFG = '{
+      num_engines: 4,
+      slots_per_engine: 10,
+      acc_width: 26,
+      update_delay: 512,
+      host_lead: 64,
+      handoff_refill: 32,
+      sample_fifo_depth: 16,
+      pacer_interval: 10,
+      gap_cycles: 32,
+      code_words: 320,
+      overlay_words: 64,
+      code_macros: 4,
+      macro_depth: 2048,
+      macro_width: 39,
+      max_dump_ms: 20,
+      max_code_ms: 10,
+      max_overlay_len: 2048,
+      max_tap_offset: 96
+  };
+
+  // Derived sizes
+  // Some sizes serve only the units that are not built yet, so unused
+  // package parameters are waived here.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int NumEngines = CG_CFG.num_engines;
+  localparam int NumSlots = CG_CFG.slots_per_engine;
+  localparam int NumChannels = NumEngines * NumSlots;
+  localparam int AccWidth = CG_CFG.acc_width;
+  localparam int NumTaps = 9;
+  localparam int ChipsPerMs = 1023;
+  localparam int MaskLen = 33;
+
+  localparam int SlotWidth = $clog2(NumSlots);
+  localparam int EngineWidth = $clog2(NumEngines);
+  localparam int ChannelWidth = $clog2(NumChannels);
+  localparam int ChipWidth = 14;
+  localparam int ChipInMsWidth = 10;
+  localparam int MsInCodeWidth = 4;
+  localparam int Mod33Width = 6;
+  localparam int OverlayIndexWidth = 11;
+  localparam int OverlayLenWidth = 12;
+  localparam int CodeWordWidth = 9;
+  localparam int OverlayWordWidth = 6;
+  localparam int DumpMsWidth = 5;
+  localparam int SampleWidth = 64;
+  localparam int ApplyWidth = 32;
+  localparam int CmdSeqWidth = 4;
+  localparam int StateWidth = 4;
+  localparam int LockWidth = 2;
+  localparam int Cn0Width = 8;
+  localparam int TapOffsetWidth = 8;
+  localparam int WeightWidth = 16;
+  localparam int TlpModeWidth = 8;
+  localparam int SampleBits = 4;
+  localparam int AdcBits = 8;
+  localparam int GainBits = 6;
+  localparam int RepLatency = 3;
+  localparam int IrqBits = 7;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Bus widths
+  localparam int HostAddrWidth = 20;
+  localparam int HostDataWidth = 32;
+  localparam int MemAddrWidth = 40;
+  localparam int MemDataWidth = 64;
+  localparam int MemIdWidth = 4;
+
+  // Tap order in the dump record
+  typedef enum logic [3:0] {
+    TAP_VE = 4'd0,
+    TAP_E  = 4'd1,
+    TAP_P  = 4'd2,
+    TAP_L  = 4'd3,
+    TAP_VL = 4'd4,
+    TAP_E6 = 4'd5,
+    TAP_P6 = 4'd6,
+    TAP_L6 = 4'd7,
+    TAP_DP = 4'd8
+  } cg_tap_e;
+
+  // Pilot replica selection
+  typedef enum logic [1:0] {
+    PILOT_BOC11       = 2'd0,
+    PILOT_BOC61       = 2'd1,
+    PILOT_BOC11_BLANK = 2'd2,
+    PILOT_BOC61_BLANK = 2'd3
+  } cg_pilot_sel_e;
+
+  // Host command kinds
+  typedef enum logic [1:0] {
+    CMD_NONE    = 2'd0,
+    CMD_HANDOFF = 2'd1,
+    CMD_NCO     = 2'd2,
+    CMD_STOP    = 2'd3
+  } cg_cmd_kind_e;
+
+  // Channel states carried by updates
+  typedef enum logic [3:0] {
+    CH_IDLE     = 4'd0,
+    CH_WAIT     = 4'd1,
+    CH_PULL_IN  = 4'd2,
+    CH_OVERLAY  = 4'd3,
+    CH_LOCK     = 4'd4,
+    CH_REACQ    = 4'd5,
+    CH_LOST     = 4'd6
+  } cg_chan_state_e;
+
+  // AXI4-Lite host slave
+  typedef struct packed {
+    logic [HostAddrWidth-1:0] awaddr;
+    logic [2:0] awprot;
+    logic awvalid;
+    logic [HostDataWidth-1:0] wdata;
+    logic [HostDataWidth/8-1:0] wstrb;
+    logic wvalid;
+    logic bready;
+    logic [HostAddrWidth-1:0] araddr;
+    logic [2:0] arprot;
+    logic arvalid;
+    logic rready;
+  } cg_axil_req_t;
+
+  typedef struct packed {
+    logic awready;
+    logic wready;
+    logic [1:0] bresp;
+    logic bvalid;
+    logic arready;
+    logic [HostDataWidth-1:0] rdata;
+    logic [1:0] rresp;
+    logic rvalid;
+  } cg_axil_rsp_t;
+
+  // AXI4 write-only memory master
+  typedef struct packed {
+    logic [MemIdWidth-1:0] awid;
+    logic [MemAddrWidth-1:0] awaddr;
+    logic [7:0] awlen;
+    logic [2:0] awsize;
+    logic [1:0] awburst;
+    logic [3:0] awcache;
+    logic [2:0] awprot;
+    logic awvalid;
+    logic [MemDataWidth-1:0] wdata;
+    logic [MemDataWidth/8-1:0] wstrb;
+    logic wlast;
+    logic wvalid;
+    logic bready;
+  } cg_axi_wr_req_t;
+
+  typedef struct packed {
+    logic awready;
+    logic wready;
+    logic [MemIdWidth-1:0] bid;
+    logic [1:0] bresp;
+    logic bvalid;
+  } cg_axi_wr_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+  // Internal register bus
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [HostAddrWidth-1:0] addr;
+    logic [HostDataWidth-1:0] wdata;
+  } cg_reg_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic error;
+    logic [HostDataWidth-1:0] rdata;
+  } cg_reg_rsp_t;
+
+  // Requantized sample from the front end
+  typedef struct packed {
+    logic valid;
+    logic signed [SampleBits-1:0] i;
+    logic signed [SampleBits-1:0] q;
+  } cg_sample_t;
+
+  // Sample strobe from the timebase to the engines
+  typedef struct packed {
+    logic valid;
+    logic [SampleWidth-1:0] index;
+    logic epoch;
+    logic epoch_bank;
+    logic signed [SampleBits-1:0] i;
+    logic signed [SampleBits-1:0] q;
+  } cg_strobe_t;
+
+  // Shadowed per-channel settings
+  typedef struct packed {
+    logic [1:0] pilot_sel;
+    logic b6_blank;
+    logic b6_invert;
+    logic [MsInCodeWidth-1:0] code_ms;
+    logic [OverlayLenWidth-1:0] overlay_len;
+    logic [MaskLen-1:0] mask;
+    logic signed [TapOffsetWidth-1:0] off_ve;
+    logic signed [TapOffsetWidth-1:0] off_e;
+    logic signed [TapOffsetWidth-1:0] off_l;
+    logic signed [TapOffsetWidth-1:0] off_vl;
+    logic signed [TapOffsetWidth-1:0] off_e6;
+    logic signed [TapOffsetWidth-1:0] off_l6;
+    logic signed [WeightWidth-1:0] rho;
+    logic signed [WeightWidth-1:0] beta;
+    logic [TlpModeWidth-1:0] tlp_mode;
+    logic coef_bank;
+  } cg_settings_t;
+
+  // One complex accumulator
+  typedef struct packed {
+    logic signed [AccWidth-1:0] i;
+    logic signed [AccWidth-1:0] q;
+  } cg_acc_t;
+
+  // Dump record from an engine
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [SampleWidth-1:0] sample;
+    logic [31:0] period_count;
+    logic [MsInCodeWidth-1:0] ms_in_code;
+    logic [OverlayIndexWidth-1:0] overlay_index;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+    cg_settings_t settings;
+    logic [DumpMsWidth-1:0] dump_ms;
+    logic overlay_wipe;
+    logic saturated;
+    logic restart;
+    logic [CmdSeqWidth-1:0] cmd_seq;
+    cg_acc_t [NumTaps-1:0] acc;
+  } cg_dump_t;
+
+  // Loop update record to an engine
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [ApplyWidth-1:0] apply;
+    logic [CmdSeqWidth-1:0] cmd_seq;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+    logic signed [TapOffsetWidth-1:0] code_step;
+    logic signed [31:0] carr_step;
+    logic [DumpMsWidth-1:0] dump_ms;
+    logic overlay_wipe;
+    logic [StateWidth-1:0] state;
+    logic [LockWidth-1:0] lock;
+    logic [Cn0Width-1:0] cn0;
+  } cg_update_t;
+
+  // Measurement latch of one slot
+  typedef struct packed {
+    logic active;
+    logic [StateWidth-1:0] state;
+    logic [LockWidth-1:0] lock;
+    logic [Cn0Width-1:0] cn0;
+    logic [31:0] period_count;
+    logic [ChipWidth-1:0] chip;
+    logic [31:0] code_frac;
+    logic [31:0] carr_cycles;
+    logic [31:0] carr_frac;
+  } cg_meas_t;
+
+  // Engine to replica generator, one slot per cycle
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    logic load;
+    logic hold;
+    logic [ChipWidth-1:0] chip;
+    logic [Mod33Width-1:0] mod33;
+    logic [31:0] frac;
+    logic [OverlayIndexWidth-1:0] overlay_index;
+    logic overlay_wipe;
+    cg_settings_t settings;
+  } cg_rep_req_t;
+
+  // Replica value of one tap
+  typedef struct packed {
+    logic nonzero;
+    logic negative;
+  } cg_rep_val_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    cg_rep_val_t [NumTaps-1:0] tap;
+  } cg_rep_rsp_t;
+
+  // Code memory regions
+  typedef enum logic [1:0] {
+    REGION_PILOT   = 2'd0,
+    REGION_DATA    = 2'd1,
+    REGION_OVERLAY = 2'd2
+  } cg_region_e;
+
+  // Window refill request and data
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    logic [1:0] region;
+    logic [CodeWordWidth-1:0] word;
+    logic [3:0] tag;
+  } cg_refill_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    logic [3:0] tag;
+    logic [31:0] data;
+  } cg_refill_rsp_t;
+
+  // Acquisition read port of the code memory
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    logic [CodeWordWidth-1:0] word;
+  } cg_acq_rd_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic valid;
+    logic [31:0] data;
+  } cg_acq_rd_rsp_t;
+
+endpackage

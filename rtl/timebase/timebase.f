@@ -1,0 +1,1 @@
+rtl/timebase/cg_timebase.sv

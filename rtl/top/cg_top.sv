@@ -1,0 +1,276 @@
+// Chlef-GNSS top level
+
+module cg_top #(
+    parameter type axil_req_t = cg_pkg::cg_axil_req_t,
+    parameter type axil_rsp_t = cg_pkg::cg_axil_rsp_t,
+    parameter type axi_req_t  = cg_pkg::cg_axi_wr_req_t,
+    parameter type axi_rsp_t  = cg_pkg::cg_axi_wr_rsp_t
+) (
+    input  logic                             clk_adc,
+    input  logic                             rst_adc_n,
+    input  logic                             clk_core,
+    input  logic                             rst_core_n,
+    input  logic      [ cg_pkg::AdcBits-1:0] adc_i,
+    input  logic      [ cg_pkg::AdcBits-1:0] adc_q,
+    output logic      [cg_pkg::GainBits-1:0] agc_gain,
+    output logic                             pps_out,
+    input  logic      [                 1:0] event_in,
+    input  axil_req_t                        s_axil_req,
+    output axil_rsp_t                        s_axil_rsp,
+    output axi_req_t                         m_axi_req,
+    // Waive the write master's responses, which nothing issues a burst for yet.
+    // verilator lint_off UNUSEDSIGNAL
+    input  axi_rsp_t                         m_axi_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                             irq
+);
+
+  localparam int NumEngines = cg_pkg::NumEngines;
+  localparam int NumEvents = 2;
+  localparam int IrqBits = 7;
+
+  // Interrupt bits
+  localparam int IrqSampleGap = 0;
+  localparam int IrqFifoOverflow = 1;
+  localparam int IrqDumpOverrun = 2;
+  localparam int IrqLateUpdate = 3;
+  localparam int IrqUpdateOverrun = 4;
+  localparam int IrqMeasReady = 5;
+  localparam int IrqEpochDrop = 6;
+
+  typedef cg_pkg::cg_reg_req_t reg_req_t;
+  typedef cg_pkg::cg_reg_rsp_t reg_rsp_t;
+  typedef cg_pkg::cg_dump_t dump_t;
+  typedef cg_pkg::cg_update_t update_t;
+  typedef cg_pkg::cg_refill_req_t refill_req_t;
+  typedef cg_pkg::cg_refill_rsp_t refill_rsp_t;
+  typedef cg_pkg::cg_acq_rd_req_t acq_req_t;
+  typedef cg_pkg::cg_acq_rd_rsp_t acq_rsp_t;
+
+  // Synchronized resets
+  logic rst_adc_sync_n;
+  logic rst_core_sync_n;
+
+  // Sample path
+  cg_pkg::cg_sample_t sample;
+  cg_pkg::cg_strobe_t strobe;
+  logic [NumEvents-1:0] event_sync;
+
+  // Measurement banks
+  logic meas_bank;
+  logic meas_full;
+
+  // Register bus
+  reg_req_t tb_req;
+  reg_rsp_t tb_rsp;
+  reg_req_t fe_req;
+  reg_rsp_t fe_rsp;
+  reg_req_t [NumEngines-1:0] eng_req;
+  reg_rsp_t [NumEngines-1:0] eng_rsp;
+  reg_req_t [NumEngines-1:0] cm_req;
+  reg_rsp_t [NumEngines-1:0] cm_rsp;
+
+  // Engine streams
+  dump_t [NumEngines-1:0] engine_dump;
+  logic [NumEngines-1:0] engine_dump_valid;
+  logic [NumEngines-1:0] engine_dump_ready;
+  refill_req_t [NumEngines-1:0] refill_req;
+  refill_rsp_t [NumEngines-1:0] refill_rsp;
+
+  // Waive the streams that the tracking loops and acquisition will use, as they have no reader yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumEngines-1:0] update_ready;
+  acq_rsp_t [NumEngines-1:0] acq_rsp;
+  dump_t dump_out;
+  logic dump_out_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic dump_out_ready;
+
+  // Events
+  logic gap_evt;
+  logic overflow_evt;
+  logic meas_ready_evt;
+  logic epoch_drop_evt;
+  logic [NumEngines-1:0] dump_overrun;
+  logic [NumEngines-1:0] late_update;
+  logic [NumEngines-1:0] update_overrun;
+  logic [IrqBits-1:0] irq_evt;
+
+  // Release the resets
+  cg_reset_sync u_reset_adc (
+      .clk       (clk_adc),
+      .rst_n     (rst_adc_n),
+      .rst_sync_n(rst_adc_sync_n)
+  );
+
+  cg_reset_sync u_reset_core (
+      .clk       (clk_core),
+      .rst_n     (rst_core_n),
+      .rst_sync_n(rst_core_sync_n)
+  );
+
+  // Front end
+  cg_frontend #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_frontend (
+      .clk_adc       (clk_adc),
+      .rst_adc_n     (rst_adc_sync_n),
+      .adc_i         (adc_i),
+      .adc_q         (adc_q),
+      .agc_gain_o    (agc_gain),
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_sync_n),
+      .sample_o      (sample),
+      .reg_req_i     (fe_req),
+      .reg_rsp_o     (fe_rsp),
+      .gap_evt_o     (gap_evt),
+      .overflow_evt_o(overflow_evt)
+  );
+
+  // Synchronize the event marks
+  cg_sync_2ff #(
+      .Width(NumEvents)
+  ) u_event_sync (
+      .clk  (clk_core),
+      .rst_n(rst_core_sync_n),
+      .d_i  (event_in),
+      .q_o  (event_sync)
+  );
+
+  // Timebase
+  cg_timebase #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_timebase (
+      .clk             (clk_core),
+      .rst_n           (rst_core_sync_n),
+      .sample_i        (sample),
+      .strobe_o        (strobe),
+      .reg_req_i       (tb_req),
+      .reg_rsp_o       (tb_rsp),
+      .meas_bank_o     (meas_bank),
+      .meas_full_o     (meas_full),
+      .meas_ready_evt_o(meas_ready_evt),
+      .epoch_drop_evt_o(epoch_drop_evt),
+      .pps_o           (pps_out),
+      .event_i         (event_sync)
+  );
+
+  // Correlator engines and their code memories
+  for (genvar e = 0; e < NumEngines; e++) begin : gen_engine
+    cg_corr_engine #(
+        .EngineIndex (e),
+        .reg_req_t   (reg_req_t),
+        .reg_rsp_t   (reg_rsp_t),
+        .dump_t      (dump_t),
+        .update_t    (update_t),
+        .refill_req_t(refill_req_t),
+        .refill_rsp_t(refill_rsp_t)
+    ) u_engine (
+        .clk             (clk_core),
+        .rst_n           (rst_core_sync_n),
+        .strobe_i        (strobe),
+        .reg_req_i       (eng_req[e]),
+        .reg_rsp_o       (eng_rsp[e]),
+        .update_i        ('0),
+        .update_valid_i  (1'b0),
+        .update_ready_o  (update_ready[e]),
+        .dump_o          (engine_dump[e]),
+        .dump_valid_o    (engine_dump_valid[e]),
+        .dump_ready_i    (engine_dump_ready[e]),
+        .refill_req_o    (refill_req[e]),
+        .refill_rsp_i    (refill_rsp[e]),
+        .meas_bank_i     (meas_bank),
+        .meas_full_i     (meas_full),
+        .dump_overrun_o  (dump_overrun[e]),
+        .late_update_o   (late_update[e]),
+        .update_overrun_o(update_overrun[e])
+    );
+
+    cg_code_mem #(
+        .reg_req_t   (reg_req_t),
+        .reg_rsp_t   (reg_rsp_t),
+        .refill_req_t(refill_req_t),
+        .refill_rsp_t(refill_rsp_t),
+        .acq_req_t   (acq_req_t),
+        .acq_rsp_t   (acq_rsp_t)
+    ) u_code_mem (
+        .clk         (clk_core),
+        .rst_n       (rst_core_sync_n),
+        .refill_req_i(refill_req[e]),
+        .refill_rsp_o(refill_rsp[e]),
+        .acq_req_i   ('0),
+        .acq_rsp_o   (acq_rsp[e]),
+        .reg_req_i   (cm_req[e]),
+        .reg_rsp_o   (cm_rsp[e])
+    );
+  end
+
+  // Merge the engine dumps
+  cg_dump_arb #(
+      .dump_t(dump_t)
+  ) u_dump_arb (
+      .clk        (clk_core),
+      .rst_n      (rst_core_sync_n),
+      .in_i       (engine_dump),
+      .in_valid_i (engine_dump_valid),
+      .in_ready_o (engine_dump_ready),
+      .out_o      (dump_out),
+      .out_valid_o(dump_out_valid),
+      .out_ready_i(dump_out_ready)
+  );
+
+  // The tracking-loop processor will drain the dump stream. Until then every dump is taken.
+  assign dump_out_ready = 1'b1;
+
+  // Collect the interrupt events
+  always_comb begin
+    irq_evt                   = '0;
+    irq_evt[IrqSampleGap]     = gap_evt;
+    irq_evt[IrqFifoOverflow]  = overflow_evt;
+    irq_evt[IrqDumpOverrun]   = |dump_overrun;
+    irq_evt[IrqLateUpdate]    = |late_update;
+    irq_evt[IrqUpdateOverrun] = |update_overrun;
+    irq_evt[IrqMeasReady]     = meas_ready_evt;
+    irq_evt[IrqEpochDrop]     = epoch_drop_evt;
+  end
+
+  // Host interface
+  cg_host_if #(
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t),
+      .reg_req_t (reg_req_t),
+      .reg_rsp_t (reg_rsp_t)
+  ) u_host_if (
+      .clk         (clk_core),
+      .rst_n       (rst_core_sync_n),
+      .s_axil_req_i(s_axil_req),
+      .s_axil_rsp_o(s_axil_rsp),
+      .tb_req_o    (tb_req),
+      .tb_rsp_i    (tb_rsp),
+      .fe_req_o    (fe_req),
+      .fe_rsp_i    (fe_rsp),
+      .eng_req_o   (eng_req),
+      .eng_rsp_i   (eng_rsp),
+      .cm_req_o    (cm_req),
+      .cm_rsp_i    (cm_rsp),
+      .irq_evt_i   (irq_evt),
+      .irq_o       (irq)
+  );
+
+  // Keep the memory master idle
+  // The record writer will own this port. Until then bready stays high, as the specification asks.
+  always_comb begin
+    m_axi_req        = '0;
+    m_axi_req.bready = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  // Issue no memory write yet
+  assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
+                   !m_axi_req.awvalid && !m_axi_req.wvalid && m_axi_req.bready)
+  else $error("memory master active before the record writer exists");
+`endif
+
+endmodule

@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Draw mutant lines from the RTL and pick each one's fault
+#
+# Usage: scripts/mutants_draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# Half of the rows are drawn from control lines and half from datapath
+# lines. The table keeps every earlier row, so run this only to add rows.
+set -euo pipefail
+
+count=${1:?count}
+seed=${2:?seed}
+half=$((count / 2))
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# List candidate lines with an operator from the fixed list
+find rtl -name '*.sv' ! -name 'cg_pkg.sv' | sort | while read -r file; do
+  awk -v file="$file" '
+    /^[[:space:]]*\/\// { next }
+    /^[[:space:]]*(logic|wire|reg|bit|int|genvar|for)\>/ { next }
+    /assert|assume|cover|\$error|\$fatal|localparam|parameter|typedef|import|module|input|output|`/ { next }
+    /(==|!=|<=|>=|&&|\|\||[^<>=!]<[^<=]|[^-<>=]>[^>=]|[^+]\+[^+]|[^-]-[^->]|~|1'\''b[01])/ {
+      print file "\t" FNR "\t" $0
+    }' "$file"
+done > "$work/all.tsv"
+
+# Split control and datapath lines
+grep -P '\t.*(\bif\b|\bcase\b|valid|ready|state|pending|enable|_en\b|full|empty|busy|grant|req\b|ack)' "$work/all.tsv" > "$work/control.tsv" || true
+grep -v -P '\t.*(\bif\b|\bcase\b|valid|ready|state|pending|enable|_en\b|full|empty|busy|grant|req\b|ack)' "$work/all.tsv" > "$work/data.tsv" || true
+
+# Draw with a fixed random source
+yes "$seed" | head -c 65536 > "$work/random"
+shuf -n "$half" --random-source="$work/random" "$work/control.tsv" | sed 's/^/control\t/' > "$work/drawn.tsv"
+shuf -n "$((count - half))" --random-source="$work/random" "$work/data.tsv" | sed 's/^/datapath\t/' >> "$work/drawn.tsv"
+
+# Pick the first operator of the fixed list that the line holds
+python3 scripts/mutants_pick.py < "$work/drawn.tsv"

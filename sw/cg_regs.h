@@ -1,0 +1,277 @@
+/* Chlef-GNSS register map */
+
+#ifndef CG_REGS_H
+#define CG_REGS_H
+
+/* Build sizes */
+#define CG_NUM_ENGINES 4u
+#define CG_NUM_SLOTS 10u
+#define CG_NUM_CHANNELS 40u
+#define CG_UPDATE_DELAY 512u
+#define CG_CMD_LEAD_MIN 64u
+
+/* Block bases */
+#define CG_GLOBAL_BASE 0x00000u
+#define CG_TB_BASE 0x00100u
+#define CG_FE_BASE 0x00200u
+#define CG_CHAN_BASE 0x10000u
+#define CG_CHAN_ENGINE_STRIDE 0x1000u
+#define CG_CHAN_SLOT_STRIDE 0x100u
+#define CG_CODE_BASE 0x80000u
+#define CG_CODE_ENGINE_STRIDE 0x10000u
+#define CG_CODE_SLOT_STRIDE 0x1000u
+
+/* Channel placement */
+#define CG_ENGINE(c) ((unsigned)(c) / CG_NUM_SLOTS)
+#define CG_SLOT(c) ((unsigned)(c) % CG_NUM_SLOTS)
+
+/* Channel and code-memory addresses of channel c */
+#define CG_CHAN_ADDR(c) \
+  (CG_CHAN_BASE + CG_CHAN_ENGINE_STRIDE * CG_ENGINE(c) + CG_CHAN_SLOT_STRIDE * CG_SLOT(c))
+#define CG_CHAN_REG(c, off) (CG_CHAN_ADDR(c) + (off))
+#define CG_CODE_ADDR(c) \
+  (CG_CODE_BASE + CG_CODE_ENGINE_STRIDE * CG_ENGINE(c) + CG_CODE_SLOT_STRIDE * CG_SLOT(c))
+
+/* Global block */
+#define CG_ID 0x000u
+#define CG_VERSION 0x004u
+#define CG_CONFIG 0x008u
+#define CG_IRQ_STATUS 0x010u
+#define CG_IRQ_ENABLE 0x014u
+
+#define CG_ID_VALUE 0x43474E31u
+#define CG_VERSION_VALUE 0x00010000u
+
+#define CG_CONFIG_CHANNELS_SHIFT 0
+#define CG_CONFIG_CHANNELS_MASK 0x000000FFu
+#define CG_CONFIG_ENGINES_SHIFT 8
+#define CG_CONFIG_ENGINES_MASK 0x00000F00u
+#define CG_CONFIG_SLOTS_SHIFT 12
+#define CG_CONFIG_SLOTS_MASK 0x0000F000u
+#define CG_CONFIG_UPDATE_DELAY_SHIFT 16
+#define CG_CONFIG_UPDATE_DELAY_MASK 0xFFFF0000u
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define CG_IRQ_SAMPLE_GAP (1u << 0)
+#define CG_IRQ_FIFO_OVERFLOW (1u << 1)
+#define CG_IRQ_DUMP_OVERRUN (1u << 2)
+#define CG_IRQ_LATE_UPDATE (1u << 3)
+#define CG_IRQ_UPDATE_OVERRUN (1u << 4)
+#define CG_IRQ_MEAS_READY (1u << 5)
+#define CG_IRQ_EPOCH_DROP (1u << 6)
+#define CG_IRQ_ALL 0x0000007Fu
+
+/* Timebase and measurement block */
+#define CG_SAMPLE_LO 0x100u
+#define CG_SAMPLE_HI 0x104u
+#define CG_EPOCH_PERIOD 0x108u
+#define CG_EPOCH_NEXT_LO 0x10Cu
+#define CG_EPOCH_NEXT_HI 0x110u
+#define CG_EPOCH_CTRL 0x114u
+#define CG_MEAS_STATUS 0x118u
+#define CG_MEAS_RELEASE 0x11Cu
+#define CG_MEAS_SAMPLE_LO 0x120u
+#define CG_MEAS_SAMPLE_HI 0x124u
+#define CG_EPOCH_DROPS 0x128u
+
+#define CG_EPOCH_CTRL_ENABLE (1u << 0)
+
+#define CG_MEAS_STATUS_BANK0_FULL (1u << 0)
+#define CG_MEAS_STATUS_BANK1_FULL (1u << 1)
+#define CG_MEAS_STATUS_OLDEST (1u << 2)
+
+/* Front-end block */
+#define CG_FE_CTRL 0x200u
+#define CG_FE_STATUS 0x204u
+#define CG_FE_GAIN 0x208u
+
+#define CG_FE_CTRL_SCALE_SHIFT 0
+#define CG_FE_CTRL_SCALE_MASK 0x000000FFu
+#define CG_FE_CTRL_SCALE_RESET 16u
+
+#define CG_FE_STATUS_STROBING (1u << 0)
+
+#define CG_FE_GAIN_SHIFT 0
+#define CG_FE_GAIN_MASK 0x0000003Fu
+#define CG_FE_GAIN_RESET 32u
+
+/* Channel block offsets */
+#define CG_SET_REPLICA 0x00u
+#define CG_SET_MASK_LO 0x04u
+#define CG_SET_MASK_HI 0x08u
+#define CG_SET_TAPS 0x0Cu
+#define CG_SET_TAPS6 0x10u
+#define CG_SET_WEIGHTS 0x14u
+#define CG_SET_TLP 0x18u
+#define CG_SET_COMMIT 0x1Cu
+#define CG_CMD_APPLY 0x20u
+#define CG_CMD_CARR_FREQ 0x24u
+#define CG_CMD_CODE_FREQ 0x28u
+#define CG_CMD_CARR_PHASE 0x2Cu
+#define CG_CMD_CODE_FRAC 0x30u
+#define CG_CMD_CODE_POS 0x34u
+#define CG_CMD_CODE_STEP 0x38u
+#define CG_CMD_OVERLAY 0x3Cu
+#define CG_CMD_PERIOD 0x40u
+#define CG_CMD_DUMP 0x44u
+#define CG_CMD_ISSUE 0x48u
+#define CG_CH_STATUS 0x50u
+#define CG_CH_FLAGS 0x54u
+#define CG_CH_CARR_FREQ 0x58u
+#define CG_CH_CODE_FREQ 0x5Cu
+#define CG_MEAS_PERIOD 0x60u
+#define CG_MEAS_CHIP 0x64u
+#define CG_MEAS_CODE_FRAC 0x68u
+#define CG_MEAS_CYCLES 0x6Cu
+#define CG_MEAS_CARR_FRAC 0x70u
+#define CG_MEAS_STATE 0x74u
+
+/* Active set, in the layout of the SET_ registers */
+#define CG_ACT_OFFSET 0x80u
+#define CG_ACT_REPLICA (CG_ACT_OFFSET + CG_SET_REPLICA)
+#define CG_ACT_MASK_LO (CG_ACT_OFFSET + CG_SET_MASK_LO)
+#define CG_ACT_MASK_HI (CG_ACT_OFFSET + CG_SET_MASK_HI)
+#define CG_ACT_TAPS (CG_ACT_OFFSET + CG_SET_TAPS)
+#define CG_ACT_TAPS6 (CG_ACT_OFFSET + CG_SET_TAPS6)
+#define CG_ACT_WEIGHTS (CG_ACT_OFFSET + CG_SET_WEIGHTS)
+#define CG_ACT_TLP (CG_ACT_OFFSET + CG_SET_TLP)
+
+/* SET_REPLICA fields */
+#define CG_REPLICA_PILOT_SEL_SHIFT 0
+#define CG_REPLICA_PILOT_SEL_MASK 0x00000003u
+#define CG_REPLICA_B6_BLANK (1u << 2)
+#define CG_REPLICA_B6_INVERT (1u << 3)
+#define CG_REPLICA_CODE_MS_SHIFT 4
+#define CG_REPLICA_CODE_MS_MASK 0x000000F0u
+#define CG_REPLICA_OVERLAY_LEN_SHIFT 8
+#define CG_REPLICA_OVERLAY_LEN_MASK 0x000FFF00u
+#define CG_REPLICA_RESET 0x00001940u
+
+/* Pilot replica selection */
+#define CG_PILOT_BOC11 0u
+#define CG_PILOT_BOC61 1u
+#define CG_PILOT_BOC11_BLANK 2u
+#define CG_PILOT_BOC61_BLANK 3u
+
+/* Setting limits */
+#define CG_CODE_MS_MIN 1u
+#define CG_CODE_MS_MAX 10u
+#define CG_OVERLAY_LEN_MIN 1u
+#define CG_OVERLAY_LEN_MAX 2048u
+#define CG_TAP_OFFSET_MIN (-96)
+#define CG_TAP_OFFSET_MAX 96
+
+/* SET_MASK_HI fields */
+#define CG_MASK_HI_BIT32 (1u << 0)
+
+/* SET_TAPS and SET_TAPS6 fields, signed 1/64 chip */
+#define CG_TAPS_VE_SHIFT 0
+#define CG_TAPS_VE_MASK 0x000000FFu
+#define CG_TAPS_E_SHIFT 8
+#define CG_TAPS_E_MASK 0x0000FF00u
+#define CG_TAPS_L_SHIFT 16
+#define CG_TAPS_L_MASK 0x00FF0000u
+#define CG_TAPS_VL_SHIFT 24
+#define CG_TAPS_VL_MASK 0xFF000000u
+#define CG_TAPS6_E6_SHIFT 0
+#define CG_TAPS6_E6_MASK 0x000000FFu
+#define CG_TAPS6_L6_SHIFT 8
+#define CG_TAPS6_L6_MASK 0x0000FF00u
+
+/* SET_WEIGHTS fields, signed */
+#define CG_WEIGHTS_RHO_SHIFT 0
+#define CG_WEIGHTS_RHO_MASK 0x0000FFFFu
+#define CG_WEIGHTS_BETA_SHIFT 16
+#define CG_WEIGHTS_BETA_MASK 0xFFFF0000u
+
+/* SET_TLP fields */
+#define CG_TLP_MODE_SHIFT 0
+#define CG_TLP_MODE_MASK 0x000000FFu
+#define CG_TLP_COEF_BANK (1u << 8)
+
+/* SET_COMMIT fields */
+#define CG_COMMIT (1u << 0)
+
+/* CMD_CODE_POS fields */
+#define CG_CODE_POS_CHIP_IN_MS_SHIFT 0
+#define CG_CODE_POS_CHIP_IN_MS_MASK 0x000003FFu
+#define CG_CODE_POS_MS_IN_CODE_SHIFT 10
+#define CG_CODE_POS_MS_IN_CODE_MASK 0x00003C00u
+
+/* CMD_CODE_STEP fields, signed 1/64 chip */
+#define CG_CODE_STEP_SHIFT 0
+#define CG_CODE_STEP_MASK 0x000000FFu
+
+/* CMD_OVERLAY fields */
+#define CG_OVERLAY_INDEX_SHIFT 0
+#define CG_OVERLAY_INDEX_MASK 0x000007FFu
+
+/* CMD_DUMP fields */
+#define CG_DUMP_MS_SHIFT 0
+#define CG_DUMP_MS_MASK 0x0000001Fu
+#define CG_DUMP_WIPE (1u << 8)
+#define CG_DUMP_STAGE (1u << 9)
+#define CG_DUMP_MS_MIN 1u
+#define CG_DUMP_MS_MAX 20u
+
+/* CMD_ISSUE fields */
+#define CG_ISSUE_KIND_SHIFT 0
+#define CG_ISSUE_KIND_MASK 0x00000003u
+#define CG_ISSUE_PENDING (1u << 0)
+
+/* Command kinds */
+#define CG_CMD_NONE 0u
+#define CG_CMD_HANDOFF 1u
+#define CG_CMD_NCO 2u
+#define CG_CMD_STOP 3u
+
+/* CH_STATUS and MEAS_STATE fields */
+#define CG_STATUS_ACTIVE (1u << 0)
+#define CG_STATUS_ARMING (1u << 1)
+#define CG_STATUS_CMD_PENDING (1u << 2)
+#define CG_STATUS_UPDATE_PENDING (1u << 3)
+#define CG_STATUS_STATE_SHIFT 4
+#define CG_STATUS_STATE_MASK 0x000000F0u
+#define CG_STATUS_LOCK_SHIFT 8
+#define CG_STATUS_LOCK_MASK 0x00000300u
+#define CG_STATUS_CN0_SHIFT 16
+#define CG_STATUS_CN0_MASK 0x00FF0000u
+#define CG_STATUS_CMD_SEQ_SHIFT 24
+#define CG_STATUS_CMD_SEQ_MASK 0x0F000000u
+
+/* Lock flags */
+#define CG_LOCK_PHASE (1u << 0)
+#define CG_LOCK_CODE (1u << 1)
+
+/* Channel states */
+#define CG_STATE_IDLE 0u
+#define CG_STATE_WAIT 1u
+#define CG_STATE_PULL_IN 2u
+#define CG_STATE_OVERLAY 3u
+#define CG_STATE_LOCK 4u
+#define CG_STATE_REACQ 5u
+#define CG_STATE_LOST 6u
+
+/* CH_FLAGS bits */
+#define CG_FLAG_DUMP_OVERRUN (1u << 0)
+#define CG_FLAG_LATE_UPDATE (1u << 1)
+#define CG_FLAG_UPDATE_OVERRUN (1u << 2)
+#define CG_FLAG_UPDATE_DISCARD (1u << 3)
+
+/* MEAS_CHIP fields */
+#define CG_MEAS_CHIP_MASK 0x00003FFFu
+
+/* Code memory regions, offsets from the slot base */
+#define CG_CODE_PILOT 0x000u
+#define CG_CODE_DATA 0x800u
+#define CG_CODE_OVERLAY 0xE00u
+#define CG_CODE_PILOT_WORDS 320u
+#define CG_CODE_DATA_WORDS 320u
+#define CG_CODE_OVERLAY_WORDS 64u
+
+/* Word k of each region of channel c */
+#define CG_CODE_PILOT_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_PILOT + 4u * (unsigned)(k))
+#define CG_CODE_DATA_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_DATA + 4u * (unsigned)(k))
+#define CG_CODE_OVERLAY_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_OVERLAY + 4u * (unsigned)(k))
+
+#endif /* CG_REGS_H */

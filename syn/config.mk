@@ -1,0 +1,82 @@
+# Chlef-GNSS flow configuration
+
+# Locate the repository from this file
+CG_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CG_ROOT := $(abspath $(CG_SYN_DIR)/..)
+
+# Pick the unit
+UNIT ?= cg_top
+CG_UNITS := cg_top cg_frontend cg_timebase cg_host_if cg_code_mem cg_corr_engine cg_replica cg_dump_arb
+ifeq ($(filter $(UNIT),$(CG_UNITS)),)
+  $(error UNIT=$(UNIT) is not one of: $(CG_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Expand the design file list
+# Nested -f lists are read recursively, relative to the repository root. A missing list or
+# source file stops the flow here rather than in the middle of elaboration.
+CG_FILE_LIST ?= rtl/cg_top.f
+CG_LIST_WORDS := $(shell cd $(CG_ROOT) && expand() { \
+    if [ ! -f "$$1" ]; then echo "missing:$$1"; return; fi; \
+    while read -r word name rest || [ -n "$$word" ]; do \
+      case "$$word" in \
+        (-f) expand "$$name" ;; \
+        ("" | //* | \#*) ;; \
+        (-* | +*) echo "option:$$word" ;; \
+        (*) echo "$$word" ;; \
+      esac; \
+    done < "$$1"; \
+  }; expand $(CG_FILE_LIST))
+CG_BAD_WORDS := $(filter missing:% option:%,$(CG_LIST_WORDS))
+ifneq ($(CG_BAD_WORDS),)
+  $(error $(CG_FILE_LIST) has entries the flow cannot use: $(CG_BAD_WORDS))
+endif
+CG_SOURCES := $(addprefix $(CG_ROOT)/,$(CG_LIST_WORDS))
+CG_MISSING := $(filter-out $(wildcard $(CG_SOURCES)),$(CG_SOURCES))
+ifneq ($(CG_MISSING),)
+  $(error source files in $(CG_FILE_LIST) not found: $(CG_MISSING))
+endif
+
+# The macro has no RTL, so slang reads its port list from the blackbox
+export VERILOG_FILES = $(CG_SOURCES) $(CG_SYN_DIR)/fakeram7_2048x39_blackbox.v
+export SDC_FILE = $(CG_SYN_DIR)/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Keep the large blocks hierarchical
+# The engines and the top run faster and time better with their sub-blocks kept apart, and the
+# small units are flattened.
+ifneq ($(filter $(UNIT),cg_top cg_corr_engine),)
+  export SYNTH_HIERARCHICAL ?= 1
+else
+  export SYNTH_HIERARCHICAL ?= 0
+endif
+
+# SRAM macros
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export MACRO_PLACE_HALO = 2 2
+ifneq ($(filter $(UNIT),cg_top cg_code_mem),)
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.55
+else
+  export CORE_UTILIZATION ?= 45
+  export PLACE_DENSITY ?= 0.60
+endif
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2

@@ -1,0 +1,222 @@
+# Chlef-GNSS timing constraints
+
+# Clock periods in ps
+# The flow takes the mapper's delay target from the clk_period line, so it stays a plain number.
+# Both periods are rounded down from 409.2 MHz and 40.92 MHz.
+set clk_period 2443.79
+set adc_period 24437.9
+
+# Port budgets
+set input_max_share 0.40
+set input_min_share 0.05
+set output_max_share 0.40
+set output_hold 20.0
+
+# Port classes by name
+set adc_port_pattern {^(adc_i|adc_q|agc_gain|agc_gain_o|rst_adc_n)$}
+set async_port_pattern {^(rst_core_n|rst_adc_n|rst_n|event_in)$}
+
+proc cg_port_base {port} {
+  regsub {\[[0-9]+\]$} [get_name $port] {} base
+  return $base
+}
+
+# Match cells by the full instance name
+# A flat netlist joins the hierarchy with dots and a hierarchical one with slashes, so every
+# pattern uses [./] as the separator.
+proc cg_cells_matching {pattern} {
+  set found {}
+  foreach cell $::cg_all_cells {
+    if {[regexp $pattern [get_full_name $cell]]} {
+      lappend found $cell
+    }
+  }
+  return $found
+}
+
+proc cg_cell_pins {cells names} {
+  set found {}
+  foreach cell $cells {
+    foreach pin [get_pins -quiet -of_objects $cell] {
+      if {[lsearch -exact $names [get_name $pin]] >= 0} {
+        lappend found $pin
+      }
+    }
+  }
+  return $found
+}
+
+# Return the distinct prefixes in front of an anchor register
+proc cg_prefixes {anchor} {
+  set prefixes {}
+  foreach cell [cg_cells_matching "(^|\[./\])${anchor}"] {
+    if {[regexp "^(.*?)${anchor}" [get_full_name $cell] -> prefix]} {
+      if {[lsearch -exact $prefixes $prefix] < 0} {
+        lappend prefixes $prefix
+      }
+    }
+  }
+  return $prefixes
+}
+
+# Bound a crossing by its data path alone
+# OpenSTA spells -datapath_only as -ignore_clock_latency, and a crossing has no hold
+# relation, so its hold check is dropped as well.
+proc cg_bound_crossing {delay from to} {
+  set_max_delay -ignore_clock_latency $delay -from $from -to $to
+  set_false_path -hold -from $from -to $to
+}
+
+# Return the clock of a register
+proc cg_cell_clock {cell} {
+  set clocks [get_property [cg_cell_pins $cell CLK] clocks]
+  if {[llength $clocks] != 1} {
+    error "constraints: [get_full_name $cell] is not clocked by exactly one clock"
+  }
+  return $clocks
+}
+
+proc cg_quote {text} {
+  return [string map {. \\. [ \\[ ] \\] $ \\$} $text]
+}
+
+set cg_all_cells [get_cells -hierarchical *]
+
+# Clocks
+set core_clock_port [get_ports -quiet clk_core]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports -quiet clk]
+}
+if {[llength $core_clock_port] == 0} {
+  error "constraints: [current_design] has neither a clk_core nor a clk port"
+}
+create_clock -name clk_core -period $clk_period $core_clock_port
+
+set adc_clock_port [get_ports -quiet clk_adc]
+set has_adc_clock [expr {[llength $adc_clock_port] > 0}]
+if {$has_adc_clock} {
+  create_clock -name clk_adc -period $adc_period $adc_clock_port
+
+  # The clocks are frequency-locked with no known phase, so every crossing is asynchronous and
+  # goes through a synchronizer wrapper. The exceptions below bound the crossings that carry
+  # several bits.
+  set_clock_groups -asynchronous -allow_paths -group clk_core -group clk_adc
+}
+
+# Sort the ports by domain
+set core_inputs {}
+set adc_inputs {}
+set async_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set base [cg_port_base $port]
+  if {[regexp $async_port_pattern $base]} {
+    lappend async_inputs $port
+  }
+  if {[regexp $adc_port_pattern $base]} {
+    lappend adc_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+
+set core_outputs {}
+set adc_outputs {}
+foreach port [all_outputs] {
+  if {[regexp $adc_port_pattern [cg_port_base $port]]} {
+    lappend adc_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+if {!$has_adc_clock && [llength $adc_inputs] + [llength $adc_outputs] > 0} {
+  error "constraints: ADC ports found in [current_design], which has no clk_adc port"
+}
+
+# Input and output delays
+proc cg_port_delays {clock period inputs outputs} {
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max [expr {$period * $::input_max_share}] $inputs
+    set_input_delay -clock $clock -min [expr {$period * $::input_min_share}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max [expr {$period * $::output_max_share}] $outputs
+    set_output_delay -clock $clock -min [expr {-$::output_hold}] $outputs
+  }
+}
+
+cg_port_delays clk_core $clk_period $core_inputs $core_outputs
+if {$has_adc_clock} {
+  cg_port_delays clk_adc $adc_period $adc_inputs $adc_outputs
+}
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4.0 [all_outputs]
+
+# Asynchronous inputs
+# Resets are asserted asynchronously and released through reset synchronizers, and the event
+# marks go straight into two-flop synchronizers.
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
+
+# Reset synchronizers
+# Assertion reaches every stage asynchronously, and the release is retimed by the chain itself.
+set reset_chain_cells [cg_cells_matching {(^|[./])chain_q(\[[0-9]+\])?($|[^a-zA-Z0-9_])}]
+set reset_chain_pins [cg_cell_pins $reset_chain_cells {RESETN SETN}]
+if {[llength $reset_chain_pins] > 0} {
+  set_false_path -to $reset_chain_pins
+}
+
+# Asynchronous FIFO pointers and data
+# Each gray pointer is bounded to one core period so that the synchronized value is never more
+# than one step old. The storage is read no earlier than two core cycles after the pointer that
+# covers it is captured, so one core period bounds the data as well.
+set fifo_pointer_syncs {}
+foreach prefix [cg_prefixes wr_gray_q] {
+  set quoted [cg_quote $prefix]
+  foreach {source sync} {wr_gray_q u_wr_ptr_sync rd_gray_q u_rd_ptr_sync} {
+    set from [cg_cells_matching "^${quoted}${source}"]
+    set to [cg_cell_pins [cg_cells_matching "^${quoted}${sync}\[./\]meta_q"] D]
+    if {[llength $from] == 0 || [llength $to] == 0} {
+      error "constraints: FIFO at '$prefix' has no $source to $sync crossing"
+    }
+    cg_bound_crossing $clk_period $from $to
+    foreach pin $to {
+      lappend fifo_pointer_syncs [get_full_name $pin]
+    }
+  }
+  set storage [cg_cells_matching "^${quoted}mem_q"]
+  if {[llength $storage] == 0} {
+    error "constraints: FIFO at '$prefix' has no storage registers"
+  }
+  set read_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
+  cg_bound_crossing $clk_period $storage $read_clock
+}
+
+# Bus synchronizer words
+# The word is sampled two destination cycles after the request toggles, so one period of the
+# ADC clock, the slower side, leaves a full cycle of margin.
+foreach prefix [cg_prefixes u_req_sync] {
+  set quoted [cg_quote $prefix]
+  set from [cg_cells_matching "^${quoted}data_q"]
+  if {[llength $from] == 0} {
+    error "constraints: bus synchronizer at '$prefix' has no data_q word"
+  }
+  set destination_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_req_sync\[./\]meta_q"] 0]]
+  cg_bound_crossing $adc_period $from $destination_clock
+}
+
+# Single-bit synchronizers
+# A two-flop synchronizer samples a level or a toggle that may change at any time, so the path
+# into its first flop is not timed. The FIFO pointer synchronizers keep their bound above.
+set first_flop_pins {}
+foreach pin [cg_cell_pins [cg_cells_matching {(^|[./])meta_q}] D] {
+  if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {
+    lappend first_flop_pins $pin
+  }
+}
+if {[llength $first_flop_pins] > 0} {
+  set_false_path -to $first_flop_pins
+}
