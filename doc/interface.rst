@@ -720,6 +720,167 @@ whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
 the oldest full bank through the ``MEAS_*`` registers and frees it with
 ``MEAS_RELEASE``.
 
+Tracking-loop processor
+-----------------------
+
+The tracking-loop processor (TLP) turns each dump into the frequency words and
+phase steps of a loop update. It is one time-shared datapath for all 40
+channels, and every dump takes the same steps, so the results below are
+exact and depend only on the dump record, the channel's coefficients and the
+channel's loop state. Note that the TLP is not connected in this build: the
+dump stream ends at the arbiter and no loop update reaches a slot.
+
+The TLP reads the mode from ``tlp_mode`` of the dump's settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - [1:0]
+     - code discriminator
+     - 0 dot product, 1 early-minus-late power, 2 double delta, 3 TM61
+   * - [2]
+     - combine
+     - 1 forms E, P and L by the dual-correlator combination
+   * - [4:3]
+     - carrier discriminator
+     - 0 Costas (two-quadrant), 1 pilot PLL (four-quadrant), 2 FLL only
+   * - [5]
+     - FLL assist
+     - 1 adds the FLL terms to the carrier filter
+   * - [6]
+     - coefficient set
+     - 0 pull-in, 1 track
+   * - [7]
+     - closed loop
+     - 1 produces an update for the dump, 0 drops the dump after the loop
+       state is written
+
+Normalization
+~~~~~~~~~~~~~
+
+The eighteen 26-bit rails ``v`` of the nine taps share one exponent. With
+``mag(v) = v`` for ``v >= 0`` and ``-v - 1`` otherwise, ``M`` the OR of all
+eighteen ``mag(v)`` and ``bits(M)`` its bit length, the shift is
+``s = max(0, bits(M) - 15)`` and every rail becomes ``x = v >>> s``, a
+16-bit value. ``x_VE`` to ``x_DP`` below name the normalized taps.
+
+Combination
+~~~~~~~~~~~
+
+With combine set, each rail of E, P and L is
+
+.. code-block:: text
+
+   y_t = clamp((rho * x_t + beta * x_t6 + 8192) >>> 14, -32768, 32767)
+
+where ``t6`` is the BOC(6,1) tap at the same offset (E6, P6 and L6) and
+``rho`` and ``beta`` come from the dump's settings (two's complement, 2^14 is
+1.0). Without combine, ``y_t = x_t``.
+
+Code discriminators
+~~~~~~~~~~~~~~~~~~~
+
+Each discriminator forms a numerator ``N`` and a denominator ``D`` from
+exact integer products. A positive result means that the incoming code is
+ahead of the prompt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``N``
+     - ``D``
+   * - dot product
+     - ``(y_L - y_E) . y_P``
+     - ``y_P . y_P``
+   * - early-minus-late power
+     - ``y_L . y_L - y_E . y_E``
+     - ``y_L . y_L + y_E . y_E``
+   * - double delta
+     - ``((y_L - y_E) - ((x_VL - x_VE) >>> 1)) . y_P``
+     - ``y_P . y_P``
+   * - TM61
+     - ``(x_L6 - x_E6) . x_P``
+     - ``x_P . x_P``
+
+Here ``a . b`` is ``a_i * b_i + a_q * b_q`` and differences and shifts are
+taken rail by rail. The code error is
+``e_c = clamp(trunc(N * 2^16 / D), -2^17, 2^17 - 1)``, truncated toward
+zero, and 0 when ``D`` is 0.
+
+Carrier discriminators
+~~~~~~~~~~~~~~~~~~~~~~
+
+Angles are 32-bit two's complement values in 2^-32 cycle. The CORDIC in
+vectoring mode takes a 16-bit pair ``(a, b)`` and returns the angle of
+``a + jb``:
+
+.. code-block:: text
+
+   if a < 0:  x = -a, y = -b, z = (four-quadrant ? 2^31 : 0)
+   else:      x = a,  y = b,  z = 0
+   x = x << 6, y = y << 6                        (26-bit signed)
+   for k = 0 .. 23:
+       if y >= 0: x, y, z = x + (y >>> k), y - (x >>> k), z + A[k]
+       else:      x, y, z = x - (y >>> k), y + (x >>> k), z - A[k]
+   angle = z  (modulo 2^32)
+
+with ``A[k] = round(2^32 * atan(2^-k) / (2 pi))``. The four-quadrant form
+returns the full angle, and the two-quadrant form the angle of ``a + jb``
+or of ``-a - jb``, whichever lies in the right half-plane.
+
+* The phase error ``e_p`` is the angle of ``y_P``: two-quadrant for Costas,
+  four-quadrant for the pilot PLL, and 0 in FLL-only mode.
+* The FLL uses the previous prompt ``p`` of the channel, kept in the loop
+  state: ``dot = p_i * y_P,i + p_q * y_P,q`` and
+  ``cross = p_i * y_P,q - p_q * y_P,i``. The pair is normalized to 16 bits
+  with the shift rule of `Normalization`_, and ``e_f`` is its two-quadrant
+  angle. ``e_f`` is 0 when no previous prompt is kept, and when the FLL is
+  neither assisting nor the carrier discriminator.
+
+Loop filters
+~~~~~~~~~~~~
+
+Every gain is a coefficient word with a signed 16-bit mantissa ``m`` and a
+6-bit shift ``h``, and it scales an error ``e`` exactly as
+
+.. code-block:: text
+
+   term(e, m, h) = (e * m + (h > 0 ? 2^(h-1) : 0)) >>> h
+
+The coefficients come from the channel's coefficient bank ``coef_bank`` and
+the set named by ``tlp_mode``. The loop state of the channel is the rate
+integrator ``R`` (48 bits), the proportional code term ``K`` (32 bits) and
+the previous prompt. A dump flagged as a restart first clears all three, so
+the frequency words of the dump, which are the loop's frequency integrators,
+seed the loops after a handoff. With ``Fd`` and ``Cd`` the dump's carrier
+and code words:
+
+.. code-block:: text
+
+   R'   = clamp48(R + term(e_p, k_r) + term(e_f, k_fr))
+   F'   = clamp32(Fd + (R' >>> 16) + term(e_p, k_f) + term(e_f, k_ff))
+   step = clamp32(term(e_p, k_p))
+   aid  = ((F' - Fd) * 2788952) >>> 32
+   C'   = (Cd - K) + aid + term(e_c, k_ci)
+   K'   = term(e_c, k_cp)
+   code = clamp(C' + K', 0, 2^32 - 1)
+
+The third-order PLL is the rate integrator, the carrier word and the
+proportional phase step. The second-order DLL keeps its integrator in the
+code word less the last proportional term, and carrier aiding adds the
+change of the carrier word divided by 1,540, the ratio of the L1 carrier to
+the chip rate. The loop state then takes ``R'``, ``K'`` and ``y_P``.
+
+The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
+``carr_step = step``, no code step, and the apply sample
+``sample + 512``. The double-precision twin runs the same equations on real
+numbers with no shift, rounding or clamping, an exact arctangent and an
+exact quotient.
+
 Register map
 ------------
 
@@ -744,6 +905,9 @@ write-only register returns 0. Reserved bits read 0 and ignore writes.
      - front end
    * - ``0x10000 + 0x1000 * e + 0x100 * s``
      - channel in engine ``e`` (0 to 3), slot ``s`` (0 to 9)
+   * - ``0x30000 + 0x1000 * e + 0x100 * s``
+     - loop coefficients of engine ``e``, slot ``s`` (reserved while the
+       TLP is not connected)
    * - ``0x80000 + 0x10000 * e + 0x1000 * s``
      - code memory of engine ``e``, slot ``s``
 
@@ -1052,6 +1216,46 @@ series of commands needs only the registers that change. The ``CMD_*`` and
 ``SET_*`` registers reset to 0, except ``SET_REPLICA`` as given in
 `Channel settings`_.
 
+Loop coefficients
+~~~~~~~~~~~~~~~~~
+
+Each channel has two banks of two coefficient sets. Word ``k`` of set ``t``
+in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
+the mantissa and [21:16] the shift. The host writes the bank that the
+channel does not use and switches ``coef_bank`` with a commit. This block
+answers SLVERR while the TLP is not connected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - Name
+     - Scales
+   * - 0
+     - ``k_p``
+     - phase error into the carrier phase step
+   * - 1
+     - ``k_f``
+     - phase error into the carrier word
+   * - 2
+     - ``k_r``
+     - phase error into the rate integrator
+   * - 3
+     - ``k_ff``
+     - FLL error into the carrier word
+   * - 4
+     - ``k_fr``
+     - FLL error into the rate integrator
+   * - 5
+     - ``k_ci``
+     - code error into the code integrator
+   * - 6
+     - ``k_cp``
+     - code error into the proportional code term
+   * - 7
+     - reserved
+     -
+
 Code memory
 ~~~~~~~~~~~
 
@@ -1084,8 +1288,19 @@ The slave handles one access at a time. A write needs both its AW and W
 beats, which can arrive in either order. When a read and a write are both
 waiting, the order between them is free and software must not rely on it.
 Register writes take effect when the response is sent, so a write is seen by
-every sample whose strobe the engine processes after the B response. The
-response to a ``CMD_ISSUE`` write reports whether the command was accepted.
+every sample whose strobe reaches the engines after the B response. An
+engine takes about 20 core cycles to process the ten slots of one strobe,
+and an access to a channel that lands inside that rotation may be ordered
+before or after the channel's step for that sample. This holds for reads of
+``CH_STATUS`` and the NCO words, for setting writes and commits that meet a
+dump, and for a ``CMD_ISSUE`` that meets the execution of the previous
+command. Software that needs an exact sample uses the apply sample of a
+command. The response to a ``CMD_ISSUE`` write reports whether the command
+was accepted.
+
+A loop update reaches a slot when the engine accepts it on its update
+input. An update accepted during the rotation of its apply sample may be
+applied on that sample or, as a late update, on the next one.
 
 Internal observation points
 ---------------------------

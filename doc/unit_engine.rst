@@ -177,8 +177,8 @@ order queue, and ``dump_o`` shows the record of the oldest slot in the
 queue. The entry stays occupied until ``dump_o`` is taken, so a record is
 stable while ``dump_valid_o`` is high. A slot whose entry is still occupied
 when it dumps again drops the new dump, raises ``DUMP_OVERRUN`` in
-``CH_FLAGS`` and pulses ``dump_overrun_o``. The earliest dump leaves nine
-cycles after the read of its slot.
+``CH_FLAGS`` and pulses ``dump_overrun_o``. ``dump_valid_o`` rises at the
+earliest eight cycles after the read of the slot.
 
 Register access
 ---------------
@@ -188,6 +188,9 @@ effect. It waits while the addressed slot is in the pipeline and answers at
 once for slots 10 to 15 and undefined offsets. A write to a read-only
 register answers SLVERR and changes nothing. The answer to a write carries
 no data.
+
+Modules
+-------
 
 .. list-table::
    :header-rows: 1
@@ -216,3 +219,5 @@ no data.
      - pending loop updates
    * - ``cg_engine_regs``
      - channel registers, shadow sets, command registers and flags
+   * - ``cg_engine_pick``
+     - slot array read, padded so that unused indices read zero

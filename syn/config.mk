@@ -6,10 +6,6 @@ CG_ROOT := $(abspath $(CG_SYN_DIR)/..)
 
 # Pick the unit
 UNIT ?= cg_top
-CG_UNITS := cg_top cg_frontend cg_timebase cg_host_if cg_code_mem cg_corr_engine cg_replica cg_dump_arb
-ifeq ($(filter $(UNIT),$(CG_UNITS)),)
-  $(error UNIT=$(UNIT) is not one of: $(CG_UNITS))
-endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)

@@ -170,34 +170,39 @@ if {[llength $reset_chain_pins] > 0} {
 }
 
 # Asynchronous FIFO pointers and data
-# Each gray pointer is bounded to one core period so that the synchronized value is never more
-# than one step old. The storage is read no earlier than two core cycles after the pointer that
-# covers it is captured, so one core period bounds the data as well.
+# Each gray pointer is bounded to the faster period so that the synchronized value is never
+# more than one step old. The storage is read no earlier than two read cycles after the pointer
+# that covers it is captured, so one read period bounds the data.
 set fifo_pointer_syncs {}
 foreach prefix [cg_prefixes wr_gray_q] {
   set quoted [cg_quote $prefix]
+  set read_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
+  set write_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_rd_ptr_sync\[./\]meta_q"] 0]]
+  set read_period [get_property $read_clock period]
+  set pointer_bound [expr {min($read_period, [get_property $write_clock period])}]
+
   foreach {source sync} {wr_gray_q u_wr_ptr_sync rd_gray_q u_rd_ptr_sync} {
     set from [cg_cells_matching "^${quoted}${source}"]
     set to [cg_cell_pins [cg_cells_matching "^${quoted}${sync}\[./\]meta_q"] D]
     if {[llength $from] == 0 || [llength $to] == 0} {
       error "constraints: FIFO at '$prefix' has no $source to $sync crossing"
     }
-    cg_bound_crossing $clk_period $from $to
+    cg_bound_crossing $pointer_bound $from $to
     foreach pin $to {
       lappend fifo_pointer_syncs [get_full_name $pin]
     }
   }
+
   set storage [cg_cells_matching "^${quoted}mem_q"]
   if {[llength $storage] == 0} {
     error "constraints: FIFO at '$prefix' has no storage registers"
   }
-  set read_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
-  cg_bound_crossing $clk_period $storage $read_clock
+  cg_bound_crossing $read_period $storage $read_clock
 }
 
 # Bus synchronizer words
-# The word is sampled two destination cycles after the request toggles, so one period of the
-# ADC clock, the slower side, leaves a full cycle of margin.
+# The destination samples the word two of its own cycles after the request toggles, so one
+# destination period leaves a full cycle of margin.
 foreach prefix [cg_prefixes u_req_sync] {
   set quoted [cg_quote $prefix]
   set from [cg_cells_matching "^${quoted}data_q"]
@@ -205,7 +210,7 @@ foreach prefix [cg_prefixes u_req_sync] {
     error "constraints: bus synchronizer at '$prefix' has no data_q word"
   }
   set destination_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_req_sync\[./\]meta_q"] 0]]
-  cg_bound_crossing $adc_period $from $destination_clock
+  cg_bound_crossing [get_property $destination_clock period] $from $destination_clock
 }
 
 # Single-bit synchronizers

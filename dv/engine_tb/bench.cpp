@@ -152,7 +152,7 @@ void Bench::core_reset(int cycles) {
   for (int slot = 0; slot < kSlots; ++slot) {
     expected_[slot].clear();
     held_[slot] = false;
-    held_strobe_cycle_[slot] = 0;
+    drop_strobe_cycle_[slot] = 0;
   }
   late_events_ = 0;
   overrun_events_ = 0;
@@ -226,7 +226,6 @@ void Bench::step() {
   top_->eval();
 
   // Keep a strobe off the cycle on which a register access completes
-  strobe_now_ = false;
   if (cycle_ >= next_strobe_cycle_ && !strobe_held() && !(bus_active_ && top_->reg_ready)) {
     drive_strobe();
     top_->eval();
@@ -298,10 +297,8 @@ void Bench::drive_strobe() {
   top_->strobe_epoch_bank = bank;
   top_->strobe_i = static_cast<uint8_t>(model_.last_i()) & 0xF;
   top_->strobe_q = static_cast<uint8_t>(model_.last_q()) & 0xF;
-  strobe_now_ = true;
   last_strobe_cycle_ = cycle_;
   next_strobe_cycle_ = cycle_ + random(gap_lo_, gap_hi_);
-  ++strobes_;
   model_strobe_dumps();
   refresh_meas();
 }
@@ -457,8 +454,10 @@ void Bench::drive_update() {
 }
 
 void Bench::complete_update() {
-  model_.update(updates_.front().record);
-  if (update_quiet_) guard_until_ = cycle_ + kUpdateGuardCycles;
+  const cg::UpdateRecord &record = updates_.front().record;
+  model_.update(record);
+  const int32_t lead = static_cast<int32_t>(record.apply - static_cast<uint32_t>(next_sample()));
+  if (update_quiet_ || lead < 2) guard_until_ = cycle_ + kUpdateGuardCycles;
   updates_.pop_front();
   update_active_ = false;
   update_quiet_ = false;
@@ -482,18 +481,20 @@ void Bench::model_strobe_dumps() {
     ++model_dump_count_[slot];
     last_model_dump_[slot] = record;
 
-    // A slot whose last dump is still in the engine drops this one
+    // The model knows no stream timing. A slot whose last dump has not been
+    // taken yet drops the new one, so the drop is predicted from what the
+    // sink held and reported to the model as the engine's overrun.
     if (held_[slot]) {
       ++dumps_dropped_;
       model_.dump_overrun(record.channel);
-      held_strobe_cycle_[slot] = cycle_;
+      drop_strobe_cycle_[slot] = cycle_;
       note("channel " + std::to_string(record.channel) + " dump of sample " + std::to_string(record.sample) +
            " expected dropped");
       continue;
     }
     expected_[slot].push_back(record);
     held_[slot] = true;
-    held_strobe_cycle_[slot] = 0;
+    drop_strobe_cycle_[slot] = 0;
   }
 }
 
@@ -553,12 +554,12 @@ void Bench::take_dump() {
     fail("dump from channel " + std::to_string(seen.channel) + " outside the engine");
     return;
   }
-  if (held_strobe_cycle_[slot] != 0 && cycle_ - held_strobe_cycle_[slot] < kDropWindowCycles) {
+  if (drop_strobe_cycle_[slot] != 0 && cycle_ - drop_strobe_cycle_[slot] < kDropWindowCycles) {
     fail("dump of channel " + std::to_string(seen.channel) +
          " taken too close to its next dump to predict the drop (testbench timing)");
   }
   held_[slot] = false;
-  held_strobe_cycle_[slot] = 0;
+  drop_strobe_cycle_[slot] = 0;
   if (expected_[slot].empty()) {
     fail("unexpected dump: channel " + std::to_string(seen.channel) + " sample " + std::to_string(seen.sample));
     return;

@@ -108,7 +108,6 @@ struct Access {
 struct UpdateItem {
   cg::UpdateRecord record;
   uint64_t not_before = 0;
-  bool accepted = false;
 };
 
 class Bench {
@@ -228,11 +227,9 @@ class Bench {
   // Strobe generator state
   uint64_t next_strobe_cycle_ = 0;
   uint64_t last_strobe_cycle_ = 0;
-  uint64_t strobes_ = 0;
   int gap_lo_ = 10;
   int gap_hi_ = 14;
   uint64_t guard_until_ = 0;
-  bool strobe_now_ = false;
   bool paused_ = false;
   std::function<std::pair<int8_t, int8_t>(uint64_t)> stimulus_;
 
@@ -252,7 +249,7 @@ class Bench {
   bool dump_ready_ = false;
   std::array<std::deque<cg::DumpRecord>, kSlots> expected_;
   std::array<bool, kSlots> held_{};
-  std::array<uint64_t, kSlots> held_strobe_cycle_{};
+  std::array<uint64_t, kSlots> drop_strobe_cycle_{};
   uint64_t dumps_checked_ = 0;
   uint64_t dumps_dropped_ = 0;
   std::array<uint64_t, kSlots> model_dump_count_{};

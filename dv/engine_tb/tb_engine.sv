@@ -93,7 +93,10 @@ module tb_engine
   cg_refill_req_t refill_req;
   cg_refill_rsp_t refill_rsp;
   cg_acq_rd_req_t acq_req;
+  // The acquisition port stays idle in this bench
+  // verilator lint_off UNUSEDSIGNAL
   cg_acq_rd_rsp_t acq_rsp;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Pack inputs
   assign strobe.valid = strobe_valid;

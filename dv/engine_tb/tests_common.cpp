@@ -4,9 +4,13 @@
 
 namespace engine_tb {
 
+namespace {
+
 int8_t random_offset(Bench &bench, int lo, int hi) {
   return static_cast<int8_t>(static_cast<int>(bench.random(0, hi - lo)) + lo);
 }
+
+}  // namespace
 
 cg::Settings random_settings(Bench &bench, int code_ms, int overlay_len) {
   cg::Settings s;

@@ -30,9 +30,17 @@ uint32_t command_apply(Bench &bench, uint32_t lo, uint32_t hi) {
   return static_cast<uint32_t>(bench.next_sample()) + bench.random(lo, hi);
 }
 
-}  // namespace
+struct MixOptions {
+  int gap_lo = 10;
+  int gap_hi = 14;
+  double ready_chance = 0.6;
+  double late_chance = 0.03;
+  bool fast_codes = false;
+  int operations = 400;
+};
 
-ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
+void random_mix_body(Bench &bench, const MixOptions &options) {
+  bench.set_strobe_gap(options.gap_lo, options.gap_hi);
   std::array<SlotPlan, kSlots> plans;
   for (int slot = 0; slot < kSlots; ++slot) {
     plans[slot].code_ms = kCodePeriods[bench.random(0, 4)];
@@ -48,6 +56,7 @@ ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
     channel.slot = slot;
     channel.settings = random_settings(bench, plans[slot].code_ms, plans[slot].overlay_len);
     channel.handoff = random_handoff(bench, channel.settings, command_apply(bench, 500, 3000));
+    if (options.fast_codes) channel.handoff.code_freq = bench.random(0x80000000u, 0xF0000000u);
     start_channel(bench, channel, false);
   }
 
@@ -57,10 +66,10 @@ ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
     cg::UpdateRecord update = random_update(bench, dump);
     const int slot = dump.channel - kFirstChannel;
     if (update.dump_ms > plans[slot].code_ms && dump.ms_in_code != 0) update.dump_ms = 1;
-    const uint64_t delay = bench.chance(0.03) ? 9000 : bench.random(10, 3000);
+    const uint64_t delay = bench.chance(options.late_chance) ? 9000 : bench.random(10, 3000);
     bench.send_update(update, bench.cycle() + delay);
   });
-  bench.set_dump_ready_chance(0.6);
+  bench.set_dump_ready_chance(options.ready_chance);
 
   const uint32_t read_offsets[] = {kChStatus, kChFlags, kChCarrFreq, kChCodeFreq, kSetReplica, kSetTaps,
                                    kSetCommit, kCmdIssue, kActReplica, kActReplica + 0x04, kActReplica + 0x0C,
@@ -68,7 +77,7 @@ ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
                                    kMeasCodeFrac, kMeasCycles, kMeasCarrFrac, kMeasState, 0x4C, 0x7C, 0xFC};
   int operations[9] = {};
   int meas_reads = 0;
-  for (int op = 0; op < 400 && !bench.stopped(); ++op) {
+  for (int op = 0; op < options.operations && !bench.stopped(); ++op) {
     bench.run_samples(bench.random(50, 2500));
     const int slot = static_cast<int>(bench.random(0, kSlots - 1));
     const uint32_t base = channel_base(slot);
@@ -98,6 +107,7 @@ ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
       channel.settings = random_settings(bench, plans[slot].code_ms, plans[slot].overlay_len);
       channel.handoff = random_handoff(bench, channel.settings, command_apply(bench, 100, 2000));
       channel.handoff.dump_ms = bench.random(1, plans[slot].code_ms);
+      if (options.fast_codes && bench.chance(0.5)) channel.handoff.code_freq = bench.random(0x80000000u, 0xF0000000u);
       if (!bench.model().slot(kFirstChannel + slot).committed) {
         bench.write_settings(slot, channel.settings, true);
       }
@@ -157,6 +167,22 @@ ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) {
              std::to_string(operations[4]) + " settings, " + std::to_string(operations[5]) + " reads, " +
              std::to_string(operations[6]) + " flag clears, " + std::to_string(operations[7]) + " epochs, " +
              std::to_string(operations[8]) + " releases, " + std::to_string(meas_reads) + " measurement reads");
+}
+
+}  // namespace
+
+ENGINE_TEST(10, random_mix, 0x0E51D00A, 150000000) { random_mix_body(bench, MixOptions{}); }
+
+// Shortest strobe gap, code rates up to 0.94 chip per sample, more late updates
+ENGINE_TEST(12, random_mix_tight, 0x0E51D00C, 150000000) {
+  MixOptions options;
+  options.gap_lo = 10;
+  options.gap_hi = 10;
+  options.ready_chance = 0.3;
+  options.late_chance = 0.08;
+  options.fast_codes = true;
+  options.operations = 300;
+  random_mix_body(bench, options);
 }
 
 // Core reset with dumps, updates and commands in flight

@@ -11,16 +11,19 @@ namespace {
 
 constexpr double kTwoPi = 6.283185307179586476925286766559;
 
-// Galileo E1 weights. "1-bit processing of CBOC and TMBOC signals", section
-// "The Current Main Candidate for Galileo E1": BOC(6,1) carries p = 1/11 of
-// each channel's power and pilot and data share the power equally.
+// Galileo E1 weights. "1-Bit Processing of Composite BOC (CBOC) Signals and
+// Extension to Time-Multiplexed BOC (TMBOC) Signals" (ION NTM 2007), section
+// "The Current Main Candidate for Galileo E1", equation (2). BOC(6,1) carries
+// p = 1/11 of each component's power, and pilot and data share the power
+// equally. The weights follow from p, because the text names them the other
+// way round.
 const double kCbocBoc11 = std::sqrt(10.0 / 11.0);
 const double kCbocBoc61 = std::sqrt(1.0 / 11.0);
 const double kGalileoChannel = std::sqrt(0.5);
 
-// L1C split. Same document, section "The Main Candidate for GPS L1C
-// Signal": 75 % of the power on the TMBOC pilot, 25 % on the BOC(1,1) data.
-// Both components are placed on the in-phase carrier.
+// L1C split. Same paper, section "The Main Candidate for GPS L1C Signal",
+// equation (4): 75 % of the power on the TMBOC pilot, 25 % on the BOC(1,1)
+// data. Both components are placed on the in-phase carrier.
 const double kL1cPilot = std::sqrt(0.75);
 const double kL1cData = std::sqrt(0.25);
 

@@ -110,7 +110,10 @@ class Synth {
   uint64_t index_ = 0;
 };
 
-// Galileo pilot, L1C pilot: standard TMBOC positions 0, 4, 6 and 29 of 33
+// BOC(6,1) chips of the L1C pilot, 0, 4, 6 and 29 of every 33. "MBOC: The
+// New Optimized Spreading Modulation Recommended for Galileo L1 OS and GPS
+// L1C" (Inside GNSS, May/June 2006), section "TMBOC Implementation", counts
+// them from 1 as locations 1, 5, 7 and 30.
 constexpr uint64_t kTmbocMask = (1ull << 0) | (1ull << 4) | (1ull << 6) | (1ull << 29);
 
 }  // namespace tb

@@ -102,6 +102,14 @@ void test_open_loop_all40(Harness &h) {
   for (int n = 0; n < 8; ++n) sats.push_back(n % 2 ? add_l1c(h, 48.0) : add_galileo(h, 48.0));
   for (int n = 0; n < 4; ++n) h.synth().sat(sats[n]).doppler_hz = 1500.0;
 
+  // Give two satellites a reflected path
+  for (int n : {2, 5}) {
+    Satellite &s = h.synth().sat(sats[n]);
+    s.echo_delay_chips = 0.35;
+    s.echo_amplitude = 0.5;
+    s.echo_phase_cycles = 0.3;
+  }
+
   // Load every channel
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
@@ -139,6 +147,8 @@ void test_open_loop_all40(Harness &h) {
 void test_replica_kinds(Harness &h) {
   const int tmboc = add_l1c(h, 50.0);
   const int cboc = add_galileo(h, 50.0);
+  h.synth().sat(cboc).echo_delay_chips = 0.2;
+  h.synth().sat(cboc).echo_amplitude = 0.4;
 
   // Every pilot_sel, with and without blanking and inversion
   struct Kind {

@@ -29,21 +29,8 @@ module cg_corr_engine #(
     output logic               update_overrun_o
 );
 
-  import cg_pkg::ApplyWidth;
-  import cg_pkg::ChannelWidth;
-  import cg_pkg::NumSlots;
-  import cg_pkg::NumTaps;
-  import cg_pkg::SlotWidth;
-  import cg_pkg::cg_acc_t;
-  import cg_pkg::cg_meas_t;
-  import cg_pkg::cg_rep_req_t;
-  import cg_pkg::cg_rep_rsp_t;
-  import cg_pkg::cg_settings_t;
-  import cg_engine_pkg::cg_ctrl_t;
-  import cg_engine_pkg::cg_cmd_t;
-  import cg_engine_pkg::cg_dump_meta_t;
-  import cg_engine_pkg::cg_wipe_t;
-  import cg_engine_pkg::NumFlags;
+  import cg_pkg::*;
+  import cg_engine_pkg::*;
 
   localparam logic [ChannelWidth-1:0] FirstChannel = ChannelWidth'(EngineIndex * NumSlots);
 

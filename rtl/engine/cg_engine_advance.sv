@@ -17,12 +17,7 @@ module cg_engine_advance #(
     output logic signed            [                1:0] cycles_adjust_o
 );
 
-  import cg_pkg::ChipInMsWidth;
-  import cg_pkg::ChipWidth;
-  import cg_pkg::ChipsPerMs;
-  import cg_pkg::MaskLen;
-  import cg_pkg::Mod33Width;
-  import cg_pkg::OverlayIndexWidth;
+  import cg_pkg::*;
 
   localparam int OverlaySumWidth = OverlayLenWidth + 1;
   localparam logic [ChipInMsWidth-1:0] LastChipInMs = ChipInMsWidth'(ChipsPerMs - 1);

@@ -17,11 +17,7 @@ module cg_engine_code_move #(
     output cg_engine_pkg::cg_nco_t                         nco_o
 );
 
-  import cg_pkg::ChipInMsWidth;
-  import cg_pkg::ChipWidth;
-  import cg_pkg::ChipsPerMs;
-  import cg_pkg::MaskLen;
-  import cg_pkg::Mod33Width;
+  import cg_pkg::*;
 
   localparam int MsSumWidth = ChipInMsWidth + 2;
   localparam int ChipSumWidth = CodeLenWidth + 2;

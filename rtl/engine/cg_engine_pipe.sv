@@ -50,27 +50,11 @@ module cg_engine_pipe #(
     output logic                                                  late_update_o
 );
 
-  import cg_pkg::ApplyWidth;
-  import cg_pkg::CMD_HANDOFF;
-  import cg_pkg::CMD_NONE;
-  import cg_pkg::CMD_STOP;
-  import cg_pkg::ChipWidth;
-  import cg_pkg::Mod33Width;
-  import cg_pkg::MsInCodeWidth;
-  import cg_pkg::OverlayIndexWidth;
-  import cg_pkg::OverlayLenWidth;
-  import cg_pkg::SampleBits;
-  import cg_pkg::SampleWidth;
-  import cg_pkg::cg_meas_t;
-  import cg_pkg::cg_settings_t;
-  import cg_engine_pkg::cg_nco_t;
-  import cg_engine_pkg::cg_ctrl_t;
-  import cg_engine_pkg::cg_cmd_t;
-  import cg_engine_pkg::cg_wipe_t;
+  import cg_pkg::*;
+  import cg_engine_pkg::*;
 
   localparam int ArmLead = Cfg.handoff_refill;
   localparam int MoveWidth = 4;
-  localparam int CodeLenWidth = cg_engine_pkg::CodeLenWidth;
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(NumSlots - 1);
 
   // Read stage
@@ -92,7 +76,6 @@ module cg_engine_pipe #(
     logic arm;
     update_t update;
     logic take;
-    logic late;
     logic saturated;
     logic keep;
   } read_stage_t;
@@ -225,6 +208,7 @@ module cg_engine_pipe #(
   logic s1_handoff;
   logic s1_discard;
   logic s1_dump;
+  logic s1_late;
   cg_nco_t s1_nco;
   logic signed [MoveWidth-1:0] s1_move;
   logic signed [32:0] s1_carr_step;
@@ -366,7 +350,6 @@ module cg_engine_pipe #(
 
     // Take an update on its apply sample or, when it came late, on the next one
     s0.take = seq_run_q && s0_update_pending && !update_distance[ApplyWidth-1];
-    s0.late = s0.take && update_distance != '0;
 
     // Execute a command on its apply sample and arm a handoff before it
     s0.exec = seq_run_q && s0_cmd.kind != CMD_NONE
@@ -428,6 +411,9 @@ module cg_engine_pipe #(
 
   assign s1_dump = s1_q.valid && s1_q.nco.dump_due;
 
+  // Flag an update taken after its apply sample
+  assign s1_late = s1_q.valid && s1_q.take && s1_q.update.apply != s1_q.sample[ApplyWidth-1:0];
+
   // Write the record fields into the claimed entry
   assign meta_valid_o = s1_q.valid && s1_q.keep;
   assign meta_slot_o = s1_q.slot;
@@ -455,7 +441,7 @@ module cg_engine_pipe #(
   always_comb begin
     flag_set_o = '0;
     flag_set_o[cg_engine_pkg::FlagDumpOverrun] = s1_dump && !s1_q.keep;
-    flag_set_o[cg_engine_pkg::FlagLateUpdate] = s1_q.valid && s1_q.late;
+    flag_set_o[cg_engine_pkg::FlagLateUpdate] = s1_late;
     flag_set_o[cg_engine_pkg::FlagUpdateDiscard] = s1_q.valid && s1_discard;
   end
 

@@ -32,14 +32,7 @@ module cg_engine_regs #(
     output cg_engine_pkg::cg_cmd_t  [  NumSlots-1:0] cmd_o
 );
 
-  import cg_pkg::CMD_NONE;
-  import cg_pkg::ChipWidth;
-  import cg_pkg::HostDataWidth;
-  import cg_pkg::MsInCodeWidth;
-  import cg_pkg::OverlayLenWidth;
-  import cg_pkg::TapOffsetWidth;
-  import cg_pkg::cg_cmd_kind_e;
-  import cg_pkg::cg_settings_t;
+  import cg_pkg::*;
   import cg_engine_pkg::*;
 
   localparam int HostSlotWidth = 4;

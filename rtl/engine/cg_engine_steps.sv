@@ -35,19 +35,7 @@ module cg_engine_steps #(
     output logic                    [       cg_pkg::Mod33Width-1:0] handoff_mod33_o
 );
 
-  import cg_pkg::CH_IDLE;
-  import cg_pkg::CH_PULL_IN;
-  import cg_pkg::CMD_HANDOFF;
-  import cg_pkg::CMD_NCO;
-  import cg_pkg::CMD_STOP;
-  import cg_pkg::ChipInMsWidth;
-  import cg_pkg::CmdSeqWidth;
-  import cg_pkg::MaskLen;
-  import cg_pkg::Mod33Width;
-  import cg_pkg::OverlayIndexWidth;
-  import cg_pkg::OverlayLenWidth;
-  import cg_pkg::StateWidth;
-  import cg_pkg::TapOffsetWidth;
+  import cg_pkg::*;
 
   localparam int ChipsPerMsShift = 10;
   localparam int OverlaySumWidth = OverlayLenWidth + 1;

@@ -13,6 +13,9 @@ module cg_engine_wipeoff #(
   localparam int TrigWidth = 3;
   localparam int WipeWidth = cg_engine_pkg::WipeWidth;
 
+  logic        [          1:0] sector;
+  logic signed [TrigWidth-1:0] cos_magnitude;
+  logic signed [TrigWidth-1:0] sin_magnitude;
   logic signed [TrigWidth-1:0] cos_value;
   logic signed [TrigWidth-1:0] sin_value;
   logic signed [WipeWidth-1:0] i_cos;
@@ -21,58 +24,13 @@ module cg_engine_wipeoff #(
   logic signed [WipeWidth-1:0] i_sin;
 
   // Look up round(3 cos) and round(3 sin) at the sector centre
-  always_comb begin
-    unique case (phase_i)
-      4'd0: begin
-        cos_value = 3'sd3;
-        sin_value = 3'sd1;
-      end
-      4'd1, 4'd2: begin
-        cos_value = 3'sd2;
-        sin_value = 3'sd2;
-      end
-      4'd3: begin
-        cos_value = 3'sd1;
-        sin_value = 3'sd3;
-      end
-      4'd4: begin
-        cos_value = -3'sd1;
-        sin_value = 3'sd3;
-      end
-      4'd5, 4'd6: begin
-        cos_value = -3'sd2;
-        sin_value = 3'sd2;
-      end
-      4'd7: begin
-        cos_value = -3'sd3;
-        sin_value = 3'sd1;
-      end
-      4'd8: begin
-        cos_value = -3'sd3;
-        sin_value = -3'sd1;
-      end
-      4'd9, 4'd10: begin
-        cos_value = -3'sd2;
-        sin_value = -3'sd2;
-      end
-      4'd11: begin
-        cos_value = -3'sd1;
-        sin_value = -3'sd3;
-      end
-      4'd12: begin
-        cos_value = 3'sd1;
-        sin_value = -3'sd3;
-      end
-      4'd13, 4'd14: begin
-        cos_value = 3'sd2;
-        sin_value = -3'sd2;
-      end
-      default: begin
-        cos_value = 3'sd3;
-        sin_value = -3'sd1;
-      end
-    endcase
-  end
+  // The magnitudes repeat every half cycle and are mirrored within it, and the signs follow the
+  // quadrant. Folding the table this way keeps synthesis from inferring a ROM.
+  assign sector = phase_i[2] ? ~phase_i[1:0] : phase_i[1:0];
+  assign cos_magnitude = sector == 2'd0 ? 3'sd3 : (sector == 2'd3 ? 3'sd1 : 3'sd2);
+  assign sin_magnitude = sector == 2'd0 ? 3'sd1 : (sector == 2'd3 ? 3'sd3 : 3'sd2);
+  assign cos_value = (phase_i[3] ^ phase_i[2]) ? -cos_magnitude : cos_magnitude;
+  assign sin_value = phase_i[3] ? -sin_magnitude : sin_magnitude;
 
   // Rotate the sample by the negative carrier phase
   assign i_cos = WipeWidth'(i_i) * WipeWidth'(cos_value);

@@ -277,6 +277,26 @@ package cg_pkg;
     logic [Cn0Width-1:0] cn0;
   } cg_update_t;
 
+  // Tracking-loop processor result for one dump
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [SampleWidth-1:0] sample;
+    logic [CmdSeqWidth-1:0] cmd_seq;
+    logic restart;
+    logic closed_loop;
+    logic [3:0] exponent;
+    logic signed [15:0] prompt_i;
+    logic signed [15:0] prompt_q;
+    logic signed [31:0] phase_error;
+    logic signed [31:0] freq_error;
+    logic signed [17:0] code_error;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+    logic signed [31:0] carr_step;
+    logic [DumpMsWidth-1:0] dump_ms;
+    logic overlay_wipe;
+  } cg_tlp_result_t;
+
   // Measurement latch of one slot
   typedef struct packed {
     logic active;

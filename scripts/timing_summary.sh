@@ -1,0 +1,172 @@
+#!/usr/bin/env bash
+# Timing report summary
+
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 [--require-met] [--groups N] REPORT..." >&2
+  exit 2
+}
+
+require_met=0
+group_limit=15
+while [[ $# -gt 0 ]]; do
+  case "$1" in
+    --require-met) require_met=1; shift ;;
+    --groups) group_limit="$2"; shift 2 ;;
+    -*) usage ;;
+    *) break ;;
+  esac
+done
+[[ $# -gt 0 ]] || usage
+
+status=0
+
+fail() {
+  echo "timing_summary: FAIL: $*"
+  status=1
+}
+
+# Print the body of one section
+section_body() {
+  awk -v name="$2" '
+    /^== / { inside = (substr($0, 4) == name); next }
+    inside && NF { print }
+  ' "$1"
+}
+
+has_section() {
+  grep -qxF "== $2" "$1"
+}
+
+summary_value() {
+  section_body "$1" summary | awk -v key="$2" '$1 == key { print $2; found = 1 } END { exit !found }'
+}
+
+is_number() {
+  [[ "$1" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]
+}
+
+for report in "$@"; do
+  echo "timing_summary: reading $report"
+  if [[ ! -s "$report" ]]; then
+    fail "$report is missing or empty"
+    continue
+  fi
+
+  # Check the frame
+  missing=0
+  for name in summary "unsynchronized crossings" unconstrained end; do
+    if ! has_section "$report" "$name"; then
+      fail "$report has no '$name' section"
+      missing=1
+    fi
+  done
+  [[ $missing -eq 0 ]] || continue
+
+  declare -A info=()
+  for key in unit stage cells macros area_um2; do
+    if ! info[$key]=$(summary_value "$report" "$key"); then
+      fail "$report summary has no $key"
+      missing=1
+    fi
+  done
+  [[ $missing -eq 0 ]] || continue
+
+  # Pick the checks each stage must have
+  case "${info[stage]}" in
+    synth) checks=("WC setup") ;;
+    final) checks=("WC setup" "BC setup" "WC hold" "BC hold") ;;
+    *) fail "$report has unknown stage '${info[stage]}'"; continue ;;
+  esac
+
+  echo
+  echo "Unit ${info[unit]}, stage ${info[stage]}: ${info[cells]} cells, ${info[macros]} macros, ${info[area_um2]} um2"
+  printf '%-10s %-6s %12s %14s %10s\n' corner check "WNS (ps)" "TNS (ps)" failing
+
+  for check in "${checks[@]}"; do
+    for part in "slack" "worst paths" "failing groups" "path detail"; do
+      if ! has_section "$report" "$part $check"; then
+        fail "$report has no '$part $check' section"
+        missing=1
+      fi
+    done
+    [[ $missing -eq 0 ]] || break
+
+    body=$(section_body "$report" "slack $check")
+    wns=$(awk '$1 == "wns_ps" { print $2 }' <<<"$body")
+    tns=$(awk '$1 == "tns_ps" { print $2 }' <<<"$body")
+    failing=$(awk '$1 == "failing_endpoints" { print $2 }' <<<"$body")
+    if ! is_number "$wns" || ! is_number "$tns" || ! is_number "$failing"; then
+      fail "$report has an unreadable 'slack $check' section"
+      missing=1
+      break
+    fi
+
+    read -r corner kind <<<"$check"
+    printf '%-10s %-6s %12s %14s %10s\n' "$corner" "$kind" "$wns" "$tns" "$failing"
+
+    if [[ $require_met -eq 1 ]] && awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
+      fail "${info[unit]} $check slack is $wns ps"
+    fi
+  done
+  [[ $missing -eq 0 ]] || continue
+
+  # Check the routing of a finished unit
+  if [[ "${info[stage]}" == final ]]; then
+    if ! has_section "$report" routing; then
+      fail "$report has no 'routing' section"
+      continue
+    fi
+    body=$(section_body "$report" routing)
+    routed=$(awk '$1 == "routed" { print $2 }' <<<"$body")
+    violations=$(awk '$1 == "drc_violations" { print $2 }' <<<"$body")
+    if [[ "$routed" != 1 ]]; then
+      fail "${info[unit]} has unrouted nets"
+    fi
+    if ! is_number "$violations" || [[ "$violations" != 0 ]]; then
+      fail "${info[unit]} has '$violations' router DRC violations"
+    fi
+    echo "Routing: routed=$routed, DRC violations=$violations"
+  fi
+
+  # List the worst paths and failing register groups
+  for check in "${checks[@]}"; do
+    echo
+    echo "Worst paths, $check (slack ps | logic depth | start | end):"
+    rows=$(section_body "$report" "worst paths $check" | tail -n +2)
+    if [[ -z "$rows" ]]; then
+      fail "$report lists no worst path for $check"
+    fi
+    sed 's/^/  /' <<<"$rows"
+
+    groups=$(section_body "$report" "failing groups $check" | tail -n +2)
+    if [[ -n "$groups" ]]; then
+      count=$(wc -l <<<"$groups")
+      echo "Failing register groups, $check, $count in all (worst slack ps | endpoints | max depth | start | end):"
+      head -n "$group_limit" <<<"$groups" | sed 's/^/  /'
+      if [[ $count -gt $group_limit ]]; then
+        echo "  ... $((count - group_limit)) more in $report"
+      fi
+    fi
+  done
+
+  # Reject unexcepted crossings and unconstrained endpoints
+  crossings=$(section_body "$report" "unsynchronized crossings")
+  if [[ -n "$crossings" ]]; then
+    fail "${info[unit]} has clock crossings outside the synchronizers:"
+    sed 's/^/  /' <<<"$crossings"
+  fi
+
+  unconstrained=$(section_body "$report" unconstrained)
+  if [[ -n "$unconstrained" ]]; then
+    fail "${info[unit]} has unconstrained endpoints or missing port delays:"
+    head -n 20 <<<"$unconstrained" | sed 's/^/  /'
+  fi
+  unset info
+done
+
+if [[ $status -eq 0 ]]; then
+  echo "timing_summary: all reports complete"
+fi
+exit $status

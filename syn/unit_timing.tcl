@@ -1,0 +1,230 @@
+# Unit timing report
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(CG_TIMING_STAGE)
+set report_file $::env(CG_TIMING_REPORT)
+set worst_count 3
+
+# Load the stage
+# Before placement the resets are unbuffered, so only data pins are timed and the recovery and
+# removal checks wait for the routed design.
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  set ::sta_recovery_removal_checks_enabled 0
+  set checks {{WC max}}
+} elseif {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  } else {
+    estimate_parasitics -global_routing
+  }
+  set checks {{WC max} {BC max} {WC min} {BC min}}
+} else {
+  error "unit_timing: unknown stage '$stage'"
+}
+
+set out [open $report_file w]
+puts "unit_timing: writing $report_file"
+
+proc section {name} {
+  puts $::out "\n== $name"
+}
+
+# Strip the bit index and the mapper's suffix from a register name
+proc register_group {name} {
+  regsub {/[A-Z0-9]+$} $name {} name
+  regsub {\$.*$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+proc logic_depth {path_end} {
+  set start [get_property $path_end startpoint]
+  set start_cell ""
+  if {[string first / [get_full_name $start]] >= 0} {
+    set start_cell [get_full_name [get_cells -of_objects $start]]
+  }
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] ne "output"} {
+      continue
+    }
+    if {[catch {get_cells -of_objects $pin} cell]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    if {$name ne $start_cell && [lsearch -exact $cells $name] < 0} {
+      lappend cells $name
+    }
+  }
+  return [llength $cells]
+}
+
+# Count cells, macros and area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cell_count 0
+set macro_count 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macro_count
+  } else {
+    incr cell_count
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+section summary
+puts $out "unit [current_design]"
+puts $out "stage $stage"
+puts $out "cells $cell_count"
+puts $out "macros $macro_count"
+puts $out [format "area_um2 %.1f" $area]
+
+# Routing result
+# The router writes one "violation type" entry per violation, and an empty file when it
+# leaves none.
+if {$stage eq "final"} {
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    error "unit_timing: $drc_file not found"
+  }
+  set drc_count 0
+  set drc [open $drc_file r]
+  while {[gets $drc line] >= 0} {
+    if {[string match "*violation type*" $line]} {
+      incr drc_count
+    }
+  }
+  close $drc
+  section routing
+  puts $out "routed [expr {[design_is_routed] ? 1 : 0}]"
+  puts $out "drc_violations $drc_count"
+}
+
+# Turn path ends into rows at once
+# Path ends are freed by the next search, so nothing else may run between finding and reading.
+proc path_rows {args} {
+  set rows {}
+  foreach path_end [find_timing_paths {*}$args] {
+    lappend rows [list [get_property $path_end slack] [logic_depth $path_end] \
+                    [get_full_name [get_property $path_end startpoint]] \
+                    [get_full_name [get_property $path_end endpoint]]]
+  }
+  return $rows
+}
+
+proc pin_or_port {name} {
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] == 0} {
+    set pin [get_ports $name]
+  }
+  return $pin
+}
+
+# Slack per corner and check
+# Every failing endpoint is kept, one path each, so that the groups below cover all of them.
+foreach check $checks {
+  lassign $check corner delay
+  set kind [expr {$delay eq "max" ? "setup" : "hold"}]
+  set failing [path_rows -path_delay $delay -scenes $corner -sort_by_slack \
+                 -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
+  set worst [path_rows -path_delay $delay -scenes $corner -sort_by_slack \
+               -group_path_count $worst_count -endpoint_path_count 1]
+  set worst [lrange [lsort -real -index 0 $worst] 0 [expr {$worst_count - 1}]]
+  if {[llength $worst] == 0} {
+    error "unit_timing: no constrained $kind path at $corner"
+  }
+
+  set tns 0.0
+  foreach row $failing {
+    set tns [expr {$tns + [lindex $row 0]}]
+  }
+
+  section "slack $corner $kind"
+  puts $out [format "wns_ps %.1f" [lindex $worst 0 0]]
+  puts $out [format "tns_ps %.1f" $tns]
+  puts $out "failing_endpoints [llength $failing]"
+
+  section "worst paths $corner $kind"
+  puts $out "slack_ps|depth|start|end"
+  foreach row $worst {
+    lassign $row slack depth start end
+    puts $out [format "%.1f|%d|%s|%s" $slack $depth $start $end]
+  }
+
+  # Group the failing endpoints by register
+  section "failing groups $corner $kind"
+  puts $out "worst_slack_ps|endpoints|max_depth|start|end"
+  array unset groups
+  foreach row $failing {
+    lassign $row slack depth start end
+    set key "[register_group $start]|[register_group $end]"
+    if {![info exists groups($key)]} {
+      set groups($key) [list $slack 0 $depth]
+    }
+    lassign $groups($key) group_slack group_count group_depth
+    set groups($key) [list [expr {min($slack, $group_slack)}] [incr group_count] \
+                        [expr {max($depth, $group_depth)}]]
+  }
+  set group_rows {}
+  foreach key [array names groups] {
+    lappend group_rows [list {*}$groups($key) $key]
+  }
+  foreach row [lsort -real -index 0 $group_rows] {
+    lassign $row group_slack group_count group_depth key
+    puts $out [format "%.1f|%d|%d|%s" $group_slack $group_count $group_depth $key]
+  }
+
+  # Print the worst paths in full
+  section "path detail $corner $kind"
+  close $out
+  foreach row $worst {
+    lassign $row slack depth start end
+    sta::redirect_file_append_begin $report_file
+    report_checks -path_delay $delay -scenes $corner -fields {fanout slew capacitance} \
+      -digits 1 -from [pin_or_port $start] -to [pin_or_port $end]
+    sta::redirect_file_end
+  }
+  set out [open $report_file a]
+}
+
+# Crossings outside the synchronizers
+# The clock groups allow paths so that the crossing bounds hold, which also means that a
+# crossing with no exception is timed as if the clocks were related. Any such path is listed.
+section "unsynchronized crossings"
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+foreach from_clock $clock_names {
+  foreach to_clock $clock_names {
+    if {$from_clock eq $to_clock} {
+      continue
+    }
+    foreach row [path_rows -path_delay max -scenes WC -from [get_clocks $from_clock] \
+                   -to [get_clocks $to_clock] -path_group $to_clock -group_path_count 1000 \
+                   -endpoint_path_count 1] {
+      lassign $row slack depth start end
+      puts $out "$from_clock|$to_clock|$start|$end"
+    }
+  }
+}
+
+# Constraint coverage
+section "unconstrained"
+close $out
+sta::redirect_file_append_begin $report_file
+check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -no_output_delay -loops
+sta::redirect_file_end
+set out [open $report_file a]
+
+section end
+close $out
+puts "unit_timing: done"
