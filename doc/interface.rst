@@ -881,6 +881,26 @@ The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
 numbers with no shift, rounding or clamping, an exact arctangent and an
 exact quotient.
 
+Acquisition search rules
+------------------------
+
+The acquisition engine is not built yet. Its search must keep two rules,
+which its tests will check.
+
+A coherent sum never spans a code epoch, because the overlay bit can change
+sign there and cancel the peak. Every coherent block of ``M`` one-millisecond
+sub-blocks therefore uses signal windows whose code blocks all lie in one
+code period of ``K`` milliseconds, and every non-coherent block is placed by
+the same rule, not only the first. For the L1C pilot (``K`` = 10) with
+``M`` = 4 and two non-coherent blocks, the blocks use code blocks 0 to 3
+and 4 to 7 of one period, never a block that wraps from 9 to 0.
+
+The coherent length can reach the code period: ``M`` runs from 1 to ``K``
+(up to 10 for L1C). Coherent products are summed in passes of at most four
+through a partial-sum buffer, and the engine keeps the code spectra of every
+block of the search. A search whose blocks do not fit the snapshot is
+refused when it is started.
+
 Register map
 ------------
 

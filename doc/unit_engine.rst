@@ -186,8 +186,9 @@ Register access
 The register block answers every request in the cycle after it takes
 effect. It waits while the addressed slot is in the pipeline and answers at
 once for slots 10 to 15 and undefined offsets. A write to a read-only
-register answers SLVERR and changes nothing. The answer to a write carries
-no data.
+register answers OKAY and changes nothing, except that the ``MEAS_*``
+registers answer SLVERR while no bank is readable. The answer to a write
+carries no data.
 
 Modules
 -------

@@ -12,8 +12,20 @@ half=$((count / 2))
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
+# Expand the shipped file list
+expand() {
+  while read -r entry rest; do
+    case $entry in
+      -f) expand < "$rest" ;;
+      ''|'#'*|//*) ;;
+      *) echo "$entry" ;;
+    esac
+  done
+}
+expand < rtl/cg_top.f | grep -v 'cg_pkg.sv' | sort -u > "$work/files.txt"
+
 # List candidate lines with an operator from the fixed list
-find rtl -name '*.sv' ! -name 'cg_pkg.sv' | sort | while read -r file; do
+while read -r file; do
   awk -v file="$file" '
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*(logic|wire|reg|bit|int|genvar|for)\>/ { next }
@@ -21,7 +33,7 @@ find rtl -name '*.sv' ! -name 'cg_pkg.sv' | sort | while read -r file; do
     /(==|!=|<=|>=|&&|\|\||[^<>=!]<[^<=]|[^-<>=]>[^>=]|[^+]\+[^+]|[^-]-[^->]|~|1'\''b[01])/ {
       print file "\t" FNR "\t" $0
     }' "$file"
-done > "$work/all.tsv"
+done < "$work/files.txt" > "$work/all.tsv"
 
 # Split control and datapath lines
 grep -P '\t.*(\bif\b|\bcase\b|valid|ready|state|pending|enable|_en\b|full|empty|busy|grant|req\b|ack)' "$work/all.tsv" > "$work/control.tsv" || true

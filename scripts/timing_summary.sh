@@ -85,7 +85,7 @@ for report in "$@"; do
   printf '%-10s %-6s %12s %14s %10s\n' corner check "WNS (ps)" "TNS (ps)" failing
 
   for check in "${checks[@]}"; do
-    for part in "slack" "worst paths" "failing groups" "path detail"; do
+    for part in "slack" "worst paths" "worst register paths" "failing groups" "path detail"; do
       if ! has_section "$report" "$part $check"; then
         fail "$report has no '$part $check' section"
         missing=1
@@ -139,6 +139,9 @@ for report in "$@"; do
       fail "$report lists no worst path for $check"
     fi
     sed 's/^/  /' <<<"$rows"
+
+    echo "Worst register-to-register paths, $check:"
+    section_body "$report" "worst register paths $check" | tail -n +2 | sed 's/^/  /'
 
     groups=$(section_body "$report" "failing groups $check" | tail -n +2)
     if [[ -n "$groups" ]]; then

@@ -36,36 +36,38 @@ ifneq ($(CG_MISSING),)
   $(error source files in $(CG_FILE_LIST) not found: $(CG_MISSING))
 endif
 
-# The macro has no RTL, so slang reads its port list from the blackbox
+# Add the macro ports
+# The macro has no RTL, so slang reads its port list from the blackbox and the flow takes the
+# Liberty view.
 export VERILOG_FILES = $(CG_SOURCES) $(CG_SYN_DIR)/fakeram7_2048x39_blackbox.v
 export SDC_FILE = $(CG_SYN_DIR)/constraints.sdc
 
-# Synthesis
+# Read the RTL through slang
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Keep the large blocks hierarchical
-# The engines and the top run faster and time better with their sub-blocks kept apart, and the
-# small units are flattened.
+# Synthesize the large units hierarchically
+# Their sub-blocks are mapped one at a time, which keeps run time and memory down. The small
+# units are flattened.
 ifneq ($(filter $(UNIT),cg_top cg_corr_engine),)
   export SYNTH_HIERARCHICAL ?= 1
 else
   export SYNTH_HIERARCHICAL ?= 0
 endif
 
-# SRAM macros
+# Add the SRAM macro
 export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# Corners
+# Time setup at WC and hold at both corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Size the floorplan
 export MACRO_PLACE_HALO = 2 2
 ifneq ($(filter $(UNIT),cg_top cg_code_mem),)
   export CORE_UTILIZATION ?= 30

@@ -1,18 +1,18 @@
 # Chlef-GNSS timing constraints
 
-# Clock periods in ps
+# Set the clock periods in ps
 # The flow takes the mapper's delay target from the clk_period line, so it stays a plain number.
 # Both periods are rounded down from 409.2 MHz and 40.92 MHz.
 set clk_period 2443.79
 set adc_period 24437.9
 
-# Port budgets
+# Set the port budgets
 set input_max_share 0.40
 set input_min_share 0.05
 set output_max_share 0.40
 set output_hold 20.0
 
-# Port classes by name
+# Name the ADC-domain and asynchronous ports
 set adc_port_pattern {^(adc_i|adc_q|agc_gain|agc_gain_o|rst_adc_n)$}
 set async_port_pattern {^(rst_core_n|rst_adc_n|rst_n|event_in)$}
 
@@ -23,10 +23,10 @@ proc cg_port_base {port} {
 
 # Match cells by the full instance name
 # A flat netlist joins the hierarchy with dots and a hierarchical one with slashes, so every
-# pattern uses [./] as the separator.
-proc cg_cells_matching {pattern} {
+# pattern uses [./] as the separator. The word narrows the search before the pattern is tried.
+proc cg_cells_matching {word pattern} {
   set found {}
-  foreach cell $::cg_all_cells {
+  foreach cell [get_cells -quiet -hierarchical "*${word}*"] {
     if {[regexp $pattern [get_full_name $cell]]} {
       lappend found $cell
     }
@@ -49,7 +49,7 @@ proc cg_cell_pins {cells names} {
 # Return the distinct prefixes in front of an anchor register
 proc cg_prefixes {anchor} {
   set prefixes {}
-  foreach cell [cg_cells_matching "(^|\[./\])${anchor}"] {
+  foreach cell [cg_cells_matching $anchor "(^|\[./\])${anchor}"] {
     if {[regexp "^(.*?)${anchor}" [get_full_name $cell] -> prefix]} {
       if {[lsearch -exact $prefixes $prefix] < 0} {
         lappend prefixes $prefix
@@ -80,9 +80,7 @@ proc cg_quote {text} {
   return [string map {. \\. [ \\[ ] \\] $ \\$} $text]
 }
 
-set cg_all_cells [get_cells -hierarchical *]
-
-# Clocks
+# Create the clocks
 set core_clock_port [get_ports -quiet clk_core]
 if {[llength $core_clock_port] == 0} {
   set core_clock_port [get_ports -quiet clk]
@@ -133,7 +131,7 @@ if {!$has_adc_clock && [llength $adc_inputs] + [llength $adc_outputs] > 0} {
   error "constraints: ADC ports found in [current_design], which has no clk_adc port"
 }
 
-# Input and output delays
+# Apply the input and output delays
 proc cg_port_delays {clock period inputs outputs} {
   if {[llength $inputs] > 0} {
     set_input_delay -clock $clock -max [expr {$period * $::input_max_share}] $inputs
@@ -150,40 +148,40 @@ if {$has_adc_clock} {
   cg_port_delays clk_adc $adc_period $adc_inputs $adc_outputs
 }
 
-# Port drive and load
+# Set the port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4.0 [all_outputs]
 
-# Asynchronous inputs
+# Release the asynchronous inputs
 # Resets are asserted asynchronously and released through reset synchronizers, and the event
 # marks go straight into two-flop synchronizers.
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 }
 
-# Reset synchronizers
+# Release the reset synchronizer stages
 # Assertion reaches every stage asynchronously, and the release is retimed by the chain itself.
-set reset_chain_cells [cg_cells_matching {(^|[./])chain_q(\[[0-9]+\])?($|[^a-zA-Z0-9_])}]
+set reset_chain_cells [cg_cells_matching chain_q {(^|[./])chain_q(\[[0-9]+\])?($|[^a-zA-Z0-9_])}]
 set reset_chain_pins [cg_cell_pins $reset_chain_cells {RESETN SETN}]
 if {[llength $reset_chain_pins] > 0} {
   set_false_path -to $reset_chain_pins
 }
 
-# Asynchronous FIFO pointers and data
+# Bound the asynchronous FIFO pointers and data
 # Each gray pointer is bounded to the faster period so that the synchronized value is never
 # more than one step old. The storage is read no earlier than two read cycles after the pointer
 # that covers it is captured, so one read period bounds the data.
 set fifo_pointer_syncs {}
 foreach prefix [cg_prefixes wr_gray_q] {
   set quoted [cg_quote $prefix]
-  set read_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
-  set write_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_rd_ptr_sync\[./\]meta_q"] 0]]
+  set read_clock [cg_cell_clock [lindex [cg_cells_matching meta_q "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
+  set write_clock [cg_cell_clock [lindex [cg_cells_matching meta_q "^${quoted}u_rd_ptr_sync\[./\]meta_q"] 0]]
   set read_period [get_property $read_clock period]
   set pointer_bound [expr {min($read_period, [get_property $write_clock period])}]
 
   foreach {source sync} {wr_gray_q u_wr_ptr_sync rd_gray_q u_rd_ptr_sync} {
-    set from [cg_cells_matching "^${quoted}${source}"]
-    set to [cg_cell_pins [cg_cells_matching "^${quoted}${sync}\[./\]meta_q"] D]
+    set from [cg_cells_matching $source "^${quoted}${source}"]
+    set to [cg_cell_pins [cg_cells_matching meta_q "^${quoted}${sync}\[./\]meta_q"] D]
     if {[llength $from] == 0 || [llength $to] == 0} {
       error "constraints: FIFO at '$prefix' has no $source to $sync crossing"
     }
@@ -193,31 +191,31 @@ foreach prefix [cg_prefixes wr_gray_q] {
     }
   }
 
-  set storage [cg_cells_matching "^${quoted}mem_q"]
+  set storage [cg_cells_matching mem_q "^${quoted}mem_q"]
   if {[llength $storage] == 0} {
     error "constraints: FIFO at '$prefix' has no storage registers"
   }
   cg_bound_crossing $read_period $storage $read_clock
 }
 
-# Bus synchronizer words
+# Bound the bus synchronizer words
 # The destination samples the word two of its own cycles after the request toggles, so one
 # destination period leaves a full cycle of margin.
 foreach prefix [cg_prefixes u_req_sync] {
   set quoted [cg_quote $prefix]
-  set from [cg_cells_matching "^${quoted}data_q"]
+  set from [cg_cells_matching data_q "^${quoted}data_q"]
   if {[llength $from] == 0} {
     error "constraints: bus synchronizer at '$prefix' has no data_q word"
   }
-  set destination_clock [cg_cell_clock [lindex [cg_cells_matching "^${quoted}u_req_sync\[./\]meta_q"] 0]]
+  set destination_clock [cg_cell_clock [lindex [cg_cells_matching meta_q "^${quoted}u_req_sync\[./\]meta_q"] 0]]
   cg_bound_crossing [get_property $destination_clock period] $from $destination_clock
 }
 
-# Single-bit synchronizers
+# Release the single-bit synchronizers
 # A two-flop synchronizer samples a level or a toggle that may change at any time, so the path
 # into its first flop is not timed. The FIFO pointer synchronizers keep their bound above.
 set first_flop_pins {}
-foreach pin [cg_cell_pins [cg_cells_matching {(^|[./])meta_q}] D] {
+foreach pin [cg_cell_pins [cg_cells_matching meta_q {(^|[./])meta_q}] D] {
   if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {
     lappend first_flop_pins $pin
   }

@@ -87,7 +87,7 @@ puts $out "cells $cell_count"
 puts $out "macros $macro_count"
 puts $out [format "area_um2 %.1f" $area]
 
-# Routing result
+# Check the routing
 # The router writes one "violation type" entry per violation, and an empty file when it
 # leaves none.
 if {$stage eq "final"} {
@@ -128,11 +128,12 @@ proc pin_or_port {name} {
   return $pin
 }
 
-# Slack per corner and check
+# Measure each corner and check
 # Every failing endpoint is kept, one path each, so that the groups below cover all of them.
 foreach check $checks {
   lassign $check corner delay
   set kind [expr {$delay eq "max" ? "setup" : "hold"}]
+  puts "unit_timing: $corner $kind"
   set failing [path_rows -path_delay $delay -scenes $corner -sort_by_slack \
                  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
   set worst [path_rows -path_delay $delay -scenes $corner -sort_by_slack \
@@ -141,6 +142,12 @@ foreach check $checks {
   if {[llength $worst] == 0} {
     error "unit_timing: no constrained $kind path at $corner"
   }
+
+  # Keep the register paths apart from the port budgets
+  set internal [path_rows -path_delay $delay -scenes $corner -sort_by_slack \
+                  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+                  -group_path_count $worst_count -endpoint_path_count 1]
+  set internal [lrange [lsort -real -index 0 $internal] 0 [expr {$worst_count - 1}]]
 
   set tns 0.0
   foreach row $failing {
@@ -155,6 +162,13 @@ foreach check $checks {
   section "worst paths $corner $kind"
   puts $out "slack_ps|depth|start|end"
   foreach row $worst {
+    lassign $row slack depth start end
+    puts $out [format "%.1f|%d|%s|%s" $slack $depth $start $end]
+  }
+
+  section "worst register paths $corner $kind"
+  puts $out "slack_ps|depth|start|end"
+  foreach row $internal {
     lassign $row slack depth start end
     puts $out [format "%.1f|%d|%s|%s" $slack $depth $start $end]
   }
@@ -195,7 +209,7 @@ foreach check $checks {
   set out [open $report_file a]
 }
 
-# Crossings outside the synchronizers
+# List the crossings outside the synchronizers
 # The clock groups allow paths so that the crossing bounds hold, which also means that a
 # crossing with no exception is timed as if the clocks were related. Any such path is listed.
 section "unsynchronized crossings"
@@ -217,7 +231,7 @@ foreach from_clock $clock_names {
   }
 }
 
-# Constraint coverage
+# List the unconstrained endpoints
 section "unconstrained"
 close $out
 sta::redirect_file_append_begin $report_file

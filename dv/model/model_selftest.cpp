@@ -1055,8 +1055,10 @@ int main() {
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures != 0) {
     std::printf("model self-test FAILED\n");
+    std::printf("%d passed, %d failed\n", checks - failures, failures);
     return 1;
   }
   std::printf("model self-test passed\n");
+  std::printf("%d passed, 0 failed\n", checks);
   return 0;
 }

@@ -134,6 +134,18 @@ Harness::Harness(const Options &options)
   top_->rst_adc_n = 0;
   eval();
 
+  // A flop whose reset input starts low from its random initial value sees
+  // no falling edge, and Verilator resets it only at its first clock edge.
+  // Clock both domains twice with assertions off, as a reset held since
+  // power-up would have done, before any check starts.
+  context_->assertOn(false);
+  for (int edge = 0; edge < 4; ++edge) {
+    top_->clk_core = edge % 2 == 0;
+    top_->clk_adc = edge % 2 == 0;
+    eval();
+  }
+  context_->assertOn(options.assertions);
+
   start_time_ = now_seconds();
   next_progress_ = kProgressCycles;
 }
@@ -201,10 +213,6 @@ uint64_t Harness::dumps_matched_total() const {
   uint64_t total = 0;
   for (uint64_t count : matched_) total += count;
   return total;
-}
-
-void Harness::clear_dump_log() {
-  for (auto &log : dump_log_) log.clear();
 }
 
 // Clocks

@@ -106,7 +106,6 @@ class Harness {
   const std::vector<cg::DumpRecord> &dump_log(int channel) const { return dump_log_[channel]; }
   uint64_t dumps_matched(int channel) const { return matched_[channel]; }
   uint64_t dumps_matched_total() const;
-  void clear_dump_log();
 
   // Drain the pipelines and run the closing checks
   void finish();

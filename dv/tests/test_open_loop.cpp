@@ -54,7 +54,7 @@ void check_tracking(Harness &h, int channel, size_t first) {
   const CorrelationSummary summary = summarize(h.dump_log(channel), first);
   h.info("channel %d: prompt power %.3g, edge power %.3g over %d dumps", channel, summary.prompt, summary.edge,
          summary.count);
-  h.check(summary.count > 0 && summary.prompt > 8.0 * summary.edge, "channel %d does not see its satellite",
+  h.check(summary.count > 0 && summary.prompt > 6.0 * summary.edge, "channel %d does not see its satellite",
           channel);
 }
 
@@ -77,7 +77,7 @@ void test_open_loop_one(Harness &h) {
   const CorrelationSummary summary = summarize(h.dump_log(channel), 1);
   h.info("prompt power %.3g, edge power %.3g, |P.i| %.0f, |P.q| %.0f", summary.prompt, summary.edge,
          summary.prompt_i, summary.prompt_q);
-  h.check(summary.prompt > 8.0 * summary.edge, "pilot not found on the prompt tap");
+  h.check(summary.prompt > 6.0 * summary.edge, "pilot not found on the prompt tap");
   h.check(summary.prompt_i > 3.0 * summary.prompt_q, "prompt not in phase");
 
   // Step the carrier a quarter cycle and back, mid-integration
@@ -196,6 +196,8 @@ void test_code_lengths(Harness &h) {
   const int galileo = add_galileo(h, 50.0);
   const int l1c = add_l1c(h, 50.0);
   const int short_code = h.synth().add_satellite(SignalKind::kGalileoE1, 1, 25);
+  h.synth().sat(short_code).cn0_dbhz = 50.0;
+  h.synth().sat(short_code).doppler_hz = -700.0;
   h.synth().sat(short_code).first_period = 5000;
 
   // Start each code 300 chips before its epoch

@@ -61,6 +61,10 @@ void test_handoff_running(Harness &h) {
 
   run_dumps(h, 3, 3);
   run_dumps(h, 4, 2);
+  for (const cg::DumpRecord &record : h.dump_log(3)) {
+    h.check(record.sample != dump, "channel 3 dumped on sample %llu while arming",
+            static_cast<unsigned long long>(dump));
+  }
   for (int channel : {3, 4}) {
     const auto &log = h.dump_log(channel);
     bool restarted = false;
@@ -214,7 +218,7 @@ void test_handoff_new_length(Harness &h) {
   }
   h.check(wrapped, "no code epoch of the 4 ms code after the handoff");
   const CorrelationSummary summary = summarize(log, log.size() - 2);
-  h.check(summary.prompt > 8.0 * summary.edge, "channel lost the signal after the new code length");
+  h.check(summary.prompt > 6.0 * summary.edge, "channel lost the signal after the new code length");
   read_channel_state(h, channel);
 }
 

@@ -82,6 +82,7 @@ class Bench {
 
   cg::TlpModel &model() { return model_; }
   std::mt19937_64 &rng() { return rng_; }
+  uint64_t random() { return rng_(); }
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_; }
   uint64_t results_checked() const { return results_checked_; }

@@ -266,7 +266,7 @@ module cg_corr_engine #(
   ))
   else $error("dump withdrawn or changed before it was taken");
 
-  // Pulse the events for one cycle
+  // Raise an update overrun only after an arrival
   assert property (@(posedge clk) disable iff (!rst_n) update_overrun_o |-> $past(update_valid_i))
   else $error("update overrun without an update");
 

@@ -341,7 +341,6 @@ module cg_engine_regs #(
         rdata[9:8]   = ctrl.lock;
         rdata[23:16] = ctrl.cn0;
         rdata[27:24] = ctrl.cmd_seq;
-        error        = write;
       end
       RegChFlags: begin
         rdata[NumFlags-1:0] = slot_flags;
@@ -349,15 +348,13 @@ module cg_engine_regs #(
       end
       RegChCarrFreq: begin
         rdata = ctrl.carr_freq;
-        error = write;
       end
       RegChCodeFreq: begin
         rdata = ctrl.code_freq;
-        error = write;
       end
       RegMeasPeriod, RegMeasChip, RegMeasCodeFrac, RegMeasCycles, RegMeasCarrFrac,
           RegMeasState: begin
-        error = write || !meas_full_i;
+        error = !meas_full_i;
         if (!error) begin
           unique case (offset)
             RegMeasPeriod: rdata = meas_i.period_count;
@@ -378,7 +375,6 @@ module cg_engine_regs #(
           RegActBase + RegSetTaps, RegActBase + RegSetTaps6, RegActBase + RegSetWeights,
           RegActBase + RegSetTlp: begin
         rdata = setting_word(slot_active_set, offset - RegActBase);
-        error = write;
       end
       default:         error = 1'b1;
     endcase

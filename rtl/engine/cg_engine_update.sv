@@ -99,7 +99,7 @@ module cg_engine_update #(
   assert property (@(posedge clk) disable iff (!rst_n) update_valid_i |-> in_range)
   else $error("update for channel %0d reached engine %0d", update_i.channel, EngineIndex);
 
-  // Clear only a pending update
+  // Clear only an existing slot
   assert property (@(posedge clk) disable iff (!rst_n)
                    clear_i |-> clear_slot_i < SlotWidth'(NumSlots))
   else $error("update clear of slot %0d", clear_slot_i);

@@ -1,0 +1,329 @@
+Synthesis and layout
+====================
+
+Chlef-GNSS is synthesized and laid out with the OpenROAD flow scripts on the
+ASAP7 PDK. One flow configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``) serve every unit. You choose the unit with the
+``UNIT`` variable, and the flow elaborates it from the design file list
+``rtl/cg_top.f`` with that unit as the top module and its default parameters.
+The whole block is several hundred thousand cells, so layout is done unit by
+unit, while synthesis and timing also run on the full design.
+
+Running the flow
+----------------
+
+The targets live in ``syn/flow.mk``, which the top-level ``Makefile``
+includes. ``FLOW_HOME`` must point to the flow, and ``yosys`` and
+``openroad`` must be on ``PATH``. Every run works in a build folder outside
+the repository (``SYN_WORK``), one subfolder per unit.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make synth``
+     - synthesizes ``cg_top`` and times it before placement
+   * - ``make synth-UNIT``
+     - the same for one unit, for example ``make synth-cg_corr_engine``
+   * - ``make synth-units``
+     - ``synth-UNIT`` for every unit in ``SYN_UNITS``
+   * - ``make pnr``
+     - lays out every unit in ``PNR_UNITS`` through to the final database,
+       times it at both corners and checks the routing
+   * - ``make pnr-UNIT``
+     - the same for one unit
+
+.. list-table:: Variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SYN_WORK``
+     - ``build/syn`` beside the repository
+     - build folder, which must lie outside the repository
+   * - ``SYN_CORES``
+     - 2
+     - ``NUM_CORES`` passed to the flow
+   * - ``SYN_UNITS``
+     - the front end, timebase, host interface, code memory and engine
+     - units for ``synth-units``
+   * - ``PNR_UNITS``
+     - the same units and ``cg_dump_arb``
+     - units for ``pnr``
+
+The replica generator is laid out inside its engine. One engine is laid out
+for all four, because they differ only in their ``EngineIndex`` parameter.
+Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
+land.
+
+You can also call the flow directly from a build folder, for instance to
+stop at global routing:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repository>/syn/config.mk \
+        UNIT=cg_frontend NUM_CORES=2 grt
+
+Keep to one flow job at a time on a shared machine. Synthesis of one engine
+takes about six minutes on one core, and the layout of a unit of 60,000 cells
+needs about 18 GB.
+
+Reports
+-------
+
+After synthesis or layout the flow runs ``syn/unit_timing.tcl``, which writes
+``cg_timing_synth.rpt`` or ``cg_timing_final.rpt`` in the unit's build
+folder. ``scripts/timing_summary.sh`` then prints the slack table, the worst
+paths and the failing register groups from it. The summary fails when the
+report or any of its sections is missing or cannot be read, when a clock
+crossing has no exception, or when an endpoint is unconstrained. For
+``pnr`` it also fails on negative setup or hold slack at either corner, on
+an unrouted net or on a router DRC violation.
+
+.. list-table:: Report sections
+   :header-rows: 1
+
+   * - Section
+     - Contents
+   * - ``summary``
+     - unit, stage, standard cells, macros and total cell area
+   * - ``slack CORNER CHECK``
+     - worst and total negative slack and the number of failing endpoints
+   * - ``worst paths``
+     - the three worst paths with their logic depth
+   * - ``worst register paths``
+     - the three worst paths from register to register, without the port
+       budgets
+   * - ``failing groups``
+     - every failing endpoint, grouped by start and end register with the bit
+       index removed
+   * - ``path detail``
+     - the full timing of the three worst paths
+   * - ``routing``
+     - routing completeness and router DRC count, after layout only
+   * - ``unsynchronized crossings``
+     - paths between the clocks that no exception covers
+   * - ``unconstrained``
+     - endpoints and ports without constraints
+
+Logic depth counts the cells between the launching register or port and the
+endpoint, buffers included.
+
+Before placement only data pins are timed, at the WC corner. The resets are
+not buffered yet, so their recovery and removal checks are left to the laid
+out design, where both corners are timed with extracted parasitics and
+propagated clocks.
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the RTL is SystemVerilog with type parameters and packed structs
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - without it the adders are mapped to slow ripple chains
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders go to the flow's parallel-prefix carry logic rather than to
+       chains of full-adder cells
+   * - ``SYNTH_HIERARCHICAL``
+     - 1 for ``cg_top`` and ``cg_corr_engine``, else 0
+     - large blocks synthesize faster and keep readable path names
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeram7_2048x39``
+     - the code memory macro
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - setup at the slow corner, hold at both
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+     - 2 µm around each macro keeps the code memory arrays compact
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no layout view
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 30 and 0.55 with macros, else 45 and 0.60
+     - room for the macro channels
+
+The macro has no RTL. ``syn/fakeram7_2048x39_blackbox.v`` gives slang its
+ports, and the flow replaces it with the Liberty view.
+
+Constraints
+-----------
+
+.. list-table:: Clocks
+   :header-rows: 1
+
+   * - Clock
+     - Port
+     - Frequency
+     - Period
+   * - ``clk_core``
+     - ``clk_core``, or ``clk`` in a unit that has only the core clock
+     - 409.2 MHz
+     - 2.444 ns (2443.79 ps)
+   * - ``clk_adc``
+     - ``clk_adc``, only in ``cg_top`` and ``cg_frontend``
+     - 40.92 MHz
+     - 24.438 ns (24437.9 ps)
+
+Both periods are rounded down, so they are never looser than the stated
+frequencies. The SDC stops with an error when a unit has neither core clock
+port, or has ADC-domain ports but no ``clk_adc``.
+
+The two clocks are frequency-locked with no known phase, so they are declared
+as asynchronous clock groups. The groups use ``-allow_paths`` because
+OpenSTA drops every maximum delay bound between asynchronous groups
+otherwise. This also means that a crossing without an exception is timed as
+if the clocks were related, so the timing report lists every such path and
+the summary fails on it.
+
+Every port gets a minimum and a maximum delay on its own clock.
+
+.. list-table:: Port delays
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - ``adc_i``, ``adc_q``, ``agc_gain``, ``rst_adc_n``
+     - ``clk_adc``
+     - 40 %
+     - 5 %
+     - 40 %
+     - −20 ps
+   * - all others
+     - ``clk_core``
+     - 40 %
+     - 5 %
+     - 40 %
+     - −20 ps
+
+Percentages are of the clock period. The −20 ps output minimum stands for
+the hold time of the receiving register. Inputs are driven by a
+``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF.
+
+.. list-table:: Timing exceptions
+   :header-rows: 1
+
+   * - Exception
+     - Paths
+     - Value
+     - Reason
+   * - false path
+     - from ``rst_core_n``, ``rst_adc_n``, ``rst_n`` and ``event_in``
+     -
+     - resets are asserted asynchronously and released through reset
+       synchronizers, and the event marks enter two-flop synchronizers
+   * - false path
+     - to the asynchronous set and reset pins of every reset synchronizer
+       stage (``chain_q``)
+     -
+     - assertion is asynchronous by design, and the chain retimes the release
+   * - false path
+     - to the D pin of the first flop (``meta_q``) of every two-flop
+       synchronizer outside the FIFOs
+     -
+     - the input is a level or a toggle that can change at any time
+   * - maximum delay, no hold check
+     - FIFO gray pointers (``wr_gray_q``, ``rd_gray_q``) into their
+       synchronizers
+     - faster clock period
+     - bit skew stays under one period, so the synchronized pointer is never
+       more than one step old
+   * - maximum delay, no hold check
+     - FIFO storage (``mem_q``) to the read clock
+     - read clock period
+     - an entry is read no earlier than two read cycles after the pointer
+       that covers it is captured
+   * - maximum delay, no hold check
+     - bus synchronizer word (``data_q``) to the destination clock, the gain
+       word into ``clk_adc``
+     - destination clock period
+     - the word is sampled two destination cycles after the request toggles
+
+The maximum delays ignore clock latency, which is what ``-datapath_only``
+means in other tools. The OpenSTA inside the flow has no ``-datapath_only``
+option.
+
+The SDC finds the synchronizers by the register and instance names inside
+the wrappers in ``rtl/common``: ``meta_q``, ``chain_q``, ``wr_gray_q``,
+``rd_gray_q``, ``mem_q``, ``data_q``, ``u_wr_ptr_sync``, ``u_rd_ptr_sync``
+and ``u_req_sync``. Note that renaming any of them changes the constraints.
+A FIFO or bus synchronizer with a missing part stops the SDC with an error,
+and a crossing that loses its exception appears in the timing report.
+
+Measured results
+----------------
+
+Synthesis figures are before placement, at the WC corner, with data pins
+only. The worst slack includes the port budgets above, and the register
+column gives the worst path between registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Worst setup slack (ps)
+     - Worst register path slack (ps)
+     - Measured by
+   * - ``cg_frontend``
+     - 2,750
+     - 0
+     - 374.5
+     - 1005.3
+     - 1592.2
+     - ``make synth-cg_frontend``
+   * - ``cg_timebase``
+     - 2,864
+     - 0
+     - 434.3
+     - 826.5
+     - 1580.8
+     - ``make synth-cg_timebase``
+   * - ``cg_host_if``
+     - 1,711
+     - 0
+     - 210.8
+     - 1121.1
+     - 1954.3
+     - ``make synth-cg_host_if``
+   * - ``cg_code_mem``
+     - 1,688
+     - 4
+     - 13,754.0
+     - 1046.5
+     - 1905.0
+     - ``make synth-cg_code_mem``
+   * - ``cg_corr_engine``
+     - 221,310
+     - 0
+     - 29,118.1
+     - 363.2
+     - 1031.2
+     - ``make synth-cg_corr_engine``
+   * - ``cg_top``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth``
+
+No path fails at synthesis. The layout of every unit (``make pnr``) has not
+been run, so routing, hold and the BC corner are not measured yet.
