@@ -132,7 +132,8 @@ the known issues of the README.
      - high
      - ``CMD_ISSUE`` requires the apply sample 64 to 2^31 - 1 samples
        ahead, otherwise SLVERR and nothing changes.
-     - top-level test ``cmd_late``
+     - top-level test ``cmd_apply_passed``, engine test
+       ``second_cmd_pending`` (distances 0, 63, 64, 2^31 - 1 and 2^31)
    * - D5
      - A dump between two setting writes activates half of a settings
        change.

@@ -139,7 +139,7 @@ Top-level ports
 The bus structs and every record below are defined in the package
 ``cg_pkg``. The memory master issues no reads and has no AR or R channel.
 Until the record writer is built the master keeps ``awvalid`` and
-``wvalid`` low and ``bready`` high.
+``wvalid`` low, and ``bready`` is high once the core has left reset.
 
 Sample path
 -----------

@@ -166,7 +166,9 @@ An update is taken on the first sample of its slot whose index is not
 before the apply sample, with the comparison made on the low 32 bits
 modulo ``2^32``. ``LATE_UPDATE`` is raised in the cycle in which a late update is
 applied, not when it arrives. Updates whose channel is not in the engine
-are accepted and dropped.
+are accepted and dropped, so a loop processor can send one update to every
+engine. Such an update changes no pending update and raises no
+``UPDATE_OVERRUN``, which an assertion checks.
 
 Dump path
 ---------

@@ -6,6 +6,8 @@
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 
 #include "Vtb_tlp.h"
 #include "verilated.h"
@@ -16,7 +18,7 @@ namespace {
 
 constexpr int kAccWidth = cg::kAccWidth;
 constexpr uint64_t kStallCycles = 20000;
-constexpr int kMaxReports = 12;
+constexpr int kDefaultReports = 12;
 
 // Write a field into a wide Verilator port
 template <typename Wide>
@@ -52,6 +54,10 @@ Bench::Bench(const std::string &name, uint64_t seed, uint64_t max_cycles, int ar
   top_ = std::make_unique<Vtb_tlp>(context_.get(), "tb_tlp");
   limit_ = max_cycles_;
 
+  // Print more errors with +tlp+reports+N
+  const std::string reports = context_->commandArgsPlusMatch("tlp+reports+");
+  max_reports_ = reports.empty() ? kDefaultReports : std::atoi(reports.c_str() + std::strlen("+tlp+reports+"));
+
   // Start with every input idle and the unit in reset
   top_->clk = 0;
   top_->rst_n = 0;
@@ -65,14 +71,14 @@ Bench::~Bench() { top_->final(); }
 
 void Bench::error(const char *format, ...) {
   ++errors_;
-  if (errors_ > kMaxReports) return;
+  if (errors_ > max_reports_) return;
   std::printf("[%s] ERROR at cycle %" PRIu64 ": ", name_.c_str(), cycle_);
   va_list args;
   va_start(args, format);
   std::vprintf(format, args);
   va_end(args);
   std::printf("\n");
-  if (errors_ == kMaxReports) std::printf("[%s] further errors are counted only\n", name_.c_str());
+  if (errors_ == max_reports_) std::printf("[%s] further errors are counted only\n", name_.c_str());
   std::fflush(stdout);
 }
 
@@ -307,7 +313,7 @@ void Bench::drive_reg() {
 }
 
 void Bench::check_reset_outputs() {
-  if (reset_elapsed_ == 0) return;
+  if (!check_reset_ports || reset_elapsed_ == 0) return;
   if (top_->dump_ready) error("dump_ready high in reset");
   if (top_->result_valid) error("result_valid high in reset");
   if (top_->reg_ready) error("register ready high in reset");

@@ -72,6 +72,7 @@ class Bench {
   int max_gap = 4;
   double ready_probability = 1;  // chance that result_ready is high
   bool spacing = true;           // hold a dump while its channel is in flight
+  bool check_reset_ports = false;  // every port idle while rst_n is low
 
   // A (channel, bank) pair that a queued or unfinished dump still reads
   bool bank_in_use(int channel, int bank) const;
@@ -131,6 +132,7 @@ class Bench {
   uint64_t last_progress_ = 0;
   uint64_t limit_ = 0;
   int errors_ = 0;
+  int max_reports_ = 0;
   uint64_t results_checked_ = 0;
 
   // Dump driver

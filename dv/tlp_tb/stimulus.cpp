@@ -125,7 +125,9 @@ cg::CoefWord random_coef(std::mt19937_64 &rng, int k, CoefRange range) {
   cg::CoefWord w;
   w.mantissa = static_cast<int16_t>(rng());
   if (rng() % 8 == 0) w.mantissa = (rng() & 1) ? INT16_MIN : INT16_MAX;
-  if (range == CoefRange::kFull || rng() % 4 == 0) {
+  if (range == CoefRange::kFull && rng() % 8 == 0) {
+    w.shift = static_cast<uint8_t>(rng() % 2);
+  } else if (range == CoefRange::kFull || rng() % 4 == 0) {
     w.shift = static_cast<uint8_t>(rng() % 64);
   } else {
     w.shift = static_cast<uint8_t>(6 + rng() % 19);

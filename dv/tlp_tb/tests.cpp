@@ -312,7 +312,10 @@ void test_random_mix(Bench &bench) {
     }
 
     // Read a coefficient under traffic
-    if (n % 20 == 7) bench.read(cg::TlpModel::address(ch, bench.random() % 2, bench.random() % 2, bench.random() % 8), data);
+    if (n % 20 == 7) {
+      const int k = static_cast<int>(bench.random() % (cg::kCoefWords - 1));
+      bench.read(cg::TlpModel::address(ch, bench.random() % 2, bench.random() % 2, k), data);
+    }
   }
   bench.drain();
 }
@@ -358,6 +361,7 @@ void test_back_to_back(Bench &bench) {
 void test_reset_traffic(Bench &bench) {
   const std::array<int, 6> numbers = {0, 11, 22, 33, 4, 39};
   for (int ch : numbers) write_channel_coefs(bench, ch, CoefRange::kLoop);
+  bench.check_reset_ports = true;
   bench.gap_probability = 0.2;
   bench.ready_probability = 0.5;
 

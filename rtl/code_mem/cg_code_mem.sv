@@ -81,6 +81,8 @@ module cg_code_mem #(
     logic [TagWidth-1:0]   tag;
   } refill_stage_t;
 
+  logic                                          port_rst_n;
+  logic                                          port_reset_seen_q;
   logic                                          alive_q;
 
   // Refill pipeline
@@ -124,12 +126,27 @@ module cg_code_mem #(
   logic          [ NumMacros-1:0][ RowWidth-1:0] macro_addr;
   logic          [ NumMacros-1:0][DataWidth-1:0] macro_rdata;
 
-  // Leave reset one cycle before accepting anything
+  // Reset the macro side on a clock edge
+  // The contents survive a core reset, so the state that drives the macro pins takes a copy of
+  // the reset that asserts and releases on clock edges. An asynchronous reset would move ce, we,
+  // addr and wd inside the setup window of a write that is under way.
+  cg_sync_2ff u_port_reset (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .d_i  (rst_n),
+      .q_o  (port_rst_n)
+  );
+
+  // Accept and answer only after the macro side has been reset
+  // The copy can fall one cycle after rst_n has risen again, so the handshakes wait until it has
+  // been seen low and high again. They drop at once with rst_n.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
+      port_reset_seen_q <= 1'b0;
+      alive_q           <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      port_reset_seen_q <= port_reset_seen_q | ~port_rst_n;
+      alive_q           <= port_reset_seen_q & port_rst_n;
     end
   end
 
@@ -174,11 +191,11 @@ module cg_code_mem #(
   endfunction
 
   // Accept refills at full rate
-  assign refill_take   = refill_req_i.valid && refill_rsp_q.ready;
+  assign refill_take   = refill_req_i.valid && refill_rsp_o.ready;
   assign refill_decode = place(refill_req_i.slot, refill_req_i.region, refill_req_i.word);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       refill_access_q <= '0;
       refill_row_q    <= '0;
       refill_return_q <= '0;
@@ -202,8 +219,8 @@ module cg_code_mem #(
   assign acq_ready = alive_q && (!acq_pending_q || acq_grant);
   assign acq_take = acq_req_i.valid && acq_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       acq_pending_q        <= 1'b0;
       acq_place_q          <= '0;
       acq_return_q         <= 1'b0;
@@ -253,8 +270,8 @@ module cg_code_mem #(
   assign host_grant = (host_state_q == HostWait) && !host_error_q && !use_refill[host_macro_q]
       && !use_acq[host_macro_q];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       host_state_q <= HostIdle;
       host_write_q <= 1'b0;
       host_error_q <= 1'b0;
@@ -311,7 +328,7 @@ module cg_code_mem #(
         .Width(DataWidth)
     ) u_ram (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (port_rst_n),
         .req_i  (macro_req[m]),
         .we_i   (macro_we[m]),
         .addr_i (macro_addr[m]),
@@ -321,8 +338,8 @@ module cg_code_mem #(
   end
 
   // Register the read data
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       refill_rsp_q <= '0;
       acq_valid_q  <= 1'b0;
       acq_data_q   <= '0;
@@ -341,18 +358,22 @@ module cg_code_mem #(
     end
   end
 
-  assign refill_rsp_o = refill_rsp_q;
+  always_comb begin
+    refill_rsp_o       = refill_rsp_q;
+    refill_rsp_o.ready = alive_q && refill_rsp_q.ready;
+    refill_rsp_o.valid = alive_q && refill_rsp_q.valid;
+  end
 
   always_comb begin
     acq_rsp_o       = '0;
     acq_rsp_o.ready = acq_ready;
-    acq_rsp_o.valid = acq_valid_q;
+    acq_rsp_o.valid = alive_q && acq_valid_q;
     acq_rsp_o.data  = acq_data_q;
   end
 
   always_comb begin
     reg_rsp_o       = '0;
-    reg_rsp_o.ready = host_state_q == HostResp;
+    reg_rsp_o.ready = alive_q && host_state_q == HostResp;
     reg_rsp_o.error = host_error_q;
     reg_rsp_o.rdata = host_rdata_q;
   end

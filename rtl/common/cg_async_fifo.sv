@@ -23,11 +23,13 @@ module cg_async_fifo #(
   typedef logic [PtrWidth-1:0] ptr_t;
 
   logic  wr_side_rst_n;
+  logic  wr_up_n;
   logic  rd_side_rst_n;
 
   ptr_t  wr_bin_q;
   ptr_t  wr_gray_q;
   ptr_t  wr_gray_sync;
+  ptr_t  wr_gray_seen_q;
   ptr_t  wr_bin_next;
   logic  wr_en;
 
@@ -40,7 +42,7 @@ module cg_async_fifo #(
   logic  full;
   logic  empty;
 
-  data_t mem_q         [Depth];
+  data_t mem_q          [Depth];
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
@@ -55,10 +57,22 @@ module cg_async_fifo #(
       .rst_sync_n(wr_side_rst_n)
   );
 
+  // Catch a write reset of any width in the read clock
   cg_reset_sync u_rd_bridge (
       .clk       (rd_clk),
-      .rst_n     (wr_rst_n & rd_rst_n),
-      .rst_sync_n(rd_side_rst_n)
+      .rst_n     (wr_rst_n),
+      .rst_sync_n(wr_up_n)
+  );
+
+  // Assert the read side reset on a read clock edge
+  // The reader pops in the same cycle as it sees valid, so a write reset must not drop
+  // rd_valid_o or move the read pointer between two edges. Only the read reset itself, which
+  // also resets the reader, acts at once.
+  cg_sync_2ff u_rd_bridge_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d_i  (wr_up_n),
+      .q_o  (rd_side_rst_n)
   );
 
   // Write side
@@ -95,7 +109,7 @@ module cg_async_fifo #(
   );
 
   // Read side
-  assign empty = rd_gray_q == wr_gray_sync;
+  assign empty = rd_gray_q == wr_gray_seen_q;
   assign rd_valid_o = rd_side_rst_n & ~empty;
   assign rd_en = rd_valid_o & rd_ready_i;
   assign rd_bin_next = rd_bin_q + PtrWidth'(1);
@@ -119,6 +133,18 @@ module cg_async_fifo #(
       .d_i  (wr_gray_q),
       .q_o  (wr_gray_sync)
   );
+
+  // Delay the write pointer one cycle behind the write reset
+  // A write reset clears the write pointer at once, and that jump can reach the read side
+  // through its synchronizer one cycle before the bridged reset does. With one more stage the
+  // pointer is never seen before the reset, so no stale entry is popped.
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      wr_gray_seen_q <= '0;
+    end else begin
+      wr_gray_seen_q <= wr_gray_sync;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.
@@ -146,6 +172,11 @@ module cg_async_fifo #(
       rd_gray_q ^ $past(rd_gray_q)
   ) <= 1)
   else $error("read gray pointer changed more than one bit");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $countones(
+      wr_gray_seen_q ^ $past(wr_gray_seen_q)
+  ) <= 1)
+  else $error("write gray pointer seen by the reader changed more than one bit");
 
   // Keep the gray pointers in step with the binary ones
   assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) wr_gray_q == bin_to_gray(

@@ -15,6 +15,7 @@ module cg_bus_sync #(
 );
 
   logic             src_side_rst_n;
+  logic             src_up_n;
   logic             dst_side_rst_n;
   logic             dst_up;
 
@@ -38,10 +39,21 @@ module cg_bus_sync #(
       .rst_sync_n(src_side_rst_n)
   );
 
+  // Catch a source reset of any width in the destination clock
   cg_reset_sync u_dst_bridge (
       .clk       (dst_clk),
-      .rst_n     (src_rst_n & dst_rst_n),
-      .rst_sync_n(dst_side_rst_n)
+      .rst_n     (src_rst_n),
+      .rst_sync_n(src_up_n)
+  );
+
+  // Assert the destination side reset on a destination clock edge
+  // out_q keeps its value through a source reset, so its load enable must not change between
+  // two edges. Only the destination reset itself, which also resets out_q, acts at once.
+  cg_sync_2ff u_dst_bridge_sync (
+      .clk  (dst_clk),
+      .rst_n(dst_rst_n),
+      .d_i  (src_up_n),
+      .q_o  (dst_side_rst_n)
   );
 
   // Watch the destination reset alone
@@ -107,7 +119,9 @@ module cg_bus_sync #(
   end
 
   // Load the word when the request toggles
-  // data_q has been stable for the two synchronizer cycles, so it is sampled directly.
+  // data_q has been stable for the two synchronizer cycles, so it is sampled directly. A source
+  // reset can clear req_q before the bridged reset lands here, and the load it causes repeats the
+  // last launched word, which no source reset changes.
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
       out_q <= ResetValue;

@@ -84,6 +84,7 @@ module cg_corr_engine #(
   // Accumulators
   logic acc_valid;
   logic [SlotWidth-1:0] acc_slot;
+  logic acc_run;
   logic acc_clear;
   logic acc_keep;
   cg_wipe_t [NumTaps-1:0] acc_add;
@@ -172,6 +173,7 @@ module cg_corr_engine #(
       .meas_o          (meas_write_data),
       .acc_valid_o     (acc_valid),
       .acc_slot_o      (acc_slot),
+      .acc_run_o       (acc_run),
       .acc_clear_o     (acc_clear),
       .acc_keep_o      (acc_keep),
       .acc_add_o       (acc_add),
@@ -199,6 +201,7 @@ module cg_corr_engine #(
       .rst_n      (rst_n),
       .valid_i    (acc_valid),
       .slot_i     (acc_slot),
+      .run_i      (acc_run),
       .clear_i    (acc_clear),
       .keep_i     (acc_keep),
       .add_i      (acc_add),

@@ -9,6 +9,7 @@ module cg_engine_acc_bank #(
     input  logic                                    rst_n,
     input  logic                                    valid_i,
     input  logic                    [SlotWidth-1:0] slot_i,
+    input  logic                                    run_i,
     input  logic                                    clear_i,
     input  logic                                    keep_i,
     input  cg_engine_pkg::cg_wipe_t [  NumTaps-1:0] add_i,
@@ -37,6 +38,8 @@ module cg_engine_acc_bank #(
   end
 
   // Track saturation over the integration
+  // An idle slot adds nothing to accumulators that may never have been written, so its flag
+  // moves only when the slot runs or clears.
   cg_engine_pick #(
       .item_t(logic)
   ) u_saturated_pick (
@@ -48,7 +51,7 @@ module cg_engine_acc_bank #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       saturated_q <= '0;
-    end else if (valid_i) begin
+    end else if (valid_i && (run_i || clear_i)) begin
       saturated_q[slot_i] <= (saturated && !clear_i) || |clamp;
     end
   end

@@ -42,6 +42,7 @@ module cg_engine_pipe #(
     output cg_pkg::cg_meas_t                                      meas_o,
     output logic                                                  acc_valid_o,
     output logic                         [         SlotWidth-1:0] acc_slot_o,
+    output logic                                                  acc_run_o,
     output logic                                                  acc_clear_o,
     output logic                                                  acc_keep_o,
     output cg_engine_pkg::cg_wipe_t      [           NumTaps-1:0] acc_add_o,
@@ -153,6 +154,7 @@ module cg_engine_pipe #(
   typedef struct packed {
     logic valid;
     logic [SlotWidth-1:0] slot;
+    logic run;
     logic clear;
     logic keep;
     cg_wipe_t [NumTaps-1:0] add;
@@ -673,6 +675,7 @@ module cg_engine_pipe #(
       s6_q <= s5_q;
       s7_q.valid <= s6_q.valid;
       s7_q.slot <= s6_q.slot;
+      s7_q.run <= s6_q.run;
       s7_q.clear <= s6_q.clear;
       s7_q.keep <= s6_q.keep;
       s7_q.add <= s6_add;
@@ -681,6 +684,7 @@ module cg_engine_pipe #(
 
   assign acc_valid_o = s7_q.valid;
   assign acc_slot_o  = s7_q.slot;
+  assign acc_run_o   = s7_q.run;
   assign acc_clear_o = s7_q.clear;
   assign acc_keep_o  = s7_q.keep;
   assign acc_add_o   = s7_q.add;

@@ -503,13 +503,21 @@ module cg_engine_regs #(
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.ready |=> !reg_rsp_o.ready)
   else $error("register answer longer than one cycle");
 
-  // Never meet the pipeline on one slot
-  assert property (@(posedge clk) disable iff (!rst_n) access && slot_ok |-> !slot_busy)
-  else $error("host access to slot %0d in flight", slot);
+  // Never write a slot in the cycle the pipeline clears it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   access && write && slot_ok && (commit_clear_i || cmd_clear_i) |->
+                       slot != pipe_slot_i)
+  else $error("host write to slot %0d met a pipeline clear", slot);
 
-  // Issue only into an empty command register
-  assert property (@(posedge clk) disable iff (!rst_n) access && issue_write |-> !pending)
-  else $error("command issued over a pending one");
+  // Replace a command only after the pipeline has taken it
+  for (genvar entry = 0; entry < NumSlots; entry++) begin : g_cmd_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pending_q[entry].kind != CMD_NONE &&
+                         !(cmd_clear_i && pipe_slot_i == SlotWidth'(entry)) |=> $stable(
+        pending_q[entry]
+    ))
+    else $error("command issued over a pending one in slot %0d", entry);
+  end
 
   // Clear only a pending command or an outstanding commit
   assert property (@(posedge clk) disable iff (!rst_n)

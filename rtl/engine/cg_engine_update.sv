@@ -95,9 +95,12 @@ module cg_engine_update #(
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
 
-  // Route only this engine's channels here
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid_i |-> in_range)
-  else $error("update for channel %0d reached engine %0d", update_i.channel, EngineIndex);
+  // Take and drop updates for other engines
+  // A loop processor may send one update to every engine, so only the owner stores it.
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid_i && !in_range |=> $stable(
+      pending_q
+  ) && !overrun_o)
+  else $error("update for channel %0d stored in engine %0d", update_i.channel, EngineIndex);
 
   // Clear only an existing slot
   assert property (@(posedge clk) disable iff (!rst_n)

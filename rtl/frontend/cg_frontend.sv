@@ -4,18 +4,18 @@ module cg_frontend #(
     parameter type reg_req_t = cg_pkg::cg_reg_req_t,
     parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t
 ) (
-    input  logic                     clk_adc,
-    input  logic                     rst_adc_n,
-    input  logic               [7:0] adc_i,
-    input  logic               [7:0] adc_q,
-    output logic               [5:0] agc_gain_o,
-    input  logic                     clk_core,
-    input  logic                     rst_core_n,
-    output cg_pkg::cg_sample_t       sample_o,
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    output logic                     gap_evt_o,
-    output logic                     overflow_evt_o
+    input  logic                                      clk_adc,
+    input  logic                                      rst_adc_n,
+    input  logic               [ cg_pkg::AdcBits-1:0] adc_i,
+    input  logic               [ cg_pkg::AdcBits-1:0] adc_q,
+    output logic               [cg_pkg::GainBits-1:0] agc_gain_o,
+    input  logic                                      clk_core,
+    input  logic                                      rst_core_n,
+    output cg_pkg::cg_sample_t                        sample_o,
+    input  reg_req_t                                  reg_req_i,
+    output reg_rsp_t                                  reg_rsp_o,
+    output logic                                      gap_evt_o,
+    output logic                                      overflow_evt_o
 );
 
   localparam int AdcBits = cg_pkg::AdcBits;

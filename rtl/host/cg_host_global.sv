@@ -1,16 +1,15 @@
 // Global registers and interrupt
 
 module cg_host_global #(
-    parameter  type reg_req_t = cg_pkg::cg_reg_req_t,
-    parameter  type reg_rsp_t = cg_pkg::cg_reg_rsp_t,
-    localparam int  IrqBits   = 7
+    parameter type reg_req_t = cg_pkg::cg_reg_req_t,
+    parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  reg_req_t               reg_req_i,
-    output reg_rsp_t               reg_rsp_o,
-    input  logic     [IrqBits-1:0] irq_evt_i,
-    output logic                   irq_o
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  reg_req_t                       reg_req_i,
+    output reg_rsp_t                       reg_rsp_o,
+    input  logic     [cg_pkg::IrqBits-1:0] irq_evt_i,
+    output logic                           irq_o
 );
 
   localparam int DataWidth = cg_pkg::HostDataWidth;
@@ -33,20 +32,20 @@ module cg_host_global #(
     8'(cg_pkg::NumChannels)
   };
 
-  logic                   request;
-  logic [OffsetWidth-1:0] offset;
-  logic                   known;
-  logic [  DataWidth-1:0] read_data;
-  logic                   status_write;
-  logic                   enable_write;
-  logic [    IrqBits-1:0] status_clear;
+  logic                       request;
+  logic [    OffsetWidth-1:0] offset;
+  logic                       known;
+  logic [      DataWidth-1:0] read_data;
+  logic                       status_write;
+  logic                       enable_write;
+  logic [cg_pkg::IrqBits-1:0] status_clear;
 
-  logic                   ready_q;
-  logic                   error_q;
-  logic [  DataWidth-1:0] rdata_q;
-  logic [    IrqBits-1:0] status_q;
-  logic [    IrqBits-1:0] enable_q;
-  logic                   irq_q;
+  logic                       ready_q;
+  logic                       error_q;
+  logic [      DataWidth-1:0] rdata_q;
+  logic [cg_pkg::IrqBits-1:0] status_q;
+  logic [cg_pkg::IrqBits-1:0] enable_q;
+  logic                       irq_q;
 
   // Answer one cycle after valid
   assign request = reg_req_i.valid & ~ready_q;
@@ -68,7 +67,7 @@ module cg_host_global #(
 
   assign status_write = request & reg_req_i.write & (offset == OffsetIrqStatus);
   assign enable_write = request & reg_req_i.write & (offset == OffsetIrqEnable);
-  assign status_clear = status_write ? reg_req_i.wdata[IrqBits-1:0] : '0;
+  assign status_clear = status_write ? reg_req_i.wdata[cg_pkg::IrqBits-1:0] : '0;
 
   // Register the response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,7 +93,7 @@ module cg_host_global #(
     end else begin
       status_q <= (status_q & ~status_clear) | irq_evt_i;
       if (enable_write) begin
-        enable_q <= reg_req_i.wdata[IrqBits-1:0];
+        enable_q <= reg_req_i.wdata[cg_pkg::IrqBits-1:0];
       end
     end
   end

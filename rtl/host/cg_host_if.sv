@@ -1,30 +1,29 @@
 // AXI4-Lite host interface
 
 module cg_host_if #(
-    parameter type axil_req_t = cg_pkg::cg_axil_req_t,
-    parameter type axil_rsp_t = cg_pkg::cg_axil_rsp_t,
-    parameter type reg_req_t  = cg_pkg::cg_reg_req_t,
-    parameter type reg_rsp_t  = cg_pkg::cg_reg_rsp_t,
-    localparam int NumEngines = cg_pkg::NumEngines,
-    localparam int IrqBits    = 7
+    parameter  type axil_req_t = cg_pkg::cg_axil_req_t,
+    parameter  type axil_rsp_t = cg_pkg::cg_axil_rsp_t,
+    parameter  type reg_req_t  = cg_pkg::cg_reg_req_t,
+    parameter  type reg_rsp_t  = cg_pkg::cg_reg_rsp_t,
+    localparam int  NumEngines = cg_pkg::NumEngines
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Waive awprot and arprot, which the register map ignores.
     // verilator lint_off UNUSEDSIGNAL
-    input  axil_req_t                  s_axil_req_i,
+    input  axil_req_t                       s_axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                  s_axil_rsp_o,
-    output reg_req_t                   tb_req_o,
-    input  reg_rsp_t                   tb_rsp_i,
-    output reg_req_t                   fe_req_o,
-    input  reg_rsp_t                   fe_rsp_i,
-    output reg_req_t  [NumEngines-1:0] eng_req_o,
-    input  reg_rsp_t  [NumEngines-1:0] eng_rsp_i,
-    output reg_req_t  [NumEngines-1:0] cm_req_o,
-    input  reg_rsp_t  [NumEngines-1:0] cm_rsp_i,
-    input  logic      [   IrqBits-1:0] irq_evt_i,
-    output logic                       irq_o
+    output axil_rsp_t                       s_axil_rsp_o,
+    output reg_req_t                        tb_req_o,
+    input  reg_rsp_t                        tb_rsp_i,
+    output reg_req_t                        fe_req_o,
+    input  reg_rsp_t                        fe_rsp_i,
+    output reg_req_t  [     NumEngines-1:0] eng_req_o,
+    input  reg_rsp_t  [     NumEngines-1:0] eng_rsp_i,
+    output reg_req_t  [     NumEngines-1:0] cm_req_o,
+    input  reg_rsp_t  [     NumEngines-1:0] cm_rsp_i,
+    input  logic      [cg_pkg::IrqBits-1:0] irq_evt_i,
+    output logic                            irq_o
 );
 
   localparam int AddrWidth = cg_pkg::HostAddrWidth;

@@ -83,6 +83,7 @@ package cg_pkg;
   localparam int GainBits = 6;
   localparam int RepLatency = 3;
   localparam int IrqBits = 7;
+  localparam int NumEvents = 2;
   /* verilator lint_on UNUSEDPARAM */
 
   // Bus widths
@@ -123,13 +124,13 @@ package cg_pkg;
 
   // Channel states carried by updates
   typedef enum logic [3:0] {
-    CH_IDLE     = 4'd0,
-    CH_WAIT     = 4'd1,
-    CH_PULL_IN  = 4'd2,
-    CH_OVERLAY  = 4'd3,
-    CH_LOCK     = 4'd4,
-    CH_REACQ    = 4'd5,
-    CH_LOST     = 4'd6
+    CH_IDLE    = 4'd0,
+    CH_WAIT    = 4'd1,
+    CH_PULL_IN = 4'd2,
+    CH_OVERLAY = 4'd3,
+    CH_LOCK    = 4'd4,
+    CH_REACQ   = 4'd5,
+    CH_LOST    = 4'd6
   } cg_chan_state_e;
 
   // AXI4-Lite host slave

@@ -35,19 +35,19 @@ module cg_replica #(
 
   // First stage: request as received
   req_t                                                      req_q;
+  logic                                                      chip_last_q;
+  logic                                                      chip_penultimate_q;
 
   // First stage: tap positions and window
   logic                                                      move;
   logic                [        ChipWidth-1:0]               code_len;
   logic                                                      chip_first;
   logic                                                      chip_second;
-  logic                                                      chip_last;
-  logic                                                      chip_penultimate;
-  logic signed         [   TapOffsetWidth-1:0]               offset            [NumTaps];
-  logic                [   WindowBitWidth-1:0]               window_bit        [NumTaps];
-  logic                [     SubchipWidth-1:0]               subchip           [NumTaps];
-  logic                [       Mod33Width-1:0]               mask_index        [NumTaps];
-  logic                [      PeriodWidth-1:0]               period            [NumTaps];
+  logic signed         [   TapOffsetWidth-1:0]               offset             [NumTaps];
+  logic                [   WindowBitWidth-1:0]               window_bit         [NumTaps];
+  logic                [     SubchipWidth-1:0]               subchip            [NumTaps];
+  logic                [       Mod33Width-1:0]               mask_index         [NumTaps];
+  logic                [      PeriodWidth-1:0]               period             [NumTaps];
   logic                [           NumPos-1:0][WordBits-1:0] pilot;
   logic                [         WordBits-1:0]               data;
   logic                [           NumPos-1:0]               overlay;
@@ -60,10 +60,10 @@ module cg_replica #(
   logic                                                      s2_valid_q;
   logic                [        SlotWidth-1:0]               s2_slot_q;
   logic                                                      s2_quiet_q;
-  logic                [   WindowBitWidth-1:0]               s2_window_bit_q   [NumTaps];
-  logic                [     SubchipWidth-1:0]               s2_subchip_q      [NumTaps];
-  logic                [       Mod33Width-1:0]               s2_mask_index_q   [NumTaps];
-  logic                [      PeriodWidth-1:0]               s2_period_q       [NumTaps];
+  logic                [   WindowBitWidth-1:0]               s2_window_bit_q    [NumTaps];
+  logic                [     SubchipWidth-1:0]               s2_subchip_q       [NumTaps];
+  logic                [       Mod33Width-1:0]               s2_mask_index_q    [NumTaps];
+  logic                [      PeriodWidth-1:0]               s2_period_q        [NumTaps];
   logic                [     FracLowWidth-1:0]               s2_frac_low_q;
   logic                [       WindowBits-1:0]               s2_pilot_q;
   logic                [         WordBits-1:0]               s2_data_q;
@@ -82,22 +82,28 @@ module cg_replica #(
   rsp_t                                                      rsp_q;
   cg_pkg::cg_rep_val_t [          NumTaps-1:0]               tap_value;
 
+  // Find the last chips of the code from the incoming request
+  // The code length subtract and the compares would sit in front of the tap adders, so they are
+  // done a stage early and registered with the request.
+  assign code_len = ChipWidth'({req_i.settings.code_ms, MsShift'(0)}) -
+      ChipWidth'(req_i.settings.code_ms);
+
   // Take the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q <= '0;
+      req_q              <= '0;
+      chip_last_q        <= 1'b0;
+      chip_penultimate_q <= 1'b0;
     end else begin
-      req_q <= req_i;
+      req_q              <= req_i;
+      chip_last_q        <= req_i.chip == code_len - ChipWidth'(1);
+      chip_penultimate_q <= req_i.chip == code_len - ChipWidth'(2);
     end
   end
 
-  // Find the prompt at either end of the code
-  assign code_len = ChipWidth'({req_q.settings.code_ms, MsShift'(0)}) -
-      ChipWidth'(req_q.settings.code_ms);
-  assign chip_first = req_q.chip == '0;
+  // Find the prompt at the start of the code
+  assign chip_first  = req_q.chip == '0;
   assign chip_second = req_q.chip == ChipWidth'(1);
-  assign chip_last = req_q.chip == code_len - ChipWidth'(1);
-  assign chip_penultimate = req_q.chip == code_len - ChipWidth'(2);
 
   // Collect the tap offsets
   always_comb begin
@@ -122,8 +128,8 @@ module cg_replica #(
         .mod33_i           (req_q.mod33),
         .chip_first_i      (chip_first),
         .chip_second_i     (chip_second),
-        .chip_last_i       (chip_last),
-        .chip_penultimate_i(chip_penultimate),
+        .chip_last_i       (chip_last_q),
+        .chip_penultimate_i(chip_penultimate_q),
         .window_bit_o      (window_bit[k]),
         .subchip_o         (subchip[k]),
         .mask_index_o      (mask_index[k]),
@@ -277,9 +283,10 @@ module cg_replica #(
   else $error("replica request for slot %0d", req_i.slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_q.valid && !req_q.hold |-> req_q.chip < code_len &&
-                       req_q.mod33 < Mod33Width'(MaskLen) &&
-                       OverlayLenWidth'(req_q.overlay_index) < req_q.settings.overlay_len)
+                   req_q.valid && !req_q.hold |-> req_q.chip < $past(
+      code_len
+  ) && req_q.mod33 < Mod33Width'(MaskLen) &&
+      OverlayLenWidth'(req_q.overlay_index) < req_q.settings.overlay_len)
   else $error("replica position outside the code of slot %0d", req_q.slot);
 
   // No tap reads a window word still being refilled

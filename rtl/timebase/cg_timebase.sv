@@ -4,20 +4,20 @@ module cg_timebase #(
     parameter type reg_req_t = cg_pkg::cg_reg_req_t,
     parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  cg_pkg::cg_sample_t       sample_i,
-    output cg_pkg::cg_strobe_t       strobe_o,
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    output logic                     meas_bank_o,
-    output logic                     meas_full_o,
-    output logic                     meas_ready_evt_o,
-    output logic                     epoch_drop_evt_o,
-    output logic                     pps_o,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  cg_pkg::cg_sample_t                         sample_i,
+    output cg_pkg::cg_strobe_t                         strobe_o,
+    input  reg_req_t                                   reg_req_i,
+    output reg_rsp_t                                   reg_rsp_o,
+    output logic                                       meas_bank_o,
+    output logic                                       meas_full_o,
+    output logic                                       meas_ready_evt_o,
+    output logic                                       epoch_drop_evt_o,
+    output logic                                       pps_o,
     // Waive the event marks, which the event time-stamp logic will take.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic               [1:0] event_i
+    input  logic               [cg_pkg::NumEvents-1:0] event_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -168,11 +168,11 @@ module cg_timebase #(
   // Decode the register access
   // An access waits while a strobe is in the pipeline, so a register write never meets a
   // hardware update and lands between two strobes.
-  assign busy          = sample_i.valid | s1_valid_q | s2_valid_q;
-  assign request       = reg_req_i.valid & ~ready_q;
-  assign accept        = request & ~busy;
-  assign offset        = reg_req_i.addr[OffsetWidth-1:0];
-  assign write         = reg_req_i.write;
+  assign busy    = sample_i.valid | s1_valid_q | s2_valid_q;
+  assign request = reg_req_i.valid & ~ready_q;
+  assign accept  = request & ~busy;
+  assign offset  = reg_req_i.addr[OffsetWidth-1:0];
+  assign write   = reg_req_i.write;
 
   // Show a bank only after every slot has written its latch
   // The engines write the latches up to the end of their rotation, so a bank is reserved at its
@@ -349,8 +349,15 @@ module cg_timebase #(
   assert property (@(posedge clk) disable iff (!rst_n) !(take && release_bank))
   else $error("release met an epoch");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(meas_ready_evt_q && epoch_drop_evt_q))
+  // Take or drop each epoch, never both
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_drop_evt_q |-> !strobe_q.epoch)
   else $error("epoch both filled and dropped");
+
+  // Mark a bank readable exactly SettleCycles after its epoch strobe
+  assert property (@(posedge clk) disable iff (!rst_n) meas_ready_evt_q |-> $past(
+      strobe_q.epoch, SettleCycles
+  ))
+  else $error("bank marked readable without its epoch");
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(drops_q) == '1 |-> drops_q == '1)
   else $error("epoch drop count wrapped");

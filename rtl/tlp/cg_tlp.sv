@@ -145,11 +145,15 @@ module cg_tlp #(
   loop_state_t retire_state;
 
   // Check the program once
-  if (ProgramFaults != 0) begin : gen_program_fault
-    $error("cg_tlp: %0d slots of the program are claimed twice or fall outside the frames",
-           ProgramFaults);
+  if (SlotFaults != 0) begin : gen_slot_fault
+    $error(
+        "cg_tlp: %0d slots of the program are claimed twice or fall outside the frames", SlotFaults
+    );
   end
-  if (RetireCycle >= MaxLatency) begin : gen_latency_fault
+  if (NumContexts < NumStages || NumContexts != 2 ** ContextWidth) begin : gen_context_fault
+    $error("cg_tlp: %0d contexts cannot cover %0d stages in turn", NumContexts, NumStages);
+  end
+  if (int'(RetireCycle) >= MaxLatency) begin : gen_latency_fault
     $error("cg_tlp: retirement at cycle %0d exceeds the latency budget", RetireCycle);
   end
 
@@ -212,7 +216,7 @@ module cg_tlp #(
     if (take) begin
       meta_q[tail_q] <= '{
           channel: dump_i.channel,
-          sample: dump_i.sample,
+          sample : dump_i.sample,
           cmd_seq: dump_i.cmd_seq,
           restart: dump_i.restart,
           tlp_mode: dump_i.settings.tlp_mode,
@@ -283,14 +287,9 @@ module cg_tlp #(
   end
 
   // Read the coefficients of the set, one word per cycle
-  assign coef_read = loading.valid && phase_q >= PhaseCoefFirst && phase_q <= PhaseCoefLast;
+  assign coef_read  = loading.valid && phase_q >= PhaseCoefFirst && phase_q <= PhaseCoefLast;
   assign coef_index = CoefIndexWidth'(phase_q - PhaseCoefFirst);
-  assign coef_addr = {
-    loading_channel,
-    loading_bank,
-    loading_mode[ModeSet],
-    coef_index
-  };
+  assign coef_addr  = {loading_channel, loading_bank, loading_mode[ModeSet], coef_index};
 
   cg_tlp_coef #(
       .reg_req_t(reg_req_t),
@@ -510,7 +509,7 @@ module cg_tlp #(
   assign result_valid_o = busy_q[head_q] && done_q[head_q];
 
   always_comb begin
-    result_o             = '0;
+    result_o              = '0;
     result_o.channel      = meta_q[head_q].channel;
     result_o.sample       = meta_q[head_q].sample;
     result_o.cmd_seq      = meta_q[head_q].cmd_seq;
@@ -531,6 +530,17 @@ module cg_tlp #(
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+
+  // Check that every op reads finished values
+  // This walk over the program is too slow for elaboration, so it runs once at the start of
+  // simulation.
+  initial begin
+    int faults;
+    faults = source_faults();
+    if (faults != 0) begin
+      $fatal(1, "tlp: %0d program sources are read before they are written", faults);
+    end
+  end
 
   // Hold a dump until it is taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -569,8 +579,7 @@ module cg_tlp #(
                      load_state && context_t'(index) != loading.context_index |->
                      !(busy_q[index] && !done_q[index] &&
                        meta_q[index].channel == loading_channel))
-    else $error("tlp: channel %0d state read while context %0d owns it",
-                loading_channel, index);
+    else $error("tlp: channel %0d state read while context %0d owns it", loading_channel, index);
   end
 
   // Take a waiting dump within one frame unless every context is taken or its channel is in flight

@@ -5,22 +5,22 @@ module cg_tlp_alu #(
     localparam int ContextWidth = cg_tlp_pkg::ContextWidth,
     localparam int RegAddrWidth = cg_tlp_pkg::RegAddrWidth
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                valid_i,
-    input  logic             [ContextWidth-1:0] context_i,
-    input  logic             [RegAddrWidth-1:0] dst_i,
-    input  cg_tlp_pkg::alu_op_e                 op_i,
-    input  cg_tlp_pkg::cond_e                   cond_i,
-    input  cg_tlp_pkg::clamp_e                  clamp_i,
-    input  cg_tlp_pkg::mode_t                   mode_i,
-    input  logic signed      [   DataWidth-1:0] a_i,
-    input  logic signed      [   DataWidth-1:0] b_i,
-    input  logic signed      [   DataWidth-1:0] c_i,
-    output logic                                wr_valid_o,
-    output logic             [ContextWidth-1:0] wr_context_o,
-    output logic             [RegAddrWidth-1:0] wr_dst_o,
-    output logic signed      [   DataWidth-1:0] wr_data_o
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   valid_i,
+    input  logic                [ContextWidth-1:0] context_i,
+    input  logic                [RegAddrWidth-1:0] dst_i,
+    input  cg_tlp_pkg::alu_op_e                    op_i,
+    input  cg_tlp_pkg::cond_e                      cond_i,
+    input  cg_tlp_pkg::clamp_e                     clamp_i,
+    input  cg_tlp_pkg::mode_t                      mode_i,
+    input  logic signed         [   DataWidth-1:0] a_i,
+    input  logic signed         [   DataWidth-1:0] b_i,
+    input  logic signed         [   DataWidth-1:0] c_i,
+    output logic                                   wr_valid_o,
+    output logic                [ContextWidth-1:0] wr_context_o,
+    output logic                [RegAddrWidth-1:0] wr_dst_o,
+    output logic signed         [   DataWidth-1:0] wr_data_o
 );
 
   import cg_tlp_pkg::*;
@@ -144,7 +144,7 @@ module cg_tlp_alu #(
     shift_kind = ShiftNone;
     choose     = 1'b0;
     unique case (op_q)
-      AluAdd: addend_c = c_q;
+      AluAdd:      addend_c = c_q;
       AluSub: begin
         addend_b = ~b_q;
         addend_c = c_q;

@@ -7,13 +7,13 @@ module cg_tlp_coef #(
     localparam int Depth = cg_pkg::NumChannels * cg_tlp_pkg::CoefWordsPerChannel,
     localparam int AddrWidth = $clog2(Depth)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 tlp_req_i,
-    input  logic [AddrWidth-1:0] tlp_addr_i,
-    output logic [CoefWidth-1:0] tlp_rdata_o,
-    input  reg_req_t             reg_req_i,
-    output reg_rsp_t             reg_rsp_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     tlp_req_i,
+    input  logic     [AddrWidth-1:0] tlp_addr_i,
+    output logic     [CoefWidth-1:0] tlp_rdata_o,
+    input  reg_req_t                 reg_req_i,
+    output reg_rsp_t                 reg_rsp_o
 );
 
   import cg_pkg::*;

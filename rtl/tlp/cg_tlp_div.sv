@@ -73,7 +73,7 @@ module cg_tlp_div #(
     trial = {value.remainder[RemWidth-2:0], numer_bit};
     next.quotient = {value.quotient[QuotientWidth-2:0], 1'b0};
     if (trial >= RemWidth'(value.denom)) begin
-      next.remainder = trial - RemWidth'(value.denom);
+      next.remainder   = trial - RemWidth'(value.denom);
       next.quotient[0] = 1'b1;
     end else begin
       next.remainder = trial;
@@ -168,8 +168,8 @@ module cg_tlp_div #(
 
   // Stay inside the specified operand range
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_i |-> numer_i == DataWidth'(NumerWidth'(numer_i)) && !denom_i[DataWidth-1]
-                   && denom_i == DataWidth'(DenomWidth'(denom_i)))
+                   valid_i |-> numer_i == DataWidth'(NumerWidth'(numer_i)) &&
+                   denom_i[DataWidth-1:DenomWidth] == '0)
   else $error("tlp divider: operands %0d / %0d out of range", numer_i, denom_i);
 
   // verilator lint_on SYNCASYNCNET

@@ -1,7 +1,7 @@
 // Pipelined signed multiplier
 
 module cg_tlp_mul #(
-    localparam int FactorWidth = cg_tlp_pkg::FactorWidth,
+    localparam int FactorWidth  = cg_tlp_pkg::FactorWidth,
     localparam int ProductWidth = cg_tlp_pkg::ProductWidth,
     localparam int ContextWidth = cg_tlp_pkg::ContextWidth,
     localparam int RegAddrWidth = cg_tlp_pkg::RegAddrWidth

@@ -7,11 +7,11 @@ module cg_tlp_norm #(
     localparam int RailWidth = cg_tlp_pkg::RailWidth,
     localparam int ExponentWidth = cg_tlp_pkg::ExponentWidth
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        take_i,
-    input  cg_pkg::cg_acc_t [ NumTaps-1:0]              acc_i,
-    output logic            [ExponentWidth-1:0]         exponent_o,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               take_i,
+    input  cg_pkg::cg_acc_t [      NumTaps-1:0]                acc_i,
+    output logic            [ExponentWidth-1:0]                exponent_o,
     output logic            [     NumRails-1:0][RailWidth-1:0] rails_o
 );
 

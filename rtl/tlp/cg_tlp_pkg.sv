@@ -6,9 +6,9 @@ package cg_tlp_pkg;
   localparam int FrameCycles = 64;
   localparam int PhaseWidth = $clog2(FrameCycles);
   localparam int NumStages = 2;
-  localparam int StageWidth = 1;
+  localparam int StageWidth = $clog2(NumStages);
   localparam int NumContexts = NumStages;
-  localparam int ContextWidth = 1;
+  localparam int ContextWidth = $clog2(NumContexts);
 
   // Value widths
   localparam int DataWidth = 50;
@@ -339,9 +339,9 @@ package cg_tlp_pkg;
   } instr_t;
 
   // Build a multiply
-  function automatic prog_op_t op_mul(input logic [7:0] cycle, input unit_e unit, input reg_addr_t dst,
-                                   input reg_addr_t a, input part_e a_part, input reg_addr_t b,
-                                   input part_e b_part);
+  function automatic prog_op_t op_mul(input logic [7:0] cycle, input unit_e unit,
+                                      input reg_addr_t dst, input reg_addr_t a, input part_e a_part,
+                                      input reg_addr_t b, input part_e b_part);
     prog_op_t op;
     op        = '0;
     op.cycle  = cycle;
@@ -355,9 +355,9 @@ package cg_tlp_pkg;
   endfunction
 
   // Build an ALU operation
-  function automatic prog_op_t op_alu(input logic [7:0] cycle, input alu_op_e alu_op, input reg_addr_t dst,
-                                   input reg_addr_t a, input reg_addr_t b, input reg_addr_t c,
-                                   input cond_e cond, input clamp_e clamp);
+  function automatic prog_op_t op_alu(input logic [7:0] cycle, input alu_op_e alu_op,
+                                      input reg_addr_t dst, input reg_addr_t a, input reg_addr_t b,
+                                      input reg_addr_t c, input cond_e cond, input clamp_e clamp);
     prog_op_t op;
     op        = '0;
     op.cycle  = cycle;
@@ -373,8 +373,8 @@ package cg_tlp_pkg;
   endfunction
 
   // Build a CORDIC or divider issue
-  function automatic prog_op_t op_cd(input logic [7:0] cycle, input cd_op_e cd_op, input reg_addr_t dst,
-                                  input reg_addr_t a, input reg_addr_t b);
+  function automatic prog_op_t op_cd(input logic [7:0] cycle, input cd_op_e cd_op,
+                                     input reg_addr_t dst, input reg_addr_t a, input reg_addr_t b);
     prog_op_t op;
     op       = '0;
     op.cycle = cycle;
@@ -412,8 +412,10 @@ package cg_tlp_pkg;
 
   // Program of one dump
   localparam int NumOps = 90;
-  localparam int RetireCycle = 110;
+  localparam logic [7:0] RetireCycle = 110;
 
+  // The table keeps one op per line, which the formatter would break after a comment.
+  // verilog_format: off
   localparam prog_op_t Program[NumOps] = '{
       // Combine E, P and L
       op_mul(3, UnitMul0, p0(0), RegRho, PartFull, XPI, PartFull),
@@ -521,6 +523,7 @@ package cg_tlp_pkg;
       // Write back the loop state and post the result
       op_retire(RetireCycle)
   };
+  // verilog_format: on
 
   // Fold the program into one micro-instruction per phase
   function automatic instr_t [FrameCycles-1:0] fold_program();
@@ -588,15 +591,15 @@ package cg_tlp_pkg;
     if (addr < RegCoefBase) begin
       return StateReady;
     end
-    return CoefReady + int'(addr - RegCoefBase);
+    return CoefReady + int'(addr) - int'(RegCoefBase);
   endfunction
 
   // Latency of the unit that runs an op
-  function automatic int latency(input prog_op_t op);
-    unique case (op.unit)
+  function automatic int latency(input unit_e unit, input cd_op_e cd_op);
+    unique case (unit)
       UnitMul0, UnitMul1: return MulLatency;
       UnitAlu:            return AluLatency;
-      UnitCd:             return (op.cd_op == CdDivide) ? DivLatency : CordicLatency;
+      UnitCd:             return (cd_op == CdDivide) ? DivLatency : CordicLatency;
       default:            return 0;
     endcase
   endfunction
@@ -616,25 +619,16 @@ package cg_tlp_pkg;
     if (last < 0) begin
       return (addr >= RegProd0Base || load_ready(addr) > cycle) ? 1 : 0;
     end
-    return (int'(Program[last].cycle) + latency(Program[last]) > cycle) ? 1 : 0;
+    return (int'(Program[last].cycle) + latency(
+        Program[last].unit, Program[last].cd_op
+    ) > cycle) ? 1 : 0;
   endfunction
 
-  // Count slots claimed twice, ops in the load phase, late ops and unready sources
-  function automatic int program_faults();
+  // Count unready sources of the program
+  function automatic int source_faults();
     int faults;
-    int phase;
-    logic [4:0][FrameCycles-1:0] used;
     faults = 0;
-    used   = '0;
     for (int i = 0; i < NumOps; i++) begin
-      phase = int'(Program[i].cycle) % FrameCycles;
-      if (used[Program[i].unit][phase]) begin
-        faults++;
-      end
-      used[Program[i].unit][phase] = 1'b1;
-      if (phase == 0 || int'(Program[i].cycle) + latency(Program[i]) > RetireCycle) begin
-        faults++;
-      end
       unique case (Program[i].unit)
         UnitMul0, UnitMul1, UnitCd: begin
           faults += read_faults(Program[i].a, int'(Program[i].cycle));
@@ -652,13 +646,35 @@ package cg_tlp_pkg;
         end
       endcase
     end
-    if (RetireCycle >= NumStages * FrameCycles) begin
+    return faults;
+  endfunction
+
+  // Count slots claimed twice, ops in the load phase and ops that end after retirement
+  function automatic int slot_faults();
+    int faults;
+    int phase;
+    logic [4:0][FrameCycles-1:0] used;
+    faults = 0;
+    used   = '0;
+    for (int i = 0; i < NumOps; i++) begin
+      phase = int'(Program[i].cycle) % FrameCycles;
+      if (used[Program[i].unit][phase]) begin
+        faults++;
+      end
+      used[Program[i].unit][phase] = 1'b1;
+      if (phase == 0 || int'(Program[i].cycle) + latency(
+              Program[i].unit, Program[i].cd_op
+          ) > RetireCycle) begin
+        faults++;
+      end
+    end
+    if (int'(RetireCycle) >= NumStages * FrameCycles) begin
       faults++;
     end
     return faults;
   endfunction
 
   localparam instr_t [FrameCycles-1:0] Rom = fold_program();
-  localparam int ProgramFaults = program_faults();
+  localparam int SlotFaults = slot_faults();
 
 endpackage

@@ -17,19 +17,19 @@ module cg_tlp_regfile #(
     input logic rst_n,
 
     // Loads
-    input logic                                             scalars_valid_i,
-    input logic                [ContextWidth-1:0]           scalars_context_i,
-    input cg_tlp_pkg::scalars_t                             scalars_i,
-    input logic                                             state_valid_i,
-    input logic                [ContextWidth-1:0]           state_context_i,
-    input cg_tlp_pkg::loop_state_t                          state_i,
-    input logic                                             rails_valid_i,
-    input logic                [ContextWidth-1:0]           rails_context_i,
-    input logic                [    NumRails-1:0][RailWidth-1:0] rails_i,
-    input logic                                             coef_valid_i,
-    input logic                [ContextWidth-1:0]           coef_context_i,
-    input logic                [CoefIndexWidth-1:0]         coef_index_i,
-    input logic                [   CoefWidth-1:0]           coef_i,
+    input logic                                                        scalars_valid_i,
+    input logic                    [  ContextWidth-1:0]                scalars_context_i,
+    input cg_tlp_pkg::scalars_t                                        scalars_i,
+    input logic                                                        state_valid_i,
+    input logic                    [  ContextWidth-1:0]                state_context_i,
+    input cg_tlp_pkg::loop_state_t                                     state_i,
+    input logic                                                        rails_valid_i,
+    input logic                    [  ContextWidth-1:0]                rails_context_i,
+    input logic                    [      NumRails-1:0][RailWidth-1:0] rails_i,
+    input logic                                                        coef_valid_i,
+    input logic                    [  ContextWidth-1:0]                coef_context_i,
+    input logic                    [CoefIndexWidth-1:0]                coef_index_i,
+    input logic                    [     CoefWidth-1:0]                coef_i,
 
     // Unit results
     input cg_tlp_pkg::write_t mul0_wr_i,
@@ -39,15 +39,15 @@ module cg_tlp_regfile #(
     input cg_tlp_pkg::write_t div_wr_i,
 
     // Operand reads
-    input  logic                   [  NumFactorPorts-1:0][ContextWidth-1:0] factor_context_i,
-    input  cg_tlp_pkg::reg_addr_t  [  NumFactorPorts-1:0]                   factor_addr_i,
-    output logic                   [  NumFactorPorts-1:0][   DataWidth-1:0] factor_data_o,
-    input  logic                   [    ContextWidth-1:0]                   alu_context_i,
-    input  cg_tlp_pkg::reg_addr_t  [     NumAluPorts-1:0]                   alu_addr_i,
-    output logic                   [     NumAluPorts-1:0][   DataWidth-1:0] alu_data_o,
-    input  logic                   [    ContextWidth-1:0]                   vector_context_i,
-    input  cg_tlp_pkg::reg_addr_t  [  NumVectorPorts-1:0]                   vector_addr_i,
-    output logic                   [  NumVectorPorts-1:0][   DataWidth-1:0] vector_data_o,
+    input  logic                  [NumFactorPorts-1:0][ContextWidth-1:0] factor_context_i,
+    input  cg_tlp_pkg::reg_addr_t [NumFactorPorts-1:0]                   factor_addr_i,
+    output logic                  [NumFactorPorts-1:0][   DataWidth-1:0] factor_data_o,
+    input  logic                  [  ContextWidth-1:0]                   alu_context_i,
+    input  cg_tlp_pkg::reg_addr_t [   NumAluPorts-1:0]                   alu_addr_i,
+    output logic                  [   NumAluPorts-1:0][   DataWidth-1:0] alu_data_o,
+    input  logic                  [  ContextWidth-1:0]                   vector_context_i,
+    input  cg_tlp_pkg::reg_addr_t [NumVectorPorts-1:0]                   vector_addr_i,
+    output logic                  [NumVectorPorts-1:0][   DataWidth-1:0] vector_data_o,
 
     // Retired values
     output cg_tlp_pkg::view_t [NumContexts-1:0] view_o
@@ -67,8 +67,8 @@ module cg_tlp_regfile #(
   logic [NumContexts-1:0][NumAngleRegs-1:0][AngleWidth-1:0] angle_q;
 
   // Check that an address falls in a bank
-  function automatic logic in_bank(input reg_addr_t addr, input reg_addr_t base, input reg_addr_t size);
-    return addr >= base && addr < base + size;
+  function automatic logic in_bank(input reg_addr_t addr, input reg_addr_t base, input int size);
+    return int'(addr) >= int'(base) && int'(addr) < int'(base) + size;
   endfunction
 
   // Read the registers a multiplier can take
@@ -190,24 +190,29 @@ module cg_tlp_regfile #(
   // verilator lint_off SYNCASYNCNET
 
   // Write every unit into its own bank
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   mul0_wr_i.valid |-> in_bank(mul0_wr_i.dst, RegProd0Base, NumProdRegs))
+  assert property (@(posedge clk) disable iff (!rst_n) mul0_wr_i.valid |-> in_bank(
+      mul0_wr_i.dst, RegProd0Base, NumProdRegs
+  ))
   else $error("tlp regfile: multiplier 0 writes register %0d", mul0_wr_i.dst);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   mul1_wr_i.valid |-> in_bank(mul1_wr_i.dst, RegProd1Base, NumProdRegs))
+  assert property (@(posedge clk) disable iff (!rst_n) mul1_wr_i.valid |-> in_bank(
+      mul1_wr_i.dst, RegProd1Base, NumProdRegs
+  ))
   else $error("tlp regfile: multiplier 1 writes register %0d", mul1_wr_i.dst);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alu_wr_i.valid |-> in_bank(alu_wr_i.dst, RegAluBase, NumAluRegs))
+  assert property (@(posedge clk) disable iff (!rst_n) alu_wr_i.valid |-> in_bank(
+      alu_wr_i.dst, RegAluBase, NumAluRegs
+  ))
   else $error("tlp regfile: ALU writes register %0d", alu_wr_i.dst);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cordic_wr_i.valid |-> in_bank(cordic_wr_i.dst, RegAngleBase, NumAngleRegs))
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_wr_i.valid |-> in_bank(
+      cordic_wr_i.dst, RegAngleBase, NumAngleRegs
+  ))
   else $error("tlp regfile: CORDIC writes register %0d", cordic_wr_i.dst);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   div_wr_i.valid |-> in_bank(div_wr_i.dst, RegAngleBase, NumAngleRegs))
+  assert property (@(posedge clk) disable iff (!rst_n) div_wr_i.valid |-> in_bank(
+      div_wr_i.dst, RegAngleBase, NumAngleRegs
+  ))
   else $error("tlp regfile: divider writes register %0d", div_wr_i.dst);
 
   // Never write one angle register from both units at once

@@ -1,16 +1,16 @@
 // Loop state array
 
 module cg_tlp_state #(
-    localparam int NumChannels = cg_pkg::NumChannels,
+    localparam int NumChannels  = cg_pkg::NumChannels,
     localparam int ChannelWidth = cg_pkg::ChannelWidth
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic        [ChannelWidth-1:0]      rd_channel_i,
-    output cg_tlp_pkg::loop_state_t             rd_state_o,
-    input  logic                                wr_valid_i,
-    input  logic        [ChannelWidth-1:0]      wr_channel_i,
-    input  cg_tlp_pkg::loop_state_t             wr_state_i
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                    [ChannelWidth-1:0] rd_channel_i,
+    output cg_tlp_pkg::loop_state_t                    rd_state_o,
+    input  logic                                       wr_valid_i,
+    input  logic                    [ChannelWidth-1:0] wr_channel_i,
+    input  cg_tlp_pkg::loop_state_t                    wr_state_i
 );
 
   import cg_tlp_pkg::*;

@@ -6,28 +6,26 @@ module cg_top #(
     parameter type axi_req_t  = cg_pkg::cg_axi_wr_req_t,
     parameter type axi_rsp_t  = cg_pkg::cg_axi_wr_rsp_t
 ) (
-    input  logic                             clk_adc,
-    input  logic                             rst_adc_n,
-    input  logic                             clk_core,
-    input  logic                             rst_core_n,
-    input  logic      [ cg_pkg::AdcBits-1:0] adc_i,
-    input  logic      [ cg_pkg::AdcBits-1:0] adc_q,
-    output logic      [cg_pkg::GainBits-1:0] agc_gain,
-    output logic                             pps_out,
-    input  logic      [                 1:0] event_in,
-    input  axil_req_t                        s_axil_req,
-    output axil_rsp_t                        s_axil_rsp,
-    output axi_req_t                         m_axi_req,
+    input  logic                              clk_adc,
+    input  logic                              rst_adc_n,
+    input  logic                              clk_core,
+    input  logic                              rst_core_n,
+    input  logic      [  cg_pkg::AdcBits-1:0] adc_i,
+    input  logic      [  cg_pkg::AdcBits-1:0] adc_q,
+    output logic      [ cg_pkg::GainBits-1:0] agc_gain,
+    output logic                              pps_out,
+    input  logic      [cg_pkg::NumEvents-1:0] event_in,
+    input  axil_req_t                         s_axil_req,
+    output axil_rsp_t                         s_axil_rsp,
+    output axi_req_t                          m_axi_req,
     // Waive the write master's responses, which nothing issues a burst for yet.
     // verilator lint_off UNUSEDSIGNAL
-    input  axi_rsp_t                         m_axi_rsp,
+    input  axi_rsp_t                          m_axi_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                             irq
+    output logic                              irq
 );
 
   localparam int NumEngines = cg_pkg::NumEngines;
-  localparam int NumEvents = 2;
-  localparam int IrqBits = 7;
 
   // Interrupt bits
   localparam int IrqSampleGap = 0;
@@ -54,7 +52,7 @@ module cg_top #(
   // Sample path
   cg_pkg::cg_sample_t sample;
   cg_pkg::cg_strobe_t strobe;
-  logic [NumEvents-1:0] event_sync;
+  logic [cg_pkg::NumEvents-1:0] event_sync;
 
   // Measurement banks
   logic meas_bank;
@@ -94,7 +92,7 @@ module cg_top #(
   logic [NumEngines-1:0] dump_overrun;
   logic [NumEngines-1:0] late_update;
   logic [NumEngines-1:0] update_overrun;
-  logic [IrqBits-1:0] irq_evt;
+  logic [cg_pkg::IrqBits-1:0] irq_evt;
 
   // Release the resets
   cg_reset_sync u_reset_adc (
@@ -130,7 +128,7 @@ module cg_top #(
 
   // Synchronize the event marks
   cg_sync_2ff #(
-      .Width(NumEvents)
+      .Width(cg_pkg::NumEvents)
   ) u_event_sync (
       .clk  (clk_core),
       .rst_n(rst_core_sync_n),
@@ -260,10 +258,10 @@ module cg_top #(
   );
 
   // Keep the memory master idle
-  // The record writer will own this port. Until then bready stays high, as the specification asks.
+  // The record writer will own this port. Until then bready is high once the core has left reset.
   always_comb begin
     m_axi_req        = '0;
-    m_axi_req.bready = 1'b1;
+    m_axi_req.bready = rst_core_sync_n;
   end
 
 `ifndef SYNTHESIS
@@ -271,6 +269,10 @@ module cg_top #(
   assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
                    !m_axi_req.awvalid && !m_axi_req.wvalid && m_axi_req.bready)
   else $error("memory master active before the record writer exists");
+
+  // Accept no write response in reset
+  assert property (@(posedge clk_core) !rst_core_sync_n |-> !m_axi_req.bready)
+  else $error("memory master ready in reset");
 `endif
 
 endmodule

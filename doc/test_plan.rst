@@ -1,0 +1,188 @@
+Test plan
+=========
+
+The block is verified against one transaction-level reference model in C++
+(``dv/model``), written from the interface specification alone. The model is
+bit-exact in fixed point and runs sample by sample, so every dump, register
+read and measurement latch of the RTL is compared with it bit for bit. The
+testbenches drive the RTL from random initial state (Verilator
+``--x-initial unique`` with ``+verilator+rand+reset+2``) with assertions on,
+on fixed seeds, and every test prints its progress and ends with a line of
+the form ``N passed, N failed``.
+
+You run everything with ``make test``. It builds the suites below side by
+side and runs every test as its own job. Tests listed in
+``dv/known_failures.txt`` still run, and their failures are reported but do
+not fail the target.
+
+Suites
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Design under test
+     - Stimulus
+   * - ``model``
+     - the reference model itself
+     - values worked by hand from the specification
+   * - ``engine_tb``
+     - one correlator engine with its code memory
+     - strobes with random gaps of 10 to 14 cycles, register bus with random
+       idle gaps, loop updates, dump sink with random backpressure
+   * - ``tb``
+     - ``cg_top``
+     - both clocks at 10:1 with a seeded phase, ADC samples from the signal
+       synthesizer, AXI4-Lite master with random valid and ready timing,
+       resets of each domain
+
+The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
+E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
+6 and 29 of every 33) with BOC(1,1) data, from the composite formulas and
+power splits of "1-bit processing of CBOC and TMBOC signals" (section
+"Presentation of CBOC and TMBOC signals") and "MBOC spreading modulation
+survey". Codes and overlays are seeded random sequences loaded through the
+host path. It adds Doppler with code Doppler, thermal noise at a set C/N0, a
+reflected path, a CW interferer and 8-bit ADC quantization.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``model/selftest``
+     - requantizer, carrier table, tap signs, a closed-form dump, saturation,
+       register rules, command lead check, stale-update discard, measurement
+       banks
+   * - ``engine_tb/update_basic``
+     - loop updates with frequency words, code and carrier steps, dump period
+       and overlay wipe, each on its apply sample
+   * - ``engine_tb/update_and_cmd_same_sample``
+     - a loop update and a host command on one sample, loop update first
+   * - ``engine_tb/second_cmd_pending``
+     - SLVERR for a second command while one is pending, and the lead check
+       at distances 0, 63, 64, 2^31 - 1 and 2^31
+   * - ``engine_tb/stale_update_after_handoff``
+     - an update computed before a handoff is dropped whole
+   * - ``engine_tb/late_update``
+     - an update after its apply sample is applied late and flagged
+   * - ``engine_tb/update_overrun``
+     - a second update replaces a pending one and is flagged
+   * - ``engine_tb/dump_backpressure``
+     - a slot that dumps twice while its entry is held drops the second dump
+   * - ``engine_tb/all_slots_same_sample``
+     - ten slots dumping and updating on one sample
+   * - ``engine_tb/code_step_window``
+     - code steps of -128 and +127 around word boundaries, an overlay word
+       boundary, the overlay wrap and the code epoch
+   * - ``engine_tb/reset_mid_traffic``
+     - a core reset under traffic and an access in the first cycle after it
+   * - ``engine_tb/random_mix``, ``engine_tb/random_mix_tight``
+     - random commands, updates, commits and code rewrites of idle slots
+   * - ``tb/reg_smoke``
+     - identification, reset values, SLVERR rules, W1C and ``irq``
+   * - ``tb/axil_random``
+     - AXI4-Lite with random valid and ready timing on all five channels
+   * - ``tb/open_loop_one``
+     - one channel on a Galileo pilot, open loop, every dump bit-exact
+   * - ``tb/open_loop_all40``
+     - all 40 slots at once
+   * - ``tb/replica_kinds``
+     - every pilot replica selection, BOC(6,1) blanking and sign inversion
+       on TMBOC and CBOC signals
+   * - ``tb/code_lengths``
+     - code periods of 4 ms (4,092 chips) and 10 ms (10,230 chips)
+   * - ``tb/dump_periods``
+     - dump periods of 1 and 20 ms
+   * - ``tb/overlay``
+     - an overlay bit transition, an overlay word boundary and the overlay
+       wrap with overlay wipe on
+   * - ``tb/code_step_minus2``
+     - an NCO command with a code step of minus two chips, and positive steps
+   * - ``tb/cmd_on_epoch``
+     - a host command applied on a code-epoch sample
+   * - ``tb/accum_saturation``
+     - a strong CW at the tracked frequency saturates the accumulators
+   * - ``tb/code_load_while_running``
+     - code loaded for one channel while the others run bit-exact
+   * - ``tb/reset_adc_mid``
+     - ADC reset under traffic: the sample gap is flagged, no sample index
+       repeats, an access in the first cycle after the reset
+   * - ``tb/reset_core_mid``
+     - core reset under traffic and an access in the first cycle after it
+   * - ``tb/handoff_running``
+     - a handoff to a running channel discards the old integration
+   * - ``tb/cmd_apply_passed``
+     - a command whose apply sample has passed answers SLVERR
+   * - ``tb/commit_protocol``
+     - setting writes during a commit answer SLVERR, and a dump between
+       uncommitted writes changes nothing
+   * - ``tb/handoff_new_length``
+     - a handoff from a 10 ms code to a 4 ms code at chip 3,500 uses the new
+       length from its start sample
+
+A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
+wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
+``accum_saturation`` therefore stops the code NCO so that one integration
+runs for 1.3 M samples, and then runs out a 20 ms dump.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Checked by
+   * - Every dump is bit-exact to the model
+     - every ``engine_tb`` and ``tb`` test
+   * - No slot skips or repeats a sample
+     - concurrent assertions in the engine pipeline, on in every test
+   * - Every record is latched on one sample
+     - the measurement banks in ``model/selftest`` and the ``MEAS_*`` reads
+       of ``engine_tb/random_mix``
+   * - The dual combination equals the composite correlation
+     - planned with the tracking-loop processor
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - An NCO write on a code-epoch sample
+     - ``tb/cmd_on_epoch``
+   * - A replica or mask change at a dump
+     - ``tb/commit_protocol``, ``tb/handoff_new_length``
+   * - An overlay bit transition
+     - ``tb/overlay``, ``engine_tb/code_step_window``
+   * - Side-peak lock
+     - planned with the channel controller
+   * - Accumulator saturation under a strong jammer
+     - ``tb/accum_saturation``
+
+Planned
+-------
+
+These need units that are not built yet: the 40-channel same-sample dump
+test with the late-update flag and the dump-to-apply time, tracking from
+handoff to lock against the double-precision twin at 45 and 35 dB-Hz,
+overlay sync and the half-cycle correction, bump-jump, reacquisition, the
+record rings with a stalled and failing memory, PPS and event marks, and the
+acquisition trials with a code epoch and an overlay transition inside the
+coherent span.
+
+Simulation speed
+----------------
+
+The top level simulates at 60,000 to 80,000 core cycles per second on one
+core with assertions on (the ``tb`` tests print their own rate), which is
+0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
+0.4 M cycles per second. Tests are sized to fit: the longest top-level test
+(``accum_saturation``) runs about 13 M core cycles.
