@@ -837,8 +837,8 @@ or of ``-a - jb``, whichever lies in the right half-plane.
 * The FLL uses the previous prompt ``p`` of the channel, kept in the loop
   state: ``dot = p_i * y_P,i + p_q * y_P,q`` and
   ``cross = p_i * y_P,q - p_q * y_P,i``. The pair is normalized to 16 bits
-  with the shift rule of `Normalization`_, and ``e_f`` is its two-quadrant
-  angle. ``e_f`` is 0 when no previous prompt is kept, and when the FLL is
+  with the shift rule of `Normalization`_, and ``e_f`` is the two-quadrant
+  angle of ``dot + j cross``. ``e_f`` is 0 when no previous prompt is kept, and when the FLL is
   neither assisting nor the carrier discriminator.
 
 Loop filters
@@ -870,7 +870,9 @@ and code words:
    code = clamp(C' + K', 0, 2^32 - 1)
 
 The third-order PLL is the rate integrator, the carrier word and the
-proportional phase step. The second-order DLL keeps its integrator in the
+proportional phase step. ``K'`` enters ``code`` whole and is clamped to
+the signed 32-bit range when it is kept in the loop state. A carrier
+discriminator value of 3 acts as 2. The second-order DLL keeps its integrator in the
 code word less the last proportional term, and carrier aiding adds the
 change of the carrier word divided by 1,540, the ratio of the L1 carrier to
 the chip rate. The loop state then takes ``R'``, ``K'`` and ``y_P``.

@@ -41,7 +41,7 @@ Timebase
 ``cg_timebase``: ``sample_i`` (``cg_sample_t``), ``strobe_o``
 (``cg_strobe_t``, registered), ``reg_req_i``, ``reg_rsp_o`` (block
 ``0x00100``), ``meas_bank_o`` (oldest full measurement bank),
-``meas_full_o`` (a bank is full), ``meas_ready_evt_o``, ``epoch_drop_evt_o``,
+``meas_full_o`` (the oldest bank is readable), ``meas_ready_evt_o``, ``epoch_drop_evt_o``,
 ``pps_o`` and ``event_i[1:0]`` (synchronized event marks).
 
 Correlator engine

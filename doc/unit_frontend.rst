@@ -96,19 +96,34 @@ Clock crossings
      - each domain
 
 The FIFO, the pulse synchronizer and the bus synchronizer each contain a
-reset bridge. Each side of the crossing is held in reset by a
-``cg_reset_sync`` whose input is the AND of both domain resets, so a reset of
-either domain clears both sides at once and releases each side two cycles of
-its own clock after both resets have risen. The pointers, toggles and
-synchronizer flops therefore always restart together, and neither side sees a
-change that the other did not make. The FIFO storage and the word register of
-the bus synchronizer are not reset, because a source reset must not change
-data that the destination may be sampling at that moment.
+reset bridge, so a reset of either domain clears both sides of the crossing
+and the pointers, toggles and synchronizer flops restart together. The FIFO
+storage and the word register of the bus synchronizer are not reset, because
+a source reset must not change data that the destination may be sampling at
+that moment.
+
+The FIFO read side and the destination side of the bus synchronizer drive
+logic that stays out of reset when only the other domain is reset (the pacer
+and ``agc_gain_o``). They must therefore change only on their own clock
+edges. The other domain's reset is caught by a ``cg_reset_sync`` and then
+passed through a ``cg_sync_2ff``, so it is asserted as well as released on a
+clock edge of the side. Only the side's own reset acts at once, and it also
+resets the logic behind the side. The FIFO write side, the source side of the
+bus synchronizer and both sides of the pulse synchronizer are held in reset
+by a ``cg_reset_sync`` whose input is the AND of both domain resets.
+
+A write reset clears the FIFO write pointer at once, and that jump crosses
+through the pointer synchronizer. The read side registers the synchronized
+pointer once more, so the jump always arrives after the bridged reset and the
+pacer never pops a stale entry. In the same way a core reset can reach the
+ADC side of the bus synchronizer before its bridged reset. The load that it
+causes then repeats the last word launched, so ``agc_gain_o`` never shows a
+mix of two words.
 
 The FIFO read data is taken straight from the write-domain storage through
-the read pointer. Its entry was written at least two read-clock cycles before
-the synchronized write pointer shows it, so the path needs only the usual
-maximum-delay constraint of an asynchronous FIFO.
+the read pointer. Its entry was written at least three read-clock cycles
+before the registered write pointer shows it, so the path needs only the
+usual maximum-delay constraint of an asynchronous FIFO.
 
 Gain word
 ~~~~~~~~~
@@ -174,15 +189,16 @@ pointer to the oldest bank.
   the next epoch fills the bank after the last one filled.
 * ``MEAS_RELEASE`` frees the oldest full bank and moves the pointer to the
   other bank. It answers an error when no bank is full.
-* ``meas_bank_o`` is the oldest bank and ``meas_full_o`` says whether any bank
-  is full. ``MEAS_STATUS[2]`` and ``MEAS_SAMPLE_*`` read 0 when no bank is
-  full.
-* ``meas_ready_evt_o`` pulses with the strobe of every epoch that fills a
-  bank.
+* ``meas_bank_o`` is the oldest bank and ``meas_full_o`` says whether it is
+  readable. ``MEAS_STATUS[2]`` and ``MEAS_SAMPLE_*`` read 0 when no bank is
+  readable.
+* ``meas_ready_evt_o`` pulses once for every epoch that fills a bank, in the
+  cycle in which the bank becomes readable.
 
-A bank is marked full in the cycle its epoch strobe leaves the timebase,
-before the engines have written their latches. An engine must therefore hold
-a ``MEAS_*`` read while an epoch strobe is still in its own pipeline.
+A bank is marked full in the cycle its epoch strobe leaves the timebase, so
+the next epoch already counts it, but it becomes readable only 32 cycles
+later (``SettleCycles``). By then every slot of every engine has written its
+latch, so the engines answer ``MEAS_*`` reads without holding them.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -244,9 +260,11 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - register block ``0x00100``
    * - ``meas_bank_o``, ``meas_full_o``
-     - oldest bank, and whether a bank is full
-   * - ``meas_ready_evt_o``, ``epoch_drop_evt_o``
-     - one-cycle event pulses, aligned with ``strobe_o``
+     - oldest bank, and whether it is readable
+   * - ``meas_ready_evt_o``
+     - one-cycle event pulse, 32 cycles after the epoch strobe
+   * - ``epoch_drop_evt_o``
+     - one-cycle event pulse, aligned with the strobe of the dropped epoch
    * - ``pps_o``, ``event_i``
      - PPS output (low) and synchronized event marks (unused)
 
@@ -291,8 +309,9 @@ Assertions
    * - Module
      - Checks
    * - ``cg_async_fifo``
-     - no write when full, no read when empty, each gray pointer changes at
-       most one bit per cycle and matches its binary pointer
+     - no write when full, no read when empty, each gray pointer and the
+       write pointer seen by the read side change at most one bit per cycle,
+       and each gray pointer matches its binary pointer
    * - ``cg_bus_sync``
      - the word is stable while it crosses, and a launch waits for the
        acknowledge
@@ -302,4 +321,6 @@ Assertions
    * - ``cg_timebase``
      - input spacing, strobe index equal to the counter and counter still
        between strobes, oldest bank full whenever a bank is full, no release
-       on an epoch cycle, saturating drop count, register handshake
+       on an epoch cycle, no epoch both taken and dropped, ``MEAS_READY``
+       exactly when a bank becomes readable and 32 cycles after its epoch,
+       saturating drop count, register handshake

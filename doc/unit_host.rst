@@ -129,9 +129,11 @@ answered OKAY and ignored. Offsets of the global block that hold no register
 answer SLVERR.
 
 ``IRQ_STATUS`` collects the event pulses on ``irq_evt_i``. A write clears
-the bits that are 1 in ``wdata`` on the cycle of the global block's
-``ready``. An event on that same cycle sets its bit again, so no event is
-lost to a clear. ``IRQ_ENABLE`` is a plain read-write mask.
+the bits that are 1 in ``wdata`` at the end of the cycle in which the global
+block takes the request, one cycle before its ``ready``, so the cleared
+bits already read 0 in the ``ready`` cycle. An event in the cycle in which
+the write is taken sets its bit again, so no event is lost to a clear.
+``IRQ_ENABLE`` is a plain read-write mask.
 
 ``irq_o`` is a flop loaded with ``|(IRQ_STATUS & IRQ_ENABLE)``, so it
 follows a change of either register one cycle later. The top level drives

@@ -187,7 +187,17 @@ Arbitration and timing
 
 Every macro is arbitrated on its own in each cycle: refills first,
 acquisition reads second and the host last. A refill never waits, so
-``refill_rsp_o.ready`` is high in every cycle after reset.
+``refill_rsp_o.ready`` is high in every cycle once the memory has left
+reset.
+
+The contents survive a core reset. The flops that drive the macro pins are
+reset by a copy of ``rst_n`` that a ``cg_sync_2ff`` asserts and releases on
+clock edges, so a reset never moves ``ce``, ``we``, the address or the write
+data inside the setup window of a write that is under way. That copy can
+fall up to one cycle after ``rst_n`` has risen again, so all three ports
+stay idle until the macro side has been seen in reset and out of it again.
+They accept requests from four cycles after ``rst_n`` rises, and the
+handshake outputs drop at once when ``rst_n`` falls.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +206,7 @@ acquisition reads second and the host last. A refill never waits, so
      - Accepted
      - Answered
    * - refill
-     - in any cycle after reset
+     - in any cycle once ``ready`` has risen after reset
      - data 3 cycles after acceptance, in request order
    * - acquisition
      - one read in flight, ``ready`` high when the held read is granted

@@ -56,8 +56,10 @@ Frames and contexts
 A free-running counter divides time into frames of 64 cycles. A dump is
 taken only in the first cycle of a frame (phase 0), so ``dump_ready_o`` is
 high in that cycle alone, and only when a context is free and no context
-still owns the dump's channel. The dump then runs through the program in
-the context it was taken into, and program cycle ``c`` of the dump falls in
+still owns the dump's channel. The counter is held at phase 63 in reset,
+so ``dump_ready_o`` is low in reset and the first frame starts one cycle
+after the reset ends. The dump then runs through the program in the
+context it was taken into, and program cycle ``c`` of the dump falls in
 frame ``c / 64`` after the one it was taken in, at phase ``c % 64``.
 
 The program ends at cycle 110, so a dump spends two frames in the
@@ -97,7 +99,8 @@ taken. The program reads no loaded register before it is ready.
        The first coefficient word is read.
    * - 2
      - The sixteen pilot rails (VE to L6) are shifted by ``s`` and written
-       to the register file. The data prompt takes part only in the shift.
+       to the register file. The data prompt takes part only in finding the
+       shift.
    * - 1 to 7
      - One coefficient word per cycle is read from the coefficient memory,
        ``k_p`` first, and written to the register file a cycle later.
@@ -533,11 +536,6 @@ two-quadrant otherwise, and ``cordic2q`` is always two-quadrant. In cycle
      -
      - ``aidlo = aid(p0.2, p1.2, p1.3)``
      -
-   * - 93
-     -
-     -
-     - ``K' = add(t_cp, 0), s32``
-     -
    * - 98
      -
      -
@@ -571,7 +569,7 @@ Budget
      - Used per dump
      - Available per frame
    * - ALU
-     - 46
+     - 45
      - 64
    * - Multipliers
      - 36
@@ -585,18 +583,19 @@ Budget
 
 The initiation interval is one frame, 64 cycles. The longest dependency
 chain runs from the prompt through the CORDIC, the carrier filter, the
-carrier aiding and the code word, and it sets the retirement at cycle 110,
-so the result is valid in cycle 111 after the dump was taken, against a
-budget of 256. A dump offered between frame starts waits for the next
-one, so the time from a dump being offered to its result is at most 174
-cycles. The 40 dumps of one sample leave the TLP within 39 x 64 + 111
-cycles.
+carrier aiding and the code word. Its last ALU operations wait for free
+ALU phases, because the next dump's combination and code discriminator
+fill phases 6 to 27, and this sets the retirement at cycle 110. The result
+is therefore valid in cycle 111 after the dump was taken, against a budget
+of 256. A dump offered between frame starts waits for the next one, so the
+time from a dump being offered to its result is at most 174 cycles, and
+the 40 dumps of one sample leave the TLP within 63 + 39 x 64 + 111 cycles.
 
 Retirement and results
 ----------------------
 
-At retirement the context writes ``R'``, ``K'`` and ``y_P`` into the loop
-state of its channel, marks the previous prompt as kept and presents its
+At retirement the context writes ``R'``, ``K'`` clamped to 32 bits and
+``y_P`` into the loop state of its channel, marks the previous prompt as kept and presents its
 result. The result fields are read straight from the register file of the
 context, which no later operation writes, so the result needs no copy. A
 channel whose earlier dump has not retired cannot be taken, so a dump
@@ -628,7 +627,8 @@ is answered in the cycle after it reaches the macro. A read returns bits
 21:0 as written and 0 above. An address outside the block, a slot of 10
 to 15, an offset above ``0x7C`` or an offset that is not a multiple of 4
 is answered with ``error`` and reaches neither the memory nor the loops.
-The reserved word 7 of each set is stored and read back like the others.
+The reserved word 7 of each set reads 0 and ignores writes, and it is
+answered without waiting for the memory.
 
 You should write only the bank that the channel does not use and switch
 banks with a commit. A write to the bank in use reaches the dumps taken
@@ -643,7 +643,8 @@ Choices where the specification is open
 * The FLL angle is that of ``dot + j cross``, so ``dot`` is the first
   element of the pair.
 * ``K'`` takes part in ``code`` at full precision, and the loop state keeps
-  it saturated to 32 bits signed.
+  it clamped to the 32-bit range. ``K'`` can leave that range only when
+  ``k_cp`` has a shift of 0 or 1.
 * A core reset clears ``R``, ``K`` and the previous prompt of every channel
   and marks the previous prompt as not kept.
 * A dump is taken only when the dumps of its channel taken before it have

@@ -19,9 +19,11 @@ build_jobs=$(( jobs > 3 ? jobs / 3 : 1 ))
   > "$logs/build_engine_tb.txt" 2>&1; echo $? > "$logs/build_engine_tb.rc") &
 (make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$build_jobs build \
   > "$logs/build_tb.txt" 2>&1; echo $? > "$logs/build_tb.rc") &
+(make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb "$root/$build/tlp_tb/tlp_model_selftest" \
+  > "$logs/build_tlp_tb.txt" 2>&1; echo $? > "$logs/build_tlp_tb.rc") &
 wait
 status=0
-for suite in model engine_tb tb; do
+for suite in model engine_tb tb tlp_tb; do
   if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
     echo "test: FAIL build of $suite"
     tail -30 "$logs/build_$suite.txt"
@@ -36,6 +38,8 @@ fi
 # List the tests of every suite
 : > "$logs/tests.txt"
 echo "model selftest" >> "$logs/tests.txt"
+echo "tlp_model selftest" >> "$logs/tests.txt"
+"$build/tlp_tb/Vtb_tlp" --list | awk '{print "tlp_tb " $1}' >> "$logs/tests.txt"
 "$build/engine_tb/Vtb_engine" --list | awk '{print "engine_tb " $1}' >> "$logs/tests.txt"
 "$build/tb/cg_tb" --list | awk '{print "tb " $1}' >> "$logs/tests.txt"
 total=$(wc -l < "$logs/tests.txt")
@@ -48,6 +52,8 @@ run_one() {
     model) timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1 ;;
     engine_tb) timeout "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
+    tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
+    tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
   esac
   local rc=$?
   if [ $rc -eq 0 ] && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then

@@ -12,6 +12,7 @@ ENGINE_TB_RTL := \
   -f rtl/engine/engine.f \
   -f rtl/replica/replica.f \
   -f rtl/code_mem/code_mem.f \
+  rtl/common/cg_sync_2ff.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
   dv/engine_tb/tb_engine.sv

@@ -238,7 +238,8 @@ TlpResult TlpModel::process(const DumpRecord &dump) {
   // Carrier discriminators
   const bool fll_only = (mode >> 4) & 1;
   const bool four_quadrant = (mode >> 3) & 1;
-  const int32_t e_p = fll_only ? 0 : tlp::cordic(static_cast<int32_t>(y_p.i), static_cast<int32_t>(y_p.q), four_quadrant);
+  const int32_t e_p =
+      fll_only ? 0 : tlp::cordic(static_cast<int32_t>(y_p.i), static_cast<int32_t>(y_p.q), four_quadrant);
   int32_t e_f = 0;
   if ((fll_only || (mode & kModeAssist)) && st.prev_valid) {
     const int64_t fd = int64_t{st.prev_i} * y_p.i + int64_t{st.prev_q} * y_p.q;
@@ -261,10 +262,10 @@ TlpResult TlpModel::process(const DumpRecord &dump) {
   const int64_t code = tlp::clamp(code_int + code_prop, 0, UINT32_MAX);
 
   // Write back the loop state
-  // K is a 32-bit state word, so a proportional term that does not fit
-  // keeps its low 32 bits here while the code word above uses it whole.
+  // K' can need 34 bits at small shifts. It enters the code word whole and
+  // saturates into the 32-bit state word, as R does into its 48 bits.
   st.rate = rate;
-  st.code_term = static_cast<int32_t>(static_cast<uint32_t>(code_prop));
+  st.code_term = static_cast<int32_t>(tlp::clamp(code_prop, kWordMin, kWordMax));
   st.prev_i = static_cast<int16_t>(y_p.i);
   st.prev_q = static_cast<int16_t>(y_p.q);
   st.prev_valid = true;
@@ -305,16 +306,16 @@ TwinResult TlpTwin::process(const DumpRecord &dump) {
   }
 
   // Dual-correlator combination
-  double ei = xi[1], eq = xq[1], pi = xi[2], pq = xq[2], li = xi[3], lq = xq[3];
+  double e_i = xi[1], e_q = xq[1], p_i = xi[2], p_q = xq[2], l_i = xi[3], l_q = xq[3];
   if (mode & kModeCombine) {
     const double rho = dump.settings.rho / 16384.0;
     const double beta = dump.settings.beta / 16384.0;
-    ei = rho * xi[1] + beta * xi[5];
-    eq = rho * xq[1] + beta * xq[5];
-    pi = rho * xi[2] + beta * xi[6];
-    pq = rho * xq[2] + beta * xq[6];
-    li = rho * xi[3] + beta * xi[7];
-    lq = rho * xq[3] + beta * xq[7];
+    e_i = rho * xi[1] + beta * xi[5];
+    e_q = rho * xq[1] + beta * xq[5];
+    p_i = rho * xi[2] + beta * xi[6];
+    p_q = rho * xq[2] + beta * xq[6];
+    l_i = rho * xi[3] + beta * xi[7];
+    l_q = rho * xq[3] + beta * xq[7];
   }
 
   // Code discriminator
@@ -322,16 +323,16 @@ TwinResult TlpTwin::process(const DumpRecord &dump) {
   double d = 0;
   switch (mode & 3) {
     case kCodeDot:
-      n = (li - ei) * pi + (lq - eq) * pq;
-      d = pi * pi + pq * pq;
+      n = (l_i - e_i) * p_i + (l_q - e_q) * p_q;
+      d = p_i * p_i + p_q * p_q;
       break;
     case kCodeEmlPower:
-      n = li * li + lq * lq - ei * ei - eq * eq;
-      d = li * li + lq * lq + ei * ei + eq * eq;
+      n = l_i * l_i + l_q * l_q - e_i * e_i - e_q * e_q;
+      d = l_i * l_i + l_q * l_q + e_i * e_i + e_q * e_q;
       break;
     case kCodeDoubleDelta:
-      n = (li - ei - (xi[4] - xi[0]) / 2) * pi + (lq - eq - (xq[4] - xq[0]) / 2) * pq;
-      d = pi * pi + pq * pq;
+      n = (l_i - e_i - (xi[4] - xi[0]) / 2) * p_i + (l_q - e_q - (xq[4] - xq[0]) / 2) * p_q;
+      d = p_i * p_i + p_q * p_q;
       break;
     default:
       n = (xi[7] - xi[5]) * xi[2] + (xq[7] - xq[5]) * xq[2];
@@ -344,11 +345,14 @@ TwinResult TlpTwin::process(const DumpRecord &dump) {
   const bool fll_only = (mode >> 4) & 1;
   const bool four_quadrant = (mode >> 3) & 1;
   double e_p = 0;
-  if (!fll_only) e_p = to_word(four_quadrant ? ((pi == 0 && pq == 0) ? 0 : std::atan2(pq, pi)) : two_quadrant(pi, pq));
+  if (!fll_only) {
+    const bool zero = p_i == 0 && p_q == 0;
+    e_p = to_word(four_quadrant ? (zero ? 0 : std::atan2(p_q, p_i)) : two_quadrant(p_i, p_q));
+  }
   double e_f = 0;
   if ((fll_only || (mode & kModeAssist)) && st.prev_valid) {
-    const double fd = st.prev_i * pi + st.prev_q * pq;
-    const double fc = st.prev_i * pq - st.prev_q * pi;
+    const double fd = st.prev_i * p_i + st.prev_q * p_q;
+    const double fc = st.prev_i * p_q - st.prev_q * p_i;
     e_f = to_word(two_quadrant(fd, fc));
   }
 
@@ -368,13 +372,13 @@ TwinResult TlpTwin::process(const DumpRecord &dump) {
   // Write back the loop state
   st.rate = rate;
   st.code_term = code_prop;
-  st.prev_i = pi;
-  st.prev_q = pq;
+  st.prev_i = p_i;
+  st.prev_q = p_q;
   st.prev_valid = true;
 
   TwinResult r;
-  r.prompt_i = pi;
-  r.prompt_q = pq;
+  r.prompt_i = p_i;
+  r.prompt_q = p_q;
   r.phase_error = e_p;
   r.freq_error = e_f;
   r.code_error = e_c;

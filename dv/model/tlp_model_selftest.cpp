@@ -340,6 +340,36 @@ void test_restart() {
   CHECK_EQ(model.state(ch + 1).rate, 0);
 }
 
+// A proportional code term past 32 bits: used whole, stored saturated
+void test_code_term_saturation() {
+  TlpModel model;
+  const int ch = 30;
+  set_coefs(model, ch, 1, 0, {{0, 0}, {0, 0}, {0, 0}, {0, 0}, {0, 0}, {0, 0}, {32767, 0}});
+  std::array<Acc, cg::kNumTaps> acc{};
+  acc[2] = {100, 0};
+  acc[3] = {30000, 0};
+  const uint8_t mode = cg::tlp_mode(cg::kCodeDot, false, cg::kCarrierCostas, false, false, true);
+  cg::DumpRecord d = make_dump(ch, true, mode, 0, 0, 777, 1000, acc);
+  d.settings.coef_bank = true;
+
+  // e_c clamps at 2^17 - 1, so K' = 131071 * 32767 = 4294803457
+  TlpResult r = model.process(d);
+  CHECK_EQ(r.code_error, 131071);
+  CHECK_EQ(r.code_freq, 1000u + 4294803457u);
+  CHECK_EQ(r.carr_freq, 777);
+  CHECK_EQ(model.state(ch).code_term, INT32_MAX);
+
+  // Zero taps give e_c = 0, so the code word is Cd - K
+  d.restart = false;
+  d.acc = {};
+  d.code_freq = 3000000000u;
+  r = model.process(d);
+  CHECK_EQ(r.code_error, 0);
+  CHECK_EQ(r.phase_error, 1191650117);
+  CHECK_EQ(r.code_freq, 3000000000u - 2147483647u);
+  CHECK_EQ(model.state(ch).code_term, 0);
+}
+
 void test_registers() {
   TlpModel model;
   uint32_t data = 0;
@@ -468,6 +498,7 @@ int main() {
       {"combination", test_combination},
       {"loop_filters", test_loop_filters},
       {"restart", test_restart},
+      {"code_term_saturation", test_code_term_saturation},
       {"registers", test_registers},
       {"twin_agreement", test_twin_agreement},
   };

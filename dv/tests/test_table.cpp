@@ -24,6 +24,9 @@ const std::vector<TestCase> &test_table() {
       {"cmd_apply_passed", test_cmd_apply_passed, 3'000'000},
       {"commit_protocol", test_commit_protocol, 7'000'000},
       {"handoff_new_length", test_handoff_new_length, 4'000'000},
+      {"measurements", test_measurements, 2'500'000},
+      {"epoch_drop", test_epoch_drop, 2'000'000},
+      {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
   };
   return table;
 }

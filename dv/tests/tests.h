@@ -45,4 +45,9 @@ void test_cmd_apply_passed(Harness &h);
 void test_commit_protocol(Harness &h);
 void test_handoff_new_length(Harness &h);
 
+// Measurement epochs and latches
+void test_measurements(Harness &h);
+void test_epoch_drop(Harness &h);
+void test_meas_read_during_stall(Harness &h);
+
 }  // namespace tb

@@ -140,7 +140,9 @@ cg::CoefWord random_coef(std::mt19937_64 &rng, int k, CoefRange range) {
 
 void write_bank(Bench &bench, int channel, int bank, CoefRange range) {
   for (int set = 0; set < cg::kCoefSets; ++set) {
-    for (int k = 0; k < cg::kCoefWords - 1; ++k) bench.write_coef(channel, bank, set, k, random_coef(bench.rng(), k, range));
+    for (int k = 0; k < cg::kCoefWords - 1; ++k) {
+      bench.write_coef(channel, bank, set, k, random_coef(bench.rng(), k, range));
+    }
   }
 }
 

@@ -241,7 +241,7 @@ void test_loop_state(Bench &bench) {
   bench.gap_probability = 0.3;
   bench.ready_probability = 0.6;
 
-  const int total = 1600;
+  const int total = 4000;
   int restarts = 0;
   int bank_switches = 0;
   for (int n = 0; n < total; ++n) {
@@ -268,7 +268,7 @@ void test_loop_state(Bench &bench) {
     }
 
     apply(c, bench.send(loop_dump(bench, c, restart)));
-    if ((n + 1) % 200 == 0) {
+    if ((n + 1) % 500 == 0) {
       bench.progress("%d of %d dumps sent, %lu results checked, %d restarts, %d bank switches", n + 1, total,
                      static_cast<unsigned long>(bench.results_checked()), restarts, bank_switches);
     }
@@ -285,10 +285,10 @@ void test_random_mix(Bench &bench) {
   std::array<bool, cg::kNumChannels> bank{};
   const double ready_levels[] = {1, 0.8, 0.5, 0.15};
   const double gap_levels[] = {0, 0.3, 0.7};
-  const int total = 4000;
+  const int total = 12000;
   uint32_t data = 0;
   for (int n = 0; n < total; ++n) {
-    if (n % 500 == 0) {
+    if (n % 1000 == 0) {
       bench.ready_probability = ready_levels[bench.random() % 4];
       bench.gap_probability = gap_levels[bench.random() % 3];
       bench.progress("%d of %d dumps sent, %lu results checked, ready %.2f, gaps %.1f", n, total,
@@ -298,7 +298,7 @@ void test_random_mix(Bench &bench) {
     throttle(bench, 8);
 
     // Prefer a few channels now and then so that dumps wait on their channel
-    const int ch = bench.random() % 4 == 0 ? static_cast<int>(bench.random() % 3) : static_cast<int>(bench.random() % 40);
+    const int ch = static_cast<int>(bench.random() % 4 == 0 ? bench.random() % 3 : bench.random() % 40);
     if (bench.random() % 16 == 0) bank[ch] = !bank[ch];
     const bool restart = !started[ch] || bench.random() % 12 == 0;
     started[ch] = true;
@@ -352,7 +352,9 @@ void test_back_to_back(Bench &bench) {
     throttle(bench, 6);
     Channel &c = channels[bench.random() % 3];
     if (n % 50 == 0) c.mode = random_mode(bench.rng());
-    apply(c, bench.send(loop_dump(bench, c, false)));
+    const bool restart = bench.random() % 20 == 0;
+    if (restart) handoff(bench.rng(), c);
+    apply(c, bench.send(loop_dump(bench, c, restart)));
   }
   bench.drain();
 }
@@ -421,8 +423,8 @@ const Register registered[] = {
     Register({"coef_regs", 101, 400000, 1, test_coef_regs}),
     Register({"modes_single", 202, 3000000, 2, test_modes_single}),
     Register({"stream_40", 303, 1000000, 3, test_stream_40}),
-    Register({"loop_state", 404, 3000000, 4, test_loop_state}),
-    Register({"random_mix", 505, 6000000, 5, test_random_mix}),
+    Register({"loop_state", 404, 6000000, 4, test_loop_state}),
+    Register({"random_mix", 505, 12000000, 5, test_random_mix}),
     Register({"back_to_back", 606, 1500000, 6, test_back_to_back}),
     Register({"reset_traffic", 707, 1000000, 7, test_reset_traffic}),
 };

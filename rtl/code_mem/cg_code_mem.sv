@@ -82,6 +82,7 @@ module cg_code_mem #(
   } refill_stage_t;
 
   logic                                          port_rst_n;
+  logic                                          port_up_q;
   logic                                          port_reset_seen_q;
   logic                                          alive_q;
 
@@ -138,15 +139,23 @@ module cg_code_mem #(
   );
 
   // Accept and answer only after the macro side has been reset
-  // The copy can fall one cycle after rst_n has risen again, so the handshakes wait until it has
-  // been seen low and high again. They drop at once with rst_n.
+  // The copy can fall one cycle after rst_n has risen again, so the handshakes wait until the
+  // macro side has been seen in reset and out of it. They drop at once with rst_n.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      port_up_q <= 1'b0;
+    end else begin
+      port_up_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_reset_seen_q <= 1'b0;
       alive_q           <= 1'b0;
     end else begin
-      port_reset_seen_q <= port_reset_seen_q | ~port_rst_n;
-      alive_q           <= port_reset_seen_q & port_rst_n;
+      port_reset_seen_q <= port_reset_seen_q | ~port_up_q;
+      alive_q           <= port_reset_seen_q & port_up_q;
     end
   end
 

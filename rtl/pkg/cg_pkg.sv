@@ -184,8 +184,10 @@ package cg_pkg;
     logic bvalid;
   } cg_axi_wr_rsp_t;
 
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Internal register bus
   typedef struct packed {

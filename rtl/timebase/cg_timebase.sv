@@ -353,11 +353,15 @@ module cg_timebase #(
   assert property (@(posedge clk) disable iff (!rst_n) epoch_drop_evt_q |-> !strobe_q.epoch)
   else $error("epoch both filled and dropped");
 
-  // Mark a bank readable exactly SettleCycles after its epoch strobe
-  assert property (@(posedge clk) disable iff (!rst_n) meas_ready_evt_q |-> $past(
-      strobe_q.epoch, SettleCycles
-  ))
-  else $error("bank marked readable without its epoch");
+  // Show a bank SettleCycles after its epoch, with one MEAS_READY pulse
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   strobe_q.epoch |-> settle_q[strobe_q.epoch_bank] == SettleWidth'(SettleCycles))
+  else $error("epoch bank not settling");
+
+  assert property (@(posedge clk) disable iff (!rst_n) meas_ready_evt_q == |(readable & ~$past(
+      readable
+  )))
+  else $error("MEAS_READY does not match a bank becoming readable");
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(drops_q) == '1 |-> drops_q == '1)
   else $error("epoch drop count wrapped");

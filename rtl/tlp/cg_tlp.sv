@@ -172,9 +172,10 @@ module cg_tlp #(
   // verilator lint_on UNUSEDSIGNAL
 
   // Count the frame phase and fetch the next micro-instruction
+  // The counter leaves reset at the last phase, so no dump is taken in reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= '0;
+      phase_q <= PhaseWidth'(FrameCycles - 1);
       instr_q <= '0;
     end else begin
       phase_q <= phase_q + 1'b1;

@@ -26,6 +26,8 @@ module cg_tlp_coef #(
   localparam int HostSlotWidth = 4;
   localparam logic [7:0] LastOffset = 8'h7C;
   localparam logic [5:0] BlockTag = 6'b001100;
+  localparam int CoefIndexWidth = cg_tlp_pkg::CoefIndexWidth;
+  localparam logic [CoefIndexWidth-1:0] ReservedWord = CoefIndexWidth'(cg_tlp_pkg::NumCoefs);
 
   typedef enum logic [1:0] {
     BusIdle,
@@ -44,6 +46,7 @@ module cg_tlp_coef #(
   logic [AddrWidth-1:0] host_addr;
   logic host_access;
   logic host_error;
+  logic host_reserved;
 
   logic ram_req;
   logic ram_we;
@@ -64,8 +67,12 @@ module cg_tlp_coef #(
   assign host_addr = {channel, offset[2+:WordIndexWidth]};
 
   // Serve the host in a cycle the loops leave free
+  // The reserved word of a set reads 0 and ignores writes, so it is answered without the memory.
   assign host_error = state_q == BusIdle && reg_req_i.valid && !decode_ok;
-  assign host_access = state_q == BusIdle && reg_req_i.valid && decode_ok && !tlp_req_i;
+  assign host_reserved = state_q == BusIdle && reg_req_i.valid && decode_ok &&
+      offset[2+:CoefIndexWidth] == ReservedWord;
+  assign host_access = state_q == BusIdle && reg_req_i.valid && decode_ok && !host_reserved &&
+      !tlp_req_i;
 
   assign ram_req = tlp_req_i || host_access;
   assign ram_we = !tlp_req_i && reg_req_i.write;
@@ -92,7 +99,7 @@ module cg_tlp_coef #(
       state_q     <= BusIdle;
       rsp_error_q <= 1'b0;
       rsp_read_q  <= 1'b0;
-    end else if (host_access || host_error) begin
+    end else if (host_access || host_error || host_reserved) begin
       state_q     <= BusRespond;
       rsp_error_q <= host_error;
       rsp_read_q  <= host_access && !reg_req_i.write;

@@ -162,7 +162,6 @@ package cg_tlp_pkg;
   localparam reg_addr_t CarrDelta = RegAluBase + 16;
   localparam reg_addr_t TermCp = RegAluBase + 17;
   localparam reg_addr_t AidLowPart = RegAluBase + 18;
-  localparam reg_addr_t PropNew = RegAluBase + 3;
   localparam reg_addr_t Aid = RegAluBase + 19;
   localparam reg_addr_t CodeSum = RegAluBase + 4;
   localparam reg_addr_t CodeFreqNew = RegAluBase + 5;
@@ -407,11 +406,11 @@ package cg_tlp_pkg;
       CodeFreqNew,
       CarrStep,
       RateNew,
-      PropNew
+      TermCp
   };
 
   // Program of one dump
-  localparam int NumOps = 90;
+  localparam int NumOps = 89;
   localparam logic [7:0] RetireCycle = 110;
 
   // The table keeps one op per line, which the formatter would break after a comment.
@@ -515,7 +514,6 @@ package cg_tlp_pkg;
       op_mul(74, UnitMul0, p0(3), CarrDelta, PartHigh, RegAidHigh, PartFull),
       op_mul(74, UnitMul1, p1(3), CarrDelta, PartLow, RegAidLow, PartFull),
       op_alu(92, AluAid, AidLowPart, p0(2), p1(2), p1(3), CondAlways, ClampNone),
-      op_alu(93, AluAdd, PropNew, TermCp, RegZero, RegZero, CondAlways, ClampS32),
       op_alu(98, AluAdd, Aid, p0(3), AidLowPart, RegZero, CondAlways, ClampNone),
       op_alu(102, AluSub, CodeSum, RegCodeFreq, RegProp, Aid, CondAlways, ClampNone),
       op_alu(106, AluAdd, CodeFreqNew, CodeSum, TermCi, TermCp, CondAlways, ClampU32),

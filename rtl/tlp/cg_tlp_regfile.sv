@@ -171,6 +171,22 @@ module cg_tlp_regfile #(
   end
 
   // Show the retired values of every context
+  // The loop state keeps the low 32 bits of the proportional code term, which the code word uses in
+  // full.
+  function automatic logic signed [WordWidth-1:0] clamp_word(
+      input logic signed [DataWidth-1:0] value);
+    logic signed [DataWidth-1:0] upper;
+    logic signed [DataWidth-1:0] lower;
+    upper = DataWidth'({1'b0, {(WordWidth - 1) {1'b1}}});
+    lower = -upper - DataWidth'(1);
+    if (value > upper) begin
+      return {1'b0, {(WordWidth - 1) {1'b1}}};
+    end else if (value < lower) begin
+      return {1'b1, {(WordWidth - 1) {1'b0}}};
+    end
+    return WordWidth'(value);
+  endfunction
+
   always_comb begin
     for (int index = 0; index < NumContexts; index++) begin
       view_o[index].prompt_i    = RailWidth'(alu_q[index][YPI-RegAluBase]);
@@ -182,7 +198,7 @@ module cg_tlp_regfile #(
       view_o[index].code_freq   = WordWidth'(alu_q[index][CodeFreqNew-RegAluBase]);
       view_o[index].carr_step   = WordWidth'(alu_q[index][CarrStep-RegAluBase]);
       view_o[index].rate        = RateWidth'(alu_q[index][RateNew-RegAluBase]);
-      view_o[index].prop        = WordWidth'(alu_q[index][PropNew-RegAluBase]);
+      view_o[index].prop        = clamp_word(alu_q[index][TermCp-RegAluBase]);
     end
   end
 
