@@ -46,6 +46,11 @@ run_mutant() {
       rc=$?
       bin="$dir/obj/cg_tb $name 1"
       ;;
+    tlp_tb)
+      make -s -C "$dir" -f dv/tlp_tb/build.mk TLP_TB_BUILD="$dir/obj" TLP_TB_JOBS=1 tlp_tb > "$dir/build.log" 2>&1
+      rc=$?
+      bin="$dir/obj/Vtb_tlp +verilator+rand+reset+2 $name"
+      ;;
     *)
       echo "NOBUILD $id unknown suite $suite"
       return

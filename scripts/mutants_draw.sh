@@ -22,25 +22,32 @@ expand() {
     esac
   done
 }
-expand < rtl/cg_top.f | grep -v 'cg_pkg.sv' | sort -u > "$work/files.txt"
+{
+  expand < rtl/cg_top.f
+  expand < rtl/tlp/tlp.f
+} | grep -v -e 'cg_pkg.sv' -e 'cg_tlp_atan_pkg.sv' | sort -u > "$work/files.txt"
 
 # List candidate lines with an operator from the fixed list
 while read -r file; do
   awk -v file="$file" '
+    /`ifndef SYNTHESIS/ { skip = 1 }
+    /function automatic int [a-z_]*faults/ { skip = 1 }
+    skip && /`endif|endfunction/ { skip = 0; next }
+    skip { next }
     /^[[:space:]]*\/\// { next }
-    /^[[:space:]]*(logic|wire|reg|bit|int|genvar|for)\>/ { next }
+    /^[[:space:]]*(logic|wire|reg|bit|int|genvar|for|localparam)[[:space:]]/ { next }
+    /^[[:space:]]*[A-Za-z_][A-Za-z0-9_:]*_[te][[:space:]]/ { next }
+    /\|->|\|=>|: gen_/ { next }
     /assert|assume|cover|\$error|\$fatal|localparam|parameter|typedef|import|module|input|output|`/ { next }
-    /(==|!=|<=|>=|&&|\|\||[^<>=!]<[^<=]|[^-<>=]>[^>=]|[^+]\+[^+]|[^-]-[^->]|~|1'\''b[01])/ {
-      print file "\t" FNR "\t" $0
-    }' "$file"
-done < "$work/files.txt" > "$work/all.tsv"
+    { print file "\t" FNR "\t" $0 }' "$file"
+done < "$work/files.txt" | python3 scripts/mutants_pick.py --candidates > "$work/all.tsv"
 
 # Split control and datapath lines
 grep -P '\t.*(\bif\b|\bcase\b|valid|ready|state|pending|enable|_en\b|full|empty|busy|grant|req\b|ack)' "$work/all.tsv" > "$work/control.tsv" || true
 grep -v -P '\t.*(\bif\b|\bcase\b|valid|ready|state|pending|enable|_en\b|full|empty|busy|grant|req\b|ack)' "$work/all.tsv" > "$work/data.tsv" || true
 
 # Draw with a fixed random source
-yes "$seed" | head -c 65536 > "$work/random"
+{ yes "$seed" || true; } | head -c 65536 > "$work/random"
 shuf -n "$half" --random-source="$work/random" "$work/control.tsv" | sed 's/^/control\t/' > "$work/drawn.tsv"
 shuf -n "$((count - half))" --random-source="$work/random" "$work/data.tsv" | sed 's/^/datapath\t/' >> "$work/drawn.tsv"
 

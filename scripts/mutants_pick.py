@@ -20,21 +20,35 @@ OPERATORS = [
 ]
 
 
+def fault(text):
+    """Return the mutated line, or None when no operator applies."""
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def candidates():
+    for row in sys.stdin:
+        path, line, text = row.rstrip("\n").split("\t", 2)
+        if fault(text) is not None:
+            print("\t".join([path, line, text]))
+    return 0
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--candidates":
+        return candidates()
     for row in sys.stdin:
         kind, path, line, text = row.rstrip("\n").split("\t", 3)
-        code = text.split("//")[0]
-        for pattern, replacement in OPERATORS:
-            match = re.search(pattern, code)
-            if match:
-                new = code[:match.start()] + replacement + code[match.end():]
-                new_text = new + text[len(code):]
-                unit = path.split("/")[1]
-                print("\t".join([kind, unit, path, line, text.strip(), new_text.strip(), "-"]))
-                break
-        else:
+        new_text = fault(text)
+        if new_text is None:
             print(f"mutants: no operator in {path}:{line}", file=sys.stderr)
             return 1
+        unit = path.split("/")[1]
+        print("\t".join([kind, unit, path, line, text.strip(), new_text.strip()]))
     return 0
 
 

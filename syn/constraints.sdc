@@ -12,9 +12,8 @@ set input_min_share 0.05
 set output_max_share 0.40
 set output_hold 20.0
 
-# Name the ADC-domain and asynchronous ports
+# Name the ADC-domain ports
 set adc_port_pattern {^(adc_i|adc_q|agc_gain|agc_gain_o|rst_adc_n)$}
-set async_port_pattern {^(rst_core_n|rst_adc_n|rst_n|event_in)$}
 
 proc cg_port_base {port} {
   regsub {\[[0-9]+\]$} [get_name $port] {} base
@@ -104,13 +103,8 @@ if {$has_adc_clock} {
 # Sort the ports by domain
 set core_inputs {}
 set adc_inputs {}
-set async_inputs {}
 foreach port [all_inputs -no_clocks] {
-  set base [cg_port_base $port]
-  if {[regexp $async_port_pattern $base]} {
-    lappend async_inputs $port
-  }
-  if {[regexp $adc_port_pattern $base]} {
+  if {[regexp $adc_port_pattern [cg_port_base $port]]} {
     lappend adc_inputs $port
   } else {
     lappend core_inputs $port
@@ -152,15 +146,10 @@ if {$has_adc_clock} {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4.0 [all_outputs]
 
-# Release the asynchronous inputs
-# Resets are asserted asynchronously and released through reset synchronizers, and the event
-# marks go straight into two-flop synchronizers.
-if {[llength $async_inputs] > 0} {
-  set_false_path -from $async_inputs
-}
-
 # Release the reset synchronizer stages
 # Assertion reaches every stage asynchronously, and the release is retimed by the chain itself.
+# The top-level resets enter only these stages, so they need no exception of their own. The
+# reset ports of a unit carry a released reset, whose recovery is timed against the input budget.
 set reset_chain_cells [cg_cells_matching chain_q {(^|[./])chain_q(\[[0-9]+\])?($|[^a-zA-Z0-9_])}]
 set reset_chain_pins [cg_cell_pins $reset_chain_cells {RESETN SETN}]
 if {[llength $reset_chain_pins] > 0} {
@@ -179,11 +168,13 @@ foreach prefix [cg_prefixes wr_gray_q] {
   set read_period [get_property $read_clock period]
   set pointer_bound [expr {min($read_period, [get_property $write_clock period])}]
 
-  foreach {source sync} {wr_gray_q u_wr_ptr_sync rd_gray_q u_rd_ptr_sync} {
-    set from [cg_cells_matching $source "^${quoted}${source}"]
+  # Take the pointer from its clock
+  # Synthesis may merge the top gray bit with the binary one, because they are equal, so the
+  # source is named by its clock rather than by register.
+  foreach {from sync} [list $write_clock u_wr_ptr_sync $read_clock u_rd_ptr_sync] {
     set to [cg_cell_pins [cg_cells_matching meta_q "^${quoted}${sync}\[./\]meta_q"] D]
-    if {[llength $from] == 0 || [llength $to] == 0} {
-      error "constraints: FIFO at '$prefix' has no $source to $sync crossing"
+    if {[llength $to] == 0} {
+      error "constraints: FIFO at '$prefix' has no $sync synchronizer"
     }
     cg_bound_crossing $pointer_bound $from $to
     foreach pin $to {
@@ -213,7 +204,8 @@ foreach prefix [cg_prefixes u_req_sync] {
 
 # Release the single-bit synchronizers
 # A two-flop synchronizer samples a level or a toggle that may change at any time, so the path
-# into its first flop is not timed. The FIFO pointer synchronizers keep their bound above.
+# into its first flop is not timed. This covers the event marks from their pins onwards. The
+# FIFO pointer synchronizers keep their bound above.
 set first_flop_pins {}
 foreach pin [cg_cell_pins [cg_cells_matching meta_q {(^|[./])meta_q}] D] {
   if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {

@@ -222,11 +222,16 @@ foreach from_clock $clock_names {
     if {$from_clock eq $to_clock} {
       continue
     }
-    foreach row [path_rows -path_delay max -scenes WC -from [get_clocks $from_clock] \
-                   -to [get_clocks $to_clock] -path_group $to_clock -group_path_count 1000 \
-                   -endpoint_path_count 1] {
-      lassign $row slack depth start end
-      puts $out "$from_clock|$to_clock|$start|$end"
+    foreach group [list $to_clock asynchronous] {
+      if {$group eq "asynchronous" && !$::sta_recovery_removal_checks_enabled} {
+        continue
+      }
+      foreach row [path_rows -path_delay max -scenes WC -from [get_clocks $from_clock] \
+                     -to [get_clocks $to_clock] -path_group $group -group_path_count 1000 \
+                     -endpoint_path_count 1] {
+        lassign $row slack depth start end
+        puts $out "$from_clock|$to_clock|$start|$end"
+      }
     }
   }
 }

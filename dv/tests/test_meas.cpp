@@ -296,7 +296,7 @@ void check_bank(Harness &h, const Predictors &predict, uint64_t epoch) {
   }
 }
 
-// MEAS_* answer SLVERR and MEAS_SAMPLE_* read 0 with no bank readable
+// Expect SLVERR from MEAS_* and 0 from MEAS_SAMPLE_* with no bank readable
 void check_no_bank(Harness &h) {
   h.check(h.read(reg::kMeasSampleLo) == 0 && h.read(reg::kMeasSampleHi) == 0, "MEAS_SAMPLE not 0 with no full bank");
   for (int channel : {0, 17, 39}) {
@@ -430,7 +430,7 @@ void test_measurements(Harness &h) {
     h.info("satellite %d: %.1f Hz, code phase %.2f chips", sat, s.doppler_hz, s.code_phase_chips);
   }
 
-  // Channel roles; channel 20 stays idle throughout
+  // Assign channel roles, leaving channel 20 idle
   const int on_dump = 3;
   const int on_handoff = 14;
   const int on_nco = 25;
@@ -461,7 +461,7 @@ void test_measurements(Harness &h) {
   h.info("epochs every %u samples from sample %llu, a dump of channel %d", period,
          static_cast<unsigned long long>(first), on_dump);
 
-  // Epoch 0: one bank full, read and released
+  // Read and release the first epoch
   settle(h, epoch[0]);
   expect_status(h, kBank0Full, "after epoch 0");
   expect_irq_status(h, reg::kIrqMeasReady, "after epoch 0");
@@ -489,21 +489,22 @@ void test_measurements(Harness &h) {
          static_cast<unsigned long long>(stop_sample));
   check_before(h, epoch[1], "epoch 0 reads and commands");
 
-  // Epoch 1: read and released
+  // Read and release epoch 1
   settle(h, epoch[1]);
   expect_status(h, kBank1Full | kReadBank1, "after epoch 1");
   check_bank(h, predict, epoch[1]);
   release(h);
   expect_status(h, 0, "after releasing epoch 1");
   check_before(h, epoch[2], "epoch 1 reads");
+  h.info("epoch 1 at sample %llu compared", static_cast<unsigned long long>(epoch[1]));
 
-  // Epoch 2: held over the next epoch
+  // Hold epoch 2 over the next epoch
   settle(h, epoch[2]);
   expect_status(h, kBank0Full, "after epoch 2");
   check_bank(h, predict, epoch[2]);
   check_before(h, epoch[3], "epoch 2 reads");
 
-  // Epoch 3: both banks full, read in the order they were filled
+  // Read both banks in the order they were filled
   settle(h, epoch[3]);
   expect_status(h, kBank0Full | kBank1Full, "after epoch 3");
   check_bank(h, predict, epoch[2]);
@@ -513,8 +514,9 @@ void test_measurements(Harness &h) {
   release(h);
   expect_status(h, 0, "after releasing epoch 3");
   check_before(h, epoch[4], "epoch 3 reads");
+  h.info("epochs 2 and 3 compared after both banks filled");
 
-  // Epochs 4 and 5
+  // Read and release epochs 4 and 5
   for (int k = 4; k <= 5; ++k) {
     settle(h, epoch[k]);
     const bool bank1 = k % 2;
@@ -530,7 +532,7 @@ void test_measurements(Harness &h) {
   h.check(h.write(reg::kEpochCtrl, 0), "EPOCH_CTRL write refused");
   expect_drops(h, 0);
 
-  // The first epoch really fell on a dump
+  // Confirm a dump on the first epoch
   h.sync_model();
   bool found = false;
   for (const cg::DumpRecord &dump : h.dump_log(on_dump)) found |= dump.sample == first;
@@ -548,7 +550,7 @@ void test_epoch_drop(Harness &h) {
   h.axi_timing() = AxiTiming();
   h.run_until_sample(last.handoff.apply + 1);
 
-  // Nothing readable before the first epoch
+  // Find nothing readable before the first epoch
   h.info("no bank before the first epoch");
   h.write(reg::kIrqStatus, 0xFFFFFFFF);
   h.check(h.write(reg::kIrqEnable, kMeasIrqBits), "IRQ_ENABLE write refused");
@@ -572,7 +574,8 @@ void test_epoch_drop(Harness &h) {
   h.check(delay >= 30 && delay <= 36, "irq rose %llu cycles after the epoch strobe, expected about 33",
           static_cast<unsigned long long>(delay));
 
-  // The bank is readable once the interrupt is up; channel 39 latches last
+  // Read the bank as soon as irq is up. Channel 39 is the last slot to
+  // write its latch.
   expect_status(h, kBank0Full, "right after irq");
   bool okay = false;
   h.read(reg::channel(39) + reg::kMeasState, &okay);
@@ -584,13 +587,13 @@ void test_epoch_drop(Harness &h) {
   check_irq(h, "after clearing MEAS_READY");
   check_before(h, epoch[1], "epoch 0 reads");
 
-  // Second epoch fills bank 1
+  // Fill bank 1
   settle(h, epoch[1]);
   expect_status(h, kBank0Full | kBank1Full, "after epoch 1");
   expect_irq_status(h, reg::kIrqMeasReady, "after epoch 1");
   h.write(reg::kIrqStatus, reg::kIrqMeasReady);
 
-  // Two epochs dropped whole
+  // Drop two epochs whole
   h.info("both banks full, two epochs dropped");
   settle(h, epoch[2]);
   expect_drops(h, 1);
@@ -608,14 +611,14 @@ void test_epoch_drop(Harness &h) {
   expect_irq_status(h, reg::kIrqEpochDrop, "after the second drop");
   h.write(reg::kIrqStatus, reg::kIrqEpochDrop);
 
-  // The drops left both banks as they were
+  // Check that the drops left both banks as they were
   check_bank(h, predict, epoch[0]);
   release(h);
   expect_status(h, kBank1Full | kReadBank1, "after releasing epoch 0");
   check_bank(h, predict, epoch[1]);
   check_before(h, epoch[4], "reads after the drops");
 
-  // The next epoch fills bank 0 again
+  // Fill bank 0 again after a release
   settle(h, epoch[4]);
   expect_status(h, kBank0Full | kBank1Full | kReadBank1, "after epoch 4");
   expect_irq_status(h, reg::kIrqMeasReady, "after epoch 4");
@@ -630,7 +633,7 @@ void test_epoch_drop(Harness &h) {
   check_before(h, epoch[5], "epoch 4 reads");
   h.write(reg::kIrqStatus, kMeasIrqBits);
 
-  // A period of 0 gives one epoch and clears the enable
+  // Run a single epoch with a period of 0
   h.info("single epochs");
   const uint64_t single = h.sample() + 300;
   program_epochs(h, single, 0);
@@ -644,7 +647,7 @@ void test_epoch_drop(Harness &h) {
   expect_status(h, kBank1Full | kReadBank1, "long after a single epoch");
   expect_irq_status(h, 0, "long after a single epoch");
 
-  // A second single epoch fills bank 0, a third is dropped
+  // Fill bank 0 with a second single epoch and drop a third
   const uint64_t second = h.sample() + 300;
   program_epochs(h, second, 0);
   settle(h, second);
