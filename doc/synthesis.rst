@@ -223,23 +223,18 @@ the hold time of the receiving register. Inputs are driven by a
      - Value
      - Reason
    * - false path
-     - from ``rst_core_n``, ``rst_adc_n``, ``rst_n`` and ``event_in``
-     -
-     - resets are asserted asynchronously and released through reset
-       synchronizers, and the event marks enter two-flop synchronizers
-   * - false path
      - to the asynchronous set and reset pins of every reset synchronizer
-       stage (``chain_q``)
+       stage (``chain_q``), which is where ``rst_core_n`` and ``rst_adc_n``
+       enter ``cg_top``
      -
      - assertion is asynchronous by design, and the chain retimes the release
    * - false path
      - to the D pin of the first flop (``meta_q``) of every two-flop
-       synchronizer outside the FIFOs
+       synchronizer outside the FIFOs, which covers ``event_in``
      -
      - the input is a level or a toggle that can change at any time
    * - maximum delay, no hold check
-     - FIFO gray pointers (``wr_gray_q``, ``rd_gray_q``) into their
-       synchronizers
+     - FIFO gray pointers from their clock into their synchronizers
      - faster clock period
      - bit skew stays under one period, so the synchronized pointer is never
        more than one step old
@@ -254,14 +249,19 @@ the hold time of the receiving register. Inputs are driven by a
      - destination clock period
      - the word is sampled two destination cycles after the request toggles
 
+The reset ports of a unit other than ``cg_top`` carry a reset that the
+top level has already released through its synchronizers, so their recovery
+and removal are timed against the input budget like any other input.
+
 The maximum delays ignore clock latency, which is what ``-datapath_only``
 means in other tools. The OpenSTA inside the flow has no ``-datapath_only``
 option.
 
 The SDC finds the synchronizers by the register and instance names inside
-the wrappers in ``rtl/common``: ``meta_q``, ``chain_q``, ``wr_gray_q``,
-``rd_gray_q``, ``mem_q``, ``data_q``, ``u_wr_ptr_sync``, ``u_rd_ptr_sync``
-and ``u_req_sync``. Note that renaming any of them changes the constraints.
+the wrappers in ``rtl/common``: ``meta_q``, ``chain_q``, ``mem_q``,
+``data_q``, ``u_wr_ptr_sync``, ``u_rd_ptr_sync`` and ``u_req_sync``. A gray
+pointer is named by its clock instead, because synthesis merges its top bit
+with the equal bit of the binary pointer. Note that renaming any of them changes the constraints.
 A FIFO or bus synchronizer with a missing part stops the SDC with an error,
 and a crossing that loses its exception appears in the timing report.
 

@@ -161,7 +161,7 @@ if {[llength $reset_chain_pins] > 0} {
 # more than one step old. The storage is read no earlier than two read cycles after the pointer
 # that covers it is captured, so one read period bounds the data.
 set fifo_pointer_syncs {}
-foreach prefix [cg_prefixes wr_gray_q] {
+foreach prefix [cg_prefixes u_wr_ptr_sync] {
   set quoted [cg_quote $prefix]
   set read_clock [cg_cell_clock [lindex [cg_cells_matching meta_q "^${quoted}u_wr_ptr_sync\[./\]meta_q"] 0]]
   set write_clock [cg_cell_clock [lindex [cg_cells_matching meta_q "^${quoted}u_rd_ptr_sync\[./\]meta_q"] 0]]

@@ -260,6 +260,7 @@ module cg_corr_engine #(
   assign dump_valid_o = head_valid;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Hold the dump and its record until taken

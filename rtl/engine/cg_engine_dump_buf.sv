@@ -105,6 +105,7 @@ module cg_engine_dump_buf #(
   );
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Never push into a full order queue

@@ -708,6 +708,7 @@ module cg_engine_pipe #(
   assign active_set_o = active_set_q;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   logic [SampleWidth-1:0] seen_index_q[NumSlots];

@@ -487,6 +487,7 @@ module cg_engine_regs #(
   assign committed_o = committed_q;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Hold the request until it is answered

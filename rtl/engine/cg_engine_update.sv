@@ -93,6 +93,7 @@ module cg_engine_update #(
   assign overrun_slot_o = overrun_slot_q;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Take and drop updates for other engines

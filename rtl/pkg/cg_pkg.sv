@@ -184,6 +184,7 @@ package cg_pkg;
     logic bvalid;
   } cg_axi_wr_rsp_t;
 
+  // Waive the response codes in builds without a bus port.
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;

@@ -530,6 +530,7 @@ module cg_tlp #(
   end
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Check that every op reads finished values

@@ -258,6 +258,7 @@ module cg_tlp_alu #(
   assign wr_data_o = DataWidth'((shift_choose_q && !shift_take_q) ? shift_alternate_q : clamped);
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Known issue controls

@@ -118,6 +118,7 @@ module cg_tlp_coef #(
   end
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Hold the request until it is answered

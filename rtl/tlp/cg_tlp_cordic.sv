@@ -174,6 +174,7 @@ module cg_tlp_cordic #(
   assign wr_data_o = advanced[NumIterations-1].z;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Known issue control

@@ -160,6 +160,7 @@ module cg_tlp_div #(
   assign wr_data_o = result;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Known issue control

@@ -73,6 +73,7 @@ module cg_tlp_norm #(
   assign exponent_o = exponent_q;
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Known take

@@ -203,6 +203,7 @@ module cg_tlp_regfile #(
   end
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Write every unit into its own bank

@@ -52,6 +52,7 @@ module cg_tlp_state #(
   end
 
 `ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
   // Address only existing channels
