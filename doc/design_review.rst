@@ -36,9 +36,9 @@ the known issues of the README.
      - State, lock flags and C/N0 travel in the update and are latched by
        the slot on the epoch sample. Two measurement banks, and an epoch
        that finds both full is dropped whole and counted.
-     - the banks and epoch drops: top-level test ``measurements``; the
-       record test with a stalled memory is planned (record writer not
-       built)
+     - the banks and epoch drops: top-level tests ``measurements`` and
+       ``epoch_drop``; the record test with a stalled memory is planned
+       (record writer not built)
    * - R3
      - A host overlay index or code step pending when the next loop update
        arrives is lost or applied one epoch off.

@@ -6,8 +6,8 @@ ASAP7 PDK. One flow configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``) serve every unit. You choose the unit with the
 ``UNIT`` variable, and the flow elaborates it from the design file list
 ``rtl/cg_top.f`` with that unit as the top module and its default parameters.
-The whole block is several hundred thousand cells, so layout is done unit by
-unit, while synthesis and timing also run on the full design.
+The whole block is close to a million cells, so layout is done unit by unit,
+while synthesis and timing also run on the full design.
 
 Running the flow
 ----------------
@@ -56,7 +56,9 @@ the repository (``SYN_WORK``), one subfolder per unit.
 The replica generator is laid out inside its engine. One engine is laid out
 for all four, because they differ only in their ``EngineIndex`` parameter.
 Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
-land.
+land. A unit that is not in ``rtl/cg_top.f`` yet can be built from its own
+list with ``CG_FILE_LIST``, for example
+``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:
@@ -67,8 +69,10 @@ stop at global routing:
         UNIT=cg_frontend NUM_CORES=2 grt
 
 Keep to one flow job at a time on a shared machine. Synthesis of one engine
-takes about six minutes on one core, and the layout of a unit of 60,000 cells
-needs about 18 GB.
+takes about six minutes on one core and of ``cg_top`` about 45 minutes, with a
+peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB, so
+the engine, at over 200,000 cells, cannot be laid out whole on a 24 GB
+machine.
 
 Reports
 -------
@@ -283,11 +287,11 @@ column gives the worst path between registers.
      - Worst register path slack (ps)
      - Measured by
    * - ``cg_frontend``
-     - 2,750
+     - 2,774
      - 0
-     - 374.5
-     - 1005.3
-     - 1592.2
+     - 379.1
+     - 1019.9
+     - 1569.6
      - ``make synth-cg_frontend``
    * - ``cg_timebase``
      - 2,864
@@ -304,26 +308,47 @@ column gives the worst path between registers.
      - 1954.3
      - ``make synth-cg_host_if``
    * - ``cg_code_mem``
-     - 1,688
+     - 1,748
      - 4
-     - 13,754.0
-     - 1046.5
-     - 1905.0
+     - 13,761.1
+     - 1107.8
+     - 1933.7
      - ``make synth-cg_code_mem``
    * - ``cg_corr_engine``
-     - 221,310
+     - 220,797
      - 0
-     - 29,118.1
-     - 363.2
-     - 1031.2
+     - 29,070.2
+     - 390.9
+     - 999.3
      - ``make synth-cg_corr_engine``
    * - ``cg_top``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 897,094
+     - 16
+     - 173,427.5
+     - 1027.0
+     - 1027.0
      - ``make synth``
+   * - ``cg_tlp``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``
 
-No path fails at synthesis. The layout of every unit (``make pnr``) has not
-been run, so routing, hold and the BC corner are not measured yet.
+No path fails at synthesis. The tightest paths are the engine's command
+issue check (``u_regs``, 25 cells from the register bus through the slot
+select and the apply-sample subtraction to the pending command registers)
+and its accumulator saturation flags (``u_acc_bank``, 21 cells). Both will
+lose part of their margin to wires after placement.
+
+The engine is about four times the 50,000 cells that the architecture
+assumed. It holds about 34,000 flops, and its largest parts are the nine
+accumulator lanes (about 56,000 cells), the slot-select multiplexers
+(``cg_engine_pick``, about 42,000) and the replica code windows (about
+31,000). It is too large to lay out whole. ``cg_tlp`` stops in synthesis,
+because its micro-program table (64 × 121 bits) is inferred as a memory
+above the flow's 4,096-bit limit.
+
+The layout of every unit (``make pnr``) has not been run, so routing, hold
+and the BC corner are not measured yet.

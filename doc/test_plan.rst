@@ -36,6 +36,11 @@ Suites
      - both clocks at 10:1 with a seeded phase, ADC samples from the signal
        synthesizer, AXI4-Lite master with random valid and ready timing,
        resets of each domain
+   * - ``tlp_model``, ``tlp_tb``
+     - the TLP model and the tracking-loop processor, which is not connected
+       in the top yet
+     - dumps with random accumulators, modes and coefficients, result sink
+       with random backpressure
 
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
@@ -124,6 +129,29 @@ Tests
    * - ``tb/handoff_new_length``
      - a handoff from a 10 ms code to a 4 ms code at chip 3,500 uses the new
        length from its start sample
+   * - ``tb/measurements``
+     - epochs at a host-set period, one on a dump sample and one on a
+       handoff's apply sample, every channel's latch read back
+   * - ``tb/epoch_drop``
+     - both banks full, dropped epochs counted and left without a trace,
+       single epochs with a period of 0, SLVERR while no bank is readable
+   * - ``tb/meas_read_during_stall``
+     - epochs while the host reads with random valid and ready timing
+   * - ``tlp_model/selftest``
+     - the TLP model against values worked by hand: CORDIC, divider,
+       normalization, rounding, loop filters, restart
+   * - ``tlp_tb/coef_regs``
+     - coefficient words of several channels, banks and sets, and errors
+   * - ``tlp_tb/modes_single``
+     - every discriminator and filter mode on accumulators from zero to full
+       scale
+   * - ``tlp_tb/stream_40``
+     - 40 dumps back to back: the initiation interval and the latency
+   * - ``tlp_tb/loop_state``, ``tlp_tb/back_to_back``
+     - loop state carried across dumps, interleaved channels, restarts, and
+       dumps of one channel with no gap
+   * - ``tlp_tb/random_mix``, ``tlp_tb/reset_traffic``
+     - random modes, coefficients and backpressure, and a reset under traffic
 
 A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
 wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
@@ -143,8 +171,8 @@ Invariants
    * - No slot skips or repeats a sample
      - concurrent assertions in the engine pipeline, on in every test
    * - Every record is latched on one sample
-     - the measurement banks in ``model/selftest`` and the ``MEAS_*`` reads
-       of ``engine_tb/random_mix``
+     - ``tb/measurements``, ``tb/epoch_drop``, and the ``MEAS_*`` reads of
+       ``engine_tb/random_mix``
    * - The dual combination equals the composite correlation
      - planned with the tracking-loop processor
 
@@ -176,7 +204,9 @@ handoff to lock against the double-precision twin at 45 and 35 dB-Hz,
 overlay sync and the half-cycle correction, bump-jump, reacquisition, the
 record rings with a stalled and failing memory, PPS and event marks, and the
 acquisition trials with a code epoch and an overlay transition inside the
-coherent span.
+coherent span. The acquisition trials include an L1C search with a coherent
+length of 10 ms and one with two non-coherent blocks of 4 ms, each block
+inside one code period.
 
 Simulation speed
 ----------------

@@ -8,7 +8,7 @@ set -uo pipefail
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 only=${MUTANTS:-ci}
-table=dv/mutants/mutants.tsv
+table=${TABLE:-dv/mutants/mutants.tsv}
 root=$(pwd)
 out="$root/$build/mutants"
 mkdir -p "$out"
@@ -26,6 +26,12 @@ run_mutant() {
   mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$dir/"
 
+  # Report a waived row without running it
+  if [ "$suite" = waived ]; then
+    echo "WAIVED $id: $(grep -P "^$id\t" "$root/dv/mutants/waivers.tsv" | cut -f2)"
+    return
+  fi
+
   # Plant the fault on its line, refusing a line that changed
   if ! python3 "$root/scripts/mutants_apply.py" "$dir/$file" "$line" "$old" "$new"; then
     echo "GONE $id line no longer holds the drawn text"
@@ -34,6 +40,7 @@ run_mutant() {
 
   # Build the suite that holds the test
   local bin rc
+  export CCACHE_BASEDIR="$dir"
   case $suite in
     engine_tb)
       make -s -C "$dir" -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$dir/obj" ENGINE_TB_JOBS=1 engine_tb \
@@ -45,6 +52,16 @@ run_mutant() {
       make -s -C "$dir" -f dv/tb/Makefile ROOT="$dir" BUILD="$dir/obj" BUILD_JOBS=1 build > "$dir/build.log" 2>&1
       rc=$?
       bin="$dir/obj/cg_tb $name 1"
+      ;;
+    eqy)
+      local filelist=rtl/cg_top.f
+      case $file in rtl/tlp/*) filelist=rtl/tlp/tlp_elab.f ;; esac
+      if (cd "$root" && scripts/mutants_eqy.sh "$dir" "$name" "$filelist"); then
+        echo "EQUIVALENT $id proved by eqy on $name"
+      else
+        echo "SURVIVED $id not proved equivalent on $name"
+      fi
+      return
       ;;
     tlp_tb)
       make -s -C "$dir" -f dv/tlp_tb/build.mk TLP_TB_BUILD="$dir/obj" TLP_TB_JOBS=1 tlp_tb > "$dir/build.log" 2>&1
@@ -76,6 +93,11 @@ run_mutant() {
 export -f run_mutant
 export root out
 
+# Share compiled objects between the copies, which differ in one line
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$out/ccache" CCACHE_NOHASHDIR=true
+fi
+
 # Pick the rows to run
 echo "mutants: running rows marked '$only' from $table with $jobs jobs"
 awk -F'\t' -v only="$only" '
@@ -94,8 +116,11 @@ done < "$out/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | 
 
 # Summarize
 killed=$(grep -c '^KILLED' "$out/results.txt" || true)
-other=$((count - killed))
-grep -v '^KILLED' "$out/results.txt" | sed 's/^/mutants: not killed: /' || true
-echo "mutants: $killed of $count killed"
+equivalent=$(grep -c '^EQUIVALENT' "$out/results.txt" || true)
+waived=$(grep -c '^WAIVED' "$out/results.txt" || true)
+other=$((count - killed - equivalent - waived))
+grep -v '^KILLED\|^EQUIVALENT\|^WAIVED' "$out/results.txt" | sed 's/^/mutants: not killed: /' || true
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, of $count"
+killed=$((killed + equivalent + waived))
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ]

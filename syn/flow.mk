@@ -49,7 +49,8 @@ synth-%: flow-check
 pnr: flow-check
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-$$unit || \
+	    failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
 	echo "pnr: every unit routed and timed"

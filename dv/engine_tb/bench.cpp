@@ -25,6 +25,8 @@ constexpr uint64_t kUpdateGuardCycles = 24;
 constexpr uint64_t kDropWindowCycles = 40;
 
 constexpr uint64_t kAccessLimitCycles = 20000;
+constexpr uint64_t kAcqLimitCycles = 2000;
+constexpr int kPilotWords = 320;
 constexpr uint64_t kProgressSamples = 20000;
 constexpr int kMaxMessages = 40;
 
@@ -118,6 +120,9 @@ void Bench::reset() {
   top_->dump_ready = 0;
   top_->meas_full = 0;
   top_->meas_bank = 0;
+  top_->acq_valid = 0;
+  top_->acq_slot = 0;
+  top_->acq_word = 0;
   top_->eval();
   for (int i = 0; i < 8; ++i) {
     top_->clk = 0;
@@ -157,6 +162,15 @@ void Bench::core_reset(int cycles) {
   late_events_ = 0;
   overrun_events_ = 0;
   dump_overrun_events_ = 0;
+  if (!acq_outstanding_.empty() || acq_active_) {
+    note(std::to_string(acq_outstanding_.size()) + " acquisition reads in flight lost" +
+         (acq_active_ ? ", one request withdrawn" : ""));
+  }
+  const bool acq_used = acq_source_ || acq_accepted_ > 0;
+  acq_lost_ += acq_outstanding_.size();
+  acq_outstanding_.clear();
+  acq_queue_.clear();
+  acq_active_ = false;
   model_.reset_core();
 
   // Assert the reset between two edges
@@ -173,10 +187,15 @@ void Bench::core_reset(int cycles) {
     top_->reg_addr = (i & 1) ? code_base(0) : channel_base(0) + kChStatus;
     top_->update_valid = offer;
     top_->dump_ready = 1;
+    top_->acq_valid = offer && acq_used;
+    top_->acq_slot = i % kSlots;
+    top_->acq_word = i % kPilotWords;
     top_->eval();
-    if (top_->reg_ready || top_->update_ready || top_->dump_valid) {
+    const bool acq_ready = top_->acq_valid && top_->acq_ready;
+    if (top_->reg_ready || top_->update_ready || top_->dump_valid || acq_ready || top_->acq_rsp_valid) {
       fail(std::string("port active in reset:") + (top_->reg_ready ? " register ready" : "") +
-           (top_->update_ready ? " update ready" : "") + (top_->dump_valid ? " dump valid" : ""));
+           (top_->update_ready ? " update ready" : "") + (top_->dump_valid ? " dump valid" : "") +
+           (acq_ready ? " acquisition ready" : "") + (top_->acq_rsp_valid ? " acquisition response valid" : ""));
     }
     top_->clk = 1;
     top_->eval();
@@ -188,6 +207,7 @@ void Bench::core_reset(int cycles) {
   // Release, and let the next access start on the first cycle
   top_->reg_valid = 0;
   top_->update_valid = 0;
+  top_->acq_valid = 0;
   top_->rst_n = 1;
   top_->eval();
   refresh_meas();
@@ -219,8 +239,10 @@ void Bench::step() {
   top_->strobe_epoch = 0;
   top_->reg_valid = bus_active_;
   top_->update_valid = update_active_;
+  top_->acq_valid = acq_active_;
   drive_bus();
   drive_update();
+  drive_acq();
   dump_ready_ = !hold_dumps_ && chance(ready_chance_);
   top_->dump_ready = dump_ready_;
   top_->eval();
@@ -235,6 +257,15 @@ void Bench::step() {
   if (bus_active_ && top_->reg_ready) complete_bus();
   if (update_active_ && top_->update_ready) complete_update();
   if (top_->dump_valid && top_->dump_ready) take_dump();
+
+  // Acquisition response first, so that a request accepted on this cycle is
+  // not yet outstanding
+  if (top_->acq_rsp_valid) take_acq_response();
+  if (acq_active_ && top_->acq_ready) {
+    accept_acq();
+  } else if (acq_active_) {
+    ++acq_stalls_;
+  }
   if (top_->late_update_evt) ++late_events_;
   if (top_->update_overrun_evt) ++overrun_events_;
   if (top_->dump_overrun_evt) ++dump_overrun_events_;
@@ -339,7 +370,10 @@ void Bench::complete_bus() {
   const int code_slot = (op.addr >> 12) & 0xF;
   const int code_word = (op.addr >> 2) & 0x3FF;
   if (code_block && code_slot < kSlots) {
-    if (op.write && !op.result.model_error) code_written_[code_slot][code_word] = true;
+    if (op.write && !op.result.model_error) {
+      code_written_[code_slot][code_word] = true;
+      code_data_[code_slot][code_word] = op.data;
+    }
     known = code_written_[code_slot][code_word];
   }
 
@@ -465,6 +499,89 @@ void Bench::complete_update() {
 
 void Bench::wait_updates() {
   run_until([this]() { return updates_.empty(); }, 200000, "loop updates to be accepted");
+}
+
+// Acquisition read port
+bool Bench::code_word(int slot, int word, uint32_t &data) const {
+  if (slot < 0 || slot >= kSlots || word < 0 || word >= 1024 || !code_written_[slot][word]) return false;
+  data = code_data_[slot][word];
+  return true;
+}
+
+void Bench::drive_acq() {
+  if (!acq_outstanding_.empty() && cycle_ - acq_outstanding_.front().accepted > kAcqLimitCycles) {
+    const AcqRead &read = acq_outstanding_.front();
+    fail("acquisition read slot " + std::to_string(read.slot) + " word " + std::to_string(read.word) +
+         " accepted at cycle " + std::to_string(read.accepted) + " got no response in " +
+         std::to_string(kAcqLimitCycles) + " cycles");
+    stopped_ = true;
+    return;
+  }
+  if (acq_active_) {
+    if (cycle_ - acq_since_ > kAcqLimitCycles) {
+      fail("acquisition read slot " + std::to_string(acq_slot_) + " word " + std::to_string(acq_word_) +
+           " got no ready in " + std::to_string(kAcqLimitCycles) + " cycles");
+      stopped_ = true;
+    }
+    return;
+  }
+  if (acq_queue_.empty() && !acq_source_) return;
+  if (!chance(acq_valid_chance_)) return;
+  int slot = 0;
+  int word = 0;
+  if (!acq_queue_.empty()) {
+    slot = acq_queue_.front().first;
+    word = acq_queue_.front().second;
+    acq_queue_.pop_front();
+  } else if (!acq_source_ || !acq_source_(slot, word)) {
+    return;
+  }
+  uint32_t data = 0;
+  if (word >= kPilotWords || !code_word(slot, kPilotBase / 4 + word, data)) {
+    fail("test setup: acquisition read of slot " + std::to_string(slot) + " word " + std::to_string(word) +
+         ", which the test never wrote");
+    return;
+  }
+  top_->acq_valid = 1;
+  top_->acq_slot = slot;
+  top_->acq_word = word;
+  acq_slot_ = slot;
+  acq_word_ = word;
+  acq_since_ = cycle_;
+  acq_active_ = true;
+}
+
+void Bench::accept_acq() {
+  AcqRead read;
+  read.slot = acq_slot_;
+  read.word = acq_word_;
+  read.accepted = cycle_;
+  code_word(read.slot, kPilotBase / 4 + read.word, read.data);
+  acq_outstanding_.push_back(read);
+  ++acq_accepted_;
+  acq_active_ = false;
+}
+
+void Bench::take_acq_response() {
+  const uint32_t data = top_->acq_rdata;
+  if (acq_outstanding_.empty()) {
+    fail("acquisition response valid with no read outstanding, data " + hex(data) + ", " +
+         std::to_string(acq_accepted_) + " accepted, " + std::to_string(acq_responses_) + " answered");
+    return;
+  }
+  const AcqRead read = acq_outstanding_.front();
+  acq_outstanding_.pop_front();
+  ++acq_responses_;
+  if (data != read.data) {
+    fail("acquisition read " + std::to_string(acq_responses_) + " (slot " + std::to_string(read.slot) + " word " +
+         std::to_string(read.word) + ", accepted at cycle " + std::to_string(read.accepted) + "): " + hex(data) +
+         ", written " + hex(read.data));
+  }
+}
+
+bool Bench::acq_wait_idle(uint64_t limit_cycles) {
+  return run_until([this]() { return acq_queue_.empty() && !acq_active_ && acq_outstanding_.empty(); },
+                   limit_cycles, "acquisition reads to be answered");
 }
 
 // Dump sink

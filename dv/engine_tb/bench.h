@@ -105,6 +105,14 @@ struct Access {
   uint32_t model_rdata = 0;
 };
 
+// One read on the acquisition port of the code memory
+struct AcqRead {
+  int slot = 0;
+  int word = 0;
+  uint32_t data = 0;
+  uint64_t accepted = 0;
+};
+
 struct UpdateItem {
   cg::UpdateRecord record;
   uint64_t not_before = 0;
@@ -153,6 +161,20 @@ class Bench {
   void send_update(const cg::UpdateRecord &record, uint64_t not_before_cycle = 0);
   void wait_updates();
   size_t updates_queued() const { return updates_.size(); }
+
+  // Acquisition read port; the source picks the next slot and word
+  void set_acq_source(std::function<bool(int &, int &)> source) { acq_source_ = std::move(source); }
+  void set_acq_valid_chance(double p) { acq_valid_chance_ = p; }
+  void acq_read(int slot, int word) { acq_queue_.push_back({slot, word}); }
+  bool acq_wait_idle(uint64_t limit_cycles);
+  uint64_t acq_accepted() const { return acq_accepted_; }
+  uint64_t acq_responses() const { return acq_responses_; }
+  uint64_t acq_stalls() const { return acq_stalls_; }
+  uint64_t acq_lost() const { return acq_lost_; }
+  size_t acq_outstanding() const { return acq_outstanding_.size(); }
+
+  // Code memory words as written through the host path
+  bool code_word(int slot, int word, uint32_t &data) const;
 
   // Dump sink
   void set_dump_ready_chance(double p) { ready_chance_ = p; }
@@ -205,6 +227,9 @@ class Bench {
   void drive_strobe();
   void drive_bus();
   void drive_update();
+  void drive_acq();
+  void accept_acq();
+  void take_acq_response();
   void sample_dump();
   void complete_bus();
   void complete_update();
@@ -243,6 +268,20 @@ class Bench {
   bool update_active_ = false;
   bool update_quiet_ = false;
 
+  // Acquisition driver state
+  std::function<bool(int &, int &)> acq_source_;
+  std::deque<std::pair<int, int>> acq_queue_;
+  double acq_valid_chance_ = 0.5;
+  bool acq_active_ = false;
+  int acq_slot_ = 0;
+  int acq_word_ = 0;
+  uint64_t acq_since_ = 0;
+  std::deque<AcqRead> acq_outstanding_;
+  uint64_t acq_accepted_ = 0;
+  uint64_t acq_responses_ = 0;
+  uint64_t acq_stalls_ = 0;
+  uint64_t acq_lost_ = 0;
+
   // Dump sink state
   double ready_chance_ = 0.75;
   bool hold_dumps_ = false;
@@ -258,6 +297,7 @@ class Bench {
 
   // Code memory words written since power-up; the rest hold no known value
   std::array<std::array<bool, 1024>, kSlots> code_written_{};
+  std::array<std::array<uint32_t, 1024>, kSlots> code_data_{};
 
   // Event counters
   uint64_t late_events_ = 0;

@@ -68,6 +68,14 @@ module tb_engine
     output logic [NumTaps*AccWidth-1:0] dump_acc_i,
     output logic [NumTaps*AccWidth-1:0] dump_acc_q,
 
+    // Acquisition read port
+    input  logic acq_valid,
+    input  logic [SlotWidth-1:0] acq_slot,
+    input  logic [CodeWordWidth-1:0] acq_word,
+    output logic acq_ready,
+    output logic acq_rsp_valid,
+    output logic [31:0] acq_rdata,
+
     // Measurement banks
     input logic meas_bank,
     input logic meas_full,
@@ -93,10 +101,7 @@ module tb_engine
   cg_refill_req_t refill_req;
   cg_refill_rsp_t refill_rsp;
   cg_acq_rd_req_t acq_req;
-  // The acquisition port stays idle in this bench
-  // verilator lint_off UNUSEDSIGNAL
   cg_acq_rd_rsp_t acq_rsp;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Pack inputs
   assign strobe.valid = strobe_valid;
@@ -124,7 +129,9 @@ module tb_engine
   assign update.lock = update_lock;
   assign update.cn0 = update_cn0;
 
-  assign acq_req = '0;
+  assign acq_req.valid = acq_valid;
+  assign acq_req.slot = acq_slot;
+  assign acq_req.word = acq_word;
 
   // Decode the register bus by block
   always_comb begin
@@ -174,6 +181,11 @@ module tb_engine
       .reg_req_i(code_mem_req),
       .reg_rsp_o(code_mem_rsp)
   );
+
+  // Acquisition response
+  assign acq_ready = acq_rsp.ready;
+  assign acq_rsp_valid = acq_rsp.valid;
+  assign acq_rdata = acq_rsp.data;
 
   // Flatten the dump record
   assign dump_channel = dump.channel;
@@ -232,5 +244,13 @@ module tb_engine
   endproperty
   a_dump_stable :
   assert property (p_dump_stable);
+
+  // Acquisition request held until ready
+  property p_acq_req_stable;
+    @(posedge clk) disable iff (!rst_n)
+    acq_valid && !acq_ready |=> acq_valid && $stable(acq_slot) && $stable(acq_word);
+  endproperty
+  a_acq_req_stable :
+  assert property (p_acq_req_stable);
 
 endmodule

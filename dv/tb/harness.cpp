@@ -4,6 +4,7 @@
 
 #include <chrono>
 #include <cstdarg>
+#include <cstddef>
 #include <cstdio>
 #include <string>
 
@@ -22,6 +23,7 @@ constexpr uint64_t kStrobeSpacing = 10;
 constexpr size_t kResyncLength = 12;
 constexpr size_t kResyncSearch = 64;
 constexpr size_t kKeptAtRelease = 3;
+constexpr uint64_t kLossySettle = 32;
 constexpr int kMaxMessages = 60;
 constexpr uint64_t kMaxAssertionFailures = 20;
 constexpr uint64_t kProgressCycles = 5'000'000;
@@ -104,6 +106,9 @@ Harness::Harness(const Options &options)
 
   adc_phase_ = options.adc_phase >= 0 ? options.adc_phase % static_cast<int>(kTicksPerAdc)
                                       : static_cast<int>(rng_() % kTicksPerAdc);
+  adc_ticks_ = kTicksPerAdc;
+  adc_rise_tick_ = adc_phase_ > 0 ? static_cast<uint64_t>(adc_phase_) : kTicksPerAdc;
+  adc_fall_tick_ = (static_cast<uint64_t>(adc_phase_) + kTicksPerAdc / 2) % kTicksPerAdc;
 
   // Hold both domains in reset
   top_->clk_core = 0;
@@ -222,15 +227,17 @@ void Harness::step() {
   for (uint64_t t = tick_ + 1; t <= end; ++t) {
     const bool core_rise = t % kTicksPerCore == 0;
     const bool core_fall = t % kTicksPerCore == kTicksPerCore / 2;
-    const uint64_t adc_tick = t % kTicksPerAdc;
-    const bool adc_rise = adc_tick == static_cast<uint64_t>(adc_phase_);
-    const bool adc_fall = adc_tick == (static_cast<uint64_t>(adc_phase_) + kTicksPerAdc / 2) % kTicksPerAdc;
+    const bool adc_rise = t == adc_rise_tick_;
+    const bool adc_fall = t == adc_fall_tick_;
     if (!core_rise && !core_fall && !adc_rise && !adc_fall) continue;
 
     // Sample everything a rising edge will act on
     Sampled sampled;
     if (core_rise) sample_outputs(sampled);
-    if (adc_rise && !adc_reset_) adc_queue_.push_back(pins_);
+    if (adc_rise && !adc_reset_) {
+      adc_queue_.push_back(pins_);
+      if (adc_tap_) adc_tap_(pins_);
+    }
 
     if (core_rise) top_->clk_core = 1;
     if (core_fall) top_->clk_core = 0;
@@ -241,6 +248,9 @@ void Harness::step() {
     // Drive the next ADC sample
     if (adc_rise) {
       ++adc_edges_;
+      adc_rise_tick_ = t + adc_ticks_;
+      adc_fall_tick_ = t + adc_ticks_ / 2;
+      settle_lossy();
       pins_.k = synth_.index();
       synth_.next(pins_.i, pins_.q);
       top_->adc_i = static_cast<uint8_t>(pins_.i);
@@ -275,6 +285,24 @@ void Harness::step() {
   if (cycle_ > options_.watchdog_cycles) {
     throw TestAbort("watchdog expired after " + std::to_string(cycle_) + " core cycles");
   }
+}
+
+int Harness::adc_ratio() const { return static_cast<int>(adc_ticks_ / kTicksPerCore); }
+
+void Harness::set_adc_ratio(int core_cycles) {
+  if (core_cycles < 2) throw TestAbort("ADC period below two core cycles");
+  adc_ticks_ = static_cast<uint64_t>(core_cycles) * kTicksPerCore;
+  if (adc_ticks_ < kTicksPerAdc) lossy_ = true;
+  settle_edges_ = 0;
+}
+
+// Once the ADC has run at 10:1 or slower for a while the FIFO drops no more
+// samples, and the stream is found again as after a reset
+void Harness::settle_lossy() {
+  if (!lossy_ || adc_ticks_ < kTicksPerAdc) return;
+  if (++settle_edges_ < kLossySettle) return;
+  lossy_ = false;
+  resync_ = true;
 }
 
 void Harness::run_cycles(uint64_t cycles) {
@@ -644,6 +672,8 @@ void Harness::on_strobe(const Sampled &s) {
     return;
   }
 
+  if (strobe_tap_) strobe_tap_(StrobeSeen{s.strobe_index, s.strobe_epoch, s.strobe_i, s.strobe_q});
+
   // Every index once, in order, at most one per ten cycles
   const uint64_t expected = strobes_since_reset_ == 0 ? 0 : last_index_ + 1;
   check(s.strobe_index == expected, "strobe carries sample %llu, expected %llu",
@@ -660,11 +690,14 @@ void Harness::on_strobe(const Sampled &s) {
   Event event{EventKind::kStrobe, cycle_};
   event.strobe = StrobeSeen{s.strobe_index, s.strobe_epoch, s.strobe_i, s.strobe_q};
 
-  // Pair the strobe with the oldest ADC sample still in flight
+  // Pair the strobe with the oldest ADC sample still in flight, passing over
+  // the samples the FIFO dropped while it may drop them
   if (!resync_) {
-    if (adc_queue_.empty()) {
+    const size_t dropped = lossy_ ? lossy_match(event.strobe) : 0;
+    if (adc_queue_.size() <= dropped) {
       error("strobe %llu with no ADC sample in flight", static_cast<unsigned long long>(s.strobe_index));
     } else {
+      adc_queue_.erase(adc_queue_.begin(), adc_queue_.begin() + static_cast<std::ptrdiff_t>(dropped));
       event.adc = adc_queue_.front();
       adc_queue_.pop_front();
       stream_offset_ = static_cast<int64_t>(event.adc.k) - static_cast<int64_t>(s.strobe_index);
@@ -686,14 +719,7 @@ void Harness::resync(bool force) {
   if (resync_count_ == 0) return;
   if (resync_count_ < kResyncLength && !force) return;
 
-  // Scale of the requantizer, back at 16 after a pending core reset
-  uint32_t scale = 16;
-  bool reset_pending = false;
-  for (const Event &event : events_) reset_pending |= event.kind == EventKind::kCoreReset;
-  if (!reset_pending) {
-    model_.read(reg::kFeCtrl, scale);
-    scale &= 0xFF;
-  }
+  const uint8_t scale = stream_scale();
 
   // Unresolved strobes are the newest ones, because processing stops at them
   const size_t count = resync_count_;
@@ -711,8 +737,7 @@ void Harness::resync(bool force) {
     for (size_t j = 0; j < count && all; ++j) {
       const AdcSample &adc = adc_queue_[d + j];
       const StrobeSeen &seen = strobes[j]->strobe;
-      all = cg::requantize(adc.i, static_cast<uint8_t>(scale)) == seen.i &&
-            cg::requantize(adc.q, static_cast<uint8_t>(scale)) == seen.q;
+      all = cg::requantize(adc.i, scale) == seen.i && cg::requantize(adc.q, scale) == seen.q;
     }
     if (all) {
       offset = d;
@@ -741,6 +766,28 @@ void Harness::resync(bool force) {
   if (options_.verbose) info("ADC stream aligned after dropping %zu samples", offset);
   resync_count_ = 0;
   resync_ = false;
+}
+
+// Scale of the requantizer, back at 16 after a pending core reset
+uint8_t Harness::stream_scale() {
+  uint32_t scale = 16;
+  bool reset_pending = false;
+  for (const Event &event : events_) reset_pending |= event.kind == EventKind::kCoreReset;
+  if (!reset_pending) model_.read(reg::kFeCtrl, scale);
+  return static_cast<uint8_t>(scale & 0xFF);
+}
+
+// Queued samples in front of the oldest one whose requantized rails equal
+// those of a strobe; these are the samples the FIFO dropped
+size_t Harness::lossy_match(const StrobeSeen &seen) {
+  const uint8_t scale = stream_scale();
+  for (size_t d = 0; d <= kResyncSearch && d < adc_queue_.size(); ++d) {
+    const AdcSample &adc = adc_queue_[d];
+    if (cg::requantize(adc.i, scale) == seen.i && cg::requantize(adc.q, scale) == seen.q) return d;
+  }
+  error("strobe %llu carries (%d, %d), which no ADC sample in flight requantizes to",
+        static_cast<unsigned long long>(seen.index), seen.i, seen.q);
+  return 0;
 }
 
 // Keep only the last few samples before a reset ends, so that the search

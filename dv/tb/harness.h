@@ -10,6 +10,7 @@
 #include <random>
 #include <stdexcept>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "cg_model.h"
@@ -126,9 +127,17 @@ class Harness {
   uint32_t agc_gain() const;
   uint64_t adc_cycles() const { return adc_edges_; }
 
-  double wall_seconds() const;
+  // ADC clock period in core cycles, from the ADC cycle after the current
+  // one on; 10 is the nominal ratio. While the ADC runs faster the sample
+  // FIFO may drop samples, so each strobe is paired with the oldest ADC
+  // sample in flight whose requantized rails equal its own. The stream is
+  // found again by the rule of a reset once the ADC has run at 10 or slower
+  // for a while.
+  void set_adc_ratio(int core_cycles);
+  int adc_ratio() const;
 
- private:
+  // Taps for a test: every ADC sample the input register takes, and every
+  // strobe on the probe in the core cycle it is seen
   struct AdcSample {
     uint64_t k;
     int8_t i;
@@ -142,6 +151,12 @@ class Harness {
     int8_t q;
   };
 
+  void set_adc_tap(std::function<void(const AdcSample &)> tap) { adc_tap_ = std::move(tap); }
+  void set_strobe_tap(std::function<void(const StrobeSeen &)> tap) { strobe_tap_ = std::move(tap); }
+
+  double wall_seconds() const;
+
+ private:
   enum class EventKind { kStrobe, kAccess, kCoreReset, kGap };
 
   struct Event {
@@ -170,6 +185,9 @@ class Harness {
   void on_dump(const Sampled &s);
   void check_gap();
   void trim_adc_queue();
+  void settle_lossy();
+  uint8_t stream_scale();
+  size_t lossy_match(const StrobeSeen &seen);
 
   // Model side
   void process_events(bool force);
@@ -192,6 +210,9 @@ class Harness {
   uint64_t cycle_ = 0;
   uint64_t adc_edges_ = 0;
   int adc_phase_ = 0;
+  uint64_t adc_ticks_ = 80;  // ADC period in 1/8 core cycle
+  uint64_t adc_rise_tick_ = 0;
+  uint64_t adc_fall_tick_ = 0;
   bool core_reset_ = true;
   bool adc_reset_ = true;
 
@@ -202,6 +223,10 @@ class Harness {
   size_t resync_count_ = 0;
   bool stream_known_ = false;
   int64_t stream_offset_ = 0;  // synth index minus strobe index
+  bool lossy_ = false;          // the FIFO may drop samples
+  uint64_t settle_edges_ = 0;   // ADC edges at 10:1 or slower since a faster ratio
+  std::function<void(const AdcSample &)> adc_tap_;
+  std::function<void(const StrobeSeen &)> strobe_tap_;
 
   // Strobes
   uint64_t last_index_ = 0;

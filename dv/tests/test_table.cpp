@@ -27,6 +27,7 @@ const std::vector<TestCase> &test_table() {
       {"measurements", test_measurements, 2'500'000},
       {"epoch_drop", test_epoch_drop, 2'000'000},
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
+      {"fifo_overflow", test_fifo_overflow, 1'500'000},
   };
   return table;
 }

@@ -50,4 +50,7 @@ void test_measurements(Harness &h);
 void test_epoch_drop(Harness &h);
 void test_meas_read_during_stall(Harness &h);
 
+// Sample FIFO and pacer
+void test_fifo_overflow(Harness &h);
+
 }  // namespace tb
