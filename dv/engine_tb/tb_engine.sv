@@ -15,33 +15,33 @@ module tb_engine
     input logic [SampleBits-1:0] strobe_q,
 
     // Register bus
-    input  logic reg_valid,
-    input  logic reg_write,
-    input  logic [HostAddrWidth-1:0] reg_addr,
-    input  logic [HostDataWidth-1:0] reg_wdata,
+    input logic reg_valid,
+    input logic reg_write,
+    input logic [HostAddrWidth-1:0] reg_addr,
+    input logic [HostDataWidth-1:0] reg_wdata,
     output logic reg_ready,
     output logic reg_error,
     output logic [HostDataWidth-1:0] reg_rdata,
 
     // Loop update
-    input  logic update_valid,
+    input logic update_valid,
     output logic update_ready,
-    input  logic [ChannelWidth-1:0] update_channel,
-    input  logic [ApplyWidth-1:0] update_apply,
-    input  logic [CmdSeqWidth-1:0] update_cmd_seq,
-    input  logic [31:0] update_carr_freq,
-    input  logic [31:0] update_code_freq,
-    input  logic [TapOffsetWidth-1:0] update_code_step,
-    input  logic [31:0] update_carr_step,
-    input  logic [DumpMsWidth-1:0] update_dump_ms,
-    input  logic update_overlay_wipe,
-    input  logic [StateWidth-1:0] update_state,
-    input  logic [LockWidth-1:0] update_lock,
-    input  logic [Cn0Width-1:0] update_cn0,
+    input logic [ChannelWidth-1:0] update_channel,
+    input logic [ApplyWidth-1:0] update_apply,
+    input logic [CmdSeqWidth-1:0] update_cmd_seq,
+    input logic [31:0] update_carr_freq,
+    input logic [31:0] update_code_freq,
+    input logic [TapOffsetWidth-1:0] update_code_step,
+    input logic [31:0] update_carr_step,
+    input logic [DumpMsWidth-1:0] update_dump_ms,
+    input logic update_overlay_wipe,
+    input logic [StateWidth-1:0] update_state,
+    input logic [LockWidth-1:0] update_lock,
+    input logic [Cn0Width-1:0] update_cn0,
 
     // Dump stream
     output logic dump_valid,
-    input  logic dump_ready,
+    input logic dump_ready,
     output logic [ChannelWidth-1:0] dump_channel,
     output logic [SampleWidth-1:0] dump_sample,
     output logic [31:0] dump_period_count,
@@ -69,9 +69,9 @@ module tb_engine
     output logic [NumTaps*AccWidth-1:0] dump_acc_q,
 
     // Acquisition read port
-    input  logic acq_valid,
-    input  logic [SlotWidth-1:0] acq_slot,
-    input  logic [CodeWordWidth-1:0] acq_word,
+    input logic acq_valid,
+    input logic [SlotWidth-1:0] acq_slot,
+    input logic [CodeWordWidth-1:0] acq_word,
     output logic acq_ready,
     output logic acq_rsp_valid,
     output logic [31:0] acq_rdata,
@@ -239,16 +239,20 @@ module tb_engine
 
   // Dump stream held while stalled
   property p_dump_stable;
-    @(posedge clk) disable iff (!rst_n)
-    dump_valid && !dump_ready |=> dump_valid && $stable(dump);
+    @(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(
+        dump
+    );
   endproperty
   a_dump_stable :
   assert property (p_dump_stable);
 
   // Acquisition request held until ready
   property p_acq_req_stable;
-    @(posedge clk) disable iff (!rst_n)
-    acq_valid && !acq_ready |=> acq_valid && $stable(acq_slot) && $stable(acq_word);
+    @(posedge clk) disable iff (!rst_n) acq_valid && !acq_ready |=> acq_valid && $stable(
+        acq_slot
+    ) && $stable(
+        acq_word
+    );
   endproperty
   a_acq_req_stable :
   assert property (p_acq_req_stable);

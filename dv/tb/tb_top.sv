@@ -3,62 +3,62 @@
 module tb_top
   import cg_pkg::*;
 (
-    input  logic                         clk_adc,
-    input  logic                         rst_adc_n,
-    input  logic                         clk_core,
-    input  logic                         rst_core_n,
-    input  logic [          AdcBits-1:0] adc_i,
-    input  logic [          AdcBits-1:0] adc_q,
-    output logic [         GainBits-1:0] agc_gain,
-    output logic                         pps_out,
-    input  logic [                  1:0] event_in,
-    output logic                         irq,
+    input  logic                clk_adc,
+    input  logic                rst_adc_n,
+    input  logic                clk_core,
+    input  logic                rst_core_n,
+    input  logic [ AdcBits-1:0] adc_i,
+    input  logic [ AdcBits-1:0] adc_q,
+    output logic [GainBits-1:0] agc_gain,
+    output logic                pps_out,
+    input  logic [         1:0] event_in,
+    output logic                irq,
 
     // Host slave
-    input  logic [    HostAddrWidth-1:0] s_awaddr,
-    input  logic [                  2:0] s_awprot,
-    input  logic                         s_awvalid,
-    output logic                         s_awready,
-    input  logic [    HostDataWidth-1:0] s_wdata,
-    input  logic [  HostDataWidth/8-1:0] s_wstrb,
-    input  logic                         s_wvalid,
-    output logic                         s_wready,
-    output logic [                  1:0] s_bresp,
-    output logic                         s_bvalid,
-    input  logic                         s_bready,
-    input  logic [    HostAddrWidth-1:0] s_araddr,
-    input  logic [                  2:0] s_arprot,
-    input  logic                         s_arvalid,
-    output logic                         s_arready,
-    output logic [    HostDataWidth-1:0] s_rdata,
-    output logic [                  1:0] s_rresp,
-    output logic                         s_rvalid,
-    input  logic                         s_rready,
+    input  logic [  HostAddrWidth-1:0] s_awaddr,
+    input  logic [                2:0] s_awprot,
+    input  logic                       s_awvalid,
+    output logic                       s_awready,
+    input  logic [  HostDataWidth-1:0] s_wdata,
+    input  logic [HostDataWidth/8-1:0] s_wstrb,
+    input  logic                       s_wvalid,
+    output logic                       s_wready,
+    output logic [                1:0] s_bresp,
+    output logic                       s_bvalid,
+    input  logic                       s_bready,
+    input  logic [  HostAddrWidth-1:0] s_araddr,
+    input  logic [                2:0] s_arprot,
+    input  logic                       s_arvalid,
+    output logic                       s_arready,
+    output logic [  HostDataWidth-1:0] s_rdata,
+    output logic [                1:0] s_rresp,
+    output logic                       s_rvalid,
+    input  logic                       s_rready,
 
     // Memory master
-    output logic [       MemIdWidth-1:0] m_awid,
-    output logic [     MemAddrWidth-1:0] m_awaddr,
-    output logic [                  7:0] m_awlen,
-    output logic [                  2:0] m_awsize,
-    output logic [                  1:0] m_awburst,
-    output logic                         m_awvalid,
-    input  logic                         m_awready,
-    output logic [     MemDataWidth-1:0] m_wdata,
-    output logic [   MemDataWidth/8-1:0] m_wstrb,
-    output logic                         m_wlast,
-    output logic                         m_wvalid,
-    input  logic                         m_wready,
-    input  logic [       MemIdWidth-1:0] m_bid,
-    input  logic [                  1:0] m_bresp,
-    input  logic                         m_bvalid,
-    output logic                         m_bready,
+    output logic [    MemIdWidth-1:0] m_awid,
+    output logic [  MemAddrWidth-1:0] m_awaddr,
+    output logic [               7:0] m_awlen,
+    output logic [               2:0] m_awsize,
+    output logic [               1:0] m_awburst,
+    output logic                      m_awvalid,
+    input  logic                      m_awready,
+    output logic [  MemDataWidth-1:0] m_wdata,
+    output logic [MemDataWidth/8-1:0] m_wstrb,
+    output logic                      m_wlast,
+    output logic                      m_wvalid,
+    input  logic                      m_wready,
+    input  logic [    MemIdWidth-1:0] m_bid,
+    input  logic [               1:0] m_bresp,
+    input  logic                      m_bvalid,
+    output logic                      m_bready,
 
     // Sample strobe probe
-    output logic                         strobe_valid,
-    output logic [      SampleWidth-1:0] strobe_index,
-    output logic                         strobe_epoch,
-    output logic [       SampleBits-1:0] strobe_i,
-    output logic [       SampleBits-1:0] strobe_q,
+    output logic                   strobe_valid,
+    output logic [SampleWidth-1:0] strobe_index,
+    output logic                   strobe_epoch,
+    output logic [ SampleBits-1:0] strobe_i,
+    output logic [ SampleBits-1:0] strobe_q,
 
     // Dump stream probe
     output logic                         dump_valid,
@@ -163,32 +163,32 @@ module tb_top
   cg_strobe_t strobe;
   cg_dump_t   dump;
 
-  assign strobe     = dut.strobe;
-  assign dump       = dut.dump_out;
+  assign strobe = dut.strobe;
+  assign dump = dut.dump_out;
   assign dump_valid = dut.dump_out_valid;
   assign dump_ready = dut.dump_out_ready;
 
   assign strobe_valid = strobe.valid;
   assign strobe_index = strobe.index;
   assign strobe_epoch = strobe.epoch;
-  assign strobe_i     = strobe.i;
-  assign strobe_q     = strobe.q;
+  assign strobe_i = strobe.i;
+  assign strobe_q = strobe.q;
 
   // Flatten the dump record
-  assign dump_channel       = dump.channel;
-  assign dump_sample        = dump.sample;
-  assign dump_period_count  = dump.period_count;
-  assign dump_ms_in_code    = dump.ms_in_code;
+  assign dump_channel = dump.channel;
+  assign dump_sample = dump.sample;
+  assign dump_period_count = dump.period_count;
+  assign dump_ms_in_code = dump.ms_in_code;
   assign dump_overlay_index = dump.overlay_index;
-  assign dump_carr_freq     = dump.carr_freq;
-  assign dump_code_freq     = dump.code_freq;
-  assign dump_pilot_sel     = dump.settings.pilot_sel;
-  assign dump_b6_blank      = dump.settings.b6_blank;
-  assign dump_b6_invert     = dump.settings.b6_invert;
-  assign dump_code_ms       = dump.settings.code_ms;
-  assign dump_overlay_len   = dump.settings.overlay_len;
-  assign dump_mask          = dump.settings.mask;
-  assign dump_offsets       = {
+  assign dump_carr_freq = dump.carr_freq;
+  assign dump_code_freq = dump.code_freq;
+  assign dump_pilot_sel = dump.settings.pilot_sel;
+  assign dump_b6_blank = dump.settings.b6_blank;
+  assign dump_b6_invert = dump.settings.b6_invert;
+  assign dump_code_ms = dump.settings.code_ms;
+  assign dump_overlay_len = dump.settings.overlay_len;
+  assign dump_mask = dump.settings.mask;
+  assign dump_offsets = {
     dump.settings.off_l6,
     dump.settings.off_e6,
     dump.settings.off_vl,
@@ -196,15 +196,15 @@ module tb_top
     dump.settings.off_e,
     dump.settings.off_ve
   };
-  assign dump_rho           = dump.settings.rho;
-  assign dump_beta          = dump.settings.beta;
-  assign dump_tlp_mode      = dump.settings.tlp_mode;
-  assign dump_coef_bank     = dump.settings.coef_bank;
-  assign dump_dump_ms       = dump.dump_ms;
-  assign dump_overlay_wipe  = dump.overlay_wipe;
-  assign dump_saturated     = dump.saturated;
-  assign dump_restart       = dump.restart;
-  assign dump_cmd_seq       = dump.cmd_seq;
+  assign dump_rho = dump.settings.rho;
+  assign dump_beta = dump.settings.beta;
+  assign dump_tlp_mode = dump.settings.tlp_mode;
+  assign dump_coef_bank = dump.settings.coef_bank;
+  assign dump_dump_ms = dump.dump_ms;
+  assign dump_overlay_wipe = dump.overlay_wipe;
+  assign dump_saturated = dump.saturated;
+  assign dump_restart = dump.restart;
+  assign dump_cmd_seq = dump.cmd_seq;
 
   for (genvar tap = 0; tap < NumTaps; tap++) begin : g_tap
     assign dump_acc_i[tap*AccWidth+:AccWidth] = dump.acc[tap].i;
@@ -214,11 +214,17 @@ module tb_top
   // Host slave holds its responses
   a_bvalid_hold :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-    s_bvalid && !s_bready |=> s_bvalid && $stable(s_bresp));
+    s_bvalid && !s_bready |=> s_bvalid && $stable(
+      s_bresp
+  ));
 
   a_rvalid_hold :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-    s_rvalid && !s_rready |=> s_rvalid && $stable(s_rdata) && $stable(s_rresp));
+    s_rvalid && !s_rready |=> s_rvalid && $stable(
+      s_rdata
+  ) && $stable(
+      s_rresp
+  ));
 
   // Both AXI ports are quiet in core reset
   a_quiet_in_reset :
@@ -229,7 +235,9 @@ module tb_top
   // Dump stream holds a record until it is taken
   a_dump_hold :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-    dump_valid && !dump_ready |=> dump_valid && $stable(dump));
+    dump_valid && !dump_ready |=> dump_valid && $stable(
+      dump
+  ));
 
   // Responses are OKAY or SLVERR
   a_bresp_legal :
