@@ -137,6 +137,12 @@ Tests
        single epochs with a period of 0, SLVERR while no bank is readable
    * - ``tb/meas_read_during_stall``
      - epochs while the host reads with random valid and ready timing
+   * - ``engine_tb/acq_reads``
+     - the code memory's acquisition read port against the words the host
+       wrote, beside refills, host traffic and a core reset
+   * - ``tb/fifo_overflow``
+     - an ADC clock faster than one tenth of the core clock: strobes exactly
+       ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
@@ -194,6 +200,45 @@ Corner cases of the requirements
      - planned with the channel controller
    * - Accumulator saturation under a strong jammer
      - ``tb/accum_saturation``
+
+Planted test bugs
+-----------------
+
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line
+faults drawn once with ``shuf`` over the shipped RTL and the tracking-loop
+processor (15 from control lines, 15 from datapath lines) by
+``scripts/mutants_draw.sh``, each with its fault from a fixed operator list.
+The table was committed before the first run, and a row leaves it only if it
+does not build or its line is gone. ``make mutants`` applies each fault to a
+copy of the RTL, never to the product, and runs the row's test against it.
+A row whose test column starts with ``eqy`` is instead proved equivalent to
+the original module by eqy, and ``dv/mutants/waivers.tsv`` gives the reason
+of each waived row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed by a test
+     - M01 to M06, M08 to M14, M16, M18, M20, M21, M23 to M25, M27, M29, M30
+   * - proved equivalent by eqy
+     - M07, M15, M26
+   * - proof not finished
+     - M19, M22, M28
+   * - waived
+     - M17
+
+Eight rows survived their first test. M11, M16 and M20 are now killed by
+``engine_tb/acq_reads``, ``engine_tb/update_overrun`` and
+``tb/fifo_overflow``, and M07, M15 and M26 were proved equivalent. M19
+(a commit strobe for the slots 10 to 15, which do not exist), M22 (the reset
+value of an error flag that is only read with a response) and M28 (a wider
+slice of a value that is truncated on return) are equivalent by reading, but
+eqy had not finished their proofs within 30 minutes on the engine's
+register block and the tracking-loop processor. These three rows are marked
+as not in CI, and ``make mutants MUTANTS=all`` runs them. CI runs the other
+27 rows.
 
 Planned
 -------

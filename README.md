@@ -85,7 +85,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys.
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | +391 ps (engine), +1,027 ps (`cg_top`) | `make synth-cg_corr_engine`, `make synth` |
 | Cells of one engine, of `cg_top` | 220,797 and 897,094 | `make synth-cg_corr_engine`, `make synth` |
-| Planted test bugs killed or proved equivalent | see `dv/mutants/mutants.tsv` | `make mutants` |
+| Planted test bugs (30) | 23 killed by tests, 3 proved equivalent, 1 waived, 3 proofs unfinished | `make mutants MUTANTS=all` |
 
 ## Known issues
 
@@ -110,6 +110,10 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys.
 - A register access that lands inside an engine's rotation is not tested
   for its sample ordering; the tests keep such accesses clear of it.
 - Coverage and formal targets are not in CI yet.
+- Three planted test bugs (M19, M22 and M28) are equivalent by reading, but
+  their eqy proofs on the engine's register block and the tracking-loop
+  processor had not finished in 30 minutes, so they are neither proved nor
+  in CI. The test plan gives the reason for each.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
