@@ -50,11 +50,15 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - the front end, timebase, host interface, code memory and engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
-     - the same units and ``cg_dump_arb``
+     - the front end, timebase, host interface, code memory, dump arbiter and
+       replica generator
      - units for ``pnr``
 
-The replica generator is laid out inside its engine. One engine is laid out
-for all four, because they differ only in their ``EngineIndex`` parameter.
+The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
+too large to lay out whole, and it joins the list once it can be built at a
+reduced size. Until then its replica generator is laid out on its own. One
+engine will stand for all four, because they differ only in their
+``EngineIndex`` parameter.
 Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
 land. A unit that is not in ``rtl/cg_top.f`` yet can be built from its own
 list with ``CG_FILE_LIST``, for example
@@ -69,10 +73,8 @@ stop at global routing:
         UNIT=cg_frontend NUM_CORES=2 grt
 
 Keep to one flow job at a time on a shared machine. Synthesis of one engine
-takes about six minutes on one core and of ``cg_top`` about 45 minutes, with a
-peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB, so
-the engine, at over 200,000 cells, cannot be laid out whole on a 24 GB
-machine.
+takes about six minutes on one core and of ``cg_top`` about 30 minutes, with a
+peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB.
 
 Reports
 -------
@@ -100,6 +102,8 @@ an unrouted net or on a router DRC violation.
    * - ``worst register paths``
      - the three worst paths from register to register, without the port
        budgets
+   * - ``reset-driven paths``
+     - data paths through a reset net, before placement only
    * - ``failing groups``
      - every failing endpoint, grouped by start and end register with the bit
        index removed
@@ -118,7 +122,9 @@ endpoint, buffers included.
 Before placement only data pins are timed, at the WC corner. The resets are
 not buffered yet, so their recovery and removal checks are left to the laid
 out design, where both corners are timed with extracted parasitics and
-propagated clocks.
+propagated clocks. For the same reason a data path that runs through a reset
+net is listed in ``reset-driven paths`` with its unbuffered slack and is left
+out of the slack figures until layout.
 
 Flow settings
 -------------
@@ -141,7 +147,8 @@ Flow settings
        chains of full-adder cells
    * - ``SYNTH_HIERARCHICAL``
      - 1 for ``cg_top`` and ``cg_corr_engine``, else 0
-     - large blocks synthesize faster and keep readable path names
+     - the sub-blocks of a large unit are mapped one at a time, which keeps
+       run time and memory down
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - ``fakeram7_2048x39``
      - the code memory macro
@@ -156,7 +163,7 @@ Flow settings
      - the macros have no layout view
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
-     - room for the macro channels
+     - units with macros need channels between them
 
 The macro has no RTL. ``syn/fakeram7_2048x39_blackbox.v`` gives slang its
 ports, and the flow replaces it with the Liberty view.
@@ -322,11 +329,11 @@ column gives the worst path between registers.
      - 999.3
      - ``make synth-cg_corr_engine``
    * - ``cg_top``
-     - 897,094
+     - 901,590
      - 16
-     - 173,427.5
-     - 1027.0
-     - 1027.0
+     - 173,099.2
+     - 1028.5
+     - 1028.5
      - ``make synth``
    * - ``cg_tlp``
      - not run
@@ -336,7 +343,11 @@ column gives the worst path between registers.
      - not run
      - ``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``
 
-No path fails at synthesis. The tightest paths are the engine's command
+No path fails at synthesis. One path of ``cg_top`` is set aside as
+reset-driven: ``m_axi_req.bready`` is the synchronized core reset itself, so
+the output sits behind the reset net of the whole core (about 61,000 loads
+on one inverter before placement). It will be timed after layout. The
+tightest paths are the engine's command
 issue check (``u_regs``, 25 cells from the register bus through the slot
 select and the apply-sample subtraction to the pending command registers)
 and its accumulator saturation flags (``u_acc_bank``, 21 cells). Both will

@@ -45,9 +45,10 @@ Suites
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
 6 and 29 of every 33) with BOC(1,1) data, from the composite formulas and
-power splits of "1-bit processing of CBOC and TMBOC signals" (section
-"Presentation of CBOC and TMBOC signals") and "MBOC spreading modulation
-survey". Codes and overlays are seeded random sequences loaded through the
+power splits of "1-Bit Processing of Composite BOC (CBOC) Signals and
+Extension to Time-Multiplexed BOC (TMBOC) Signals" (ION NTM 2007, section
+"Presentation of CBOC and TMBOC Signals and their Main Tracking
+Performances"). Codes and overlays are seeded random sequences loaded through the
 host path. It adds Doppler with code Doppler, thermal noise at a set C/N0, a
 reflected path, a CW interferer and 8-bit ADC quantization.
 
@@ -235,7 +236,7 @@ Eight rows survived their first test. M11, M16 and M20 are now killed by
 (a commit strobe for the slots 10 to 15, which do not exist), M22 (the reset
 value of an error flag that is only read with a response) and M28 (a wider
 slice of a value that is truncated on return) are equivalent by reading, but
-eqy had not finished their proofs within 30 minutes on the engine's
+eqy had not finished their proofs after 40 minutes on the engine's
 register block and the tracking-loop processor. These three rows are marked
 as not in CI, and ``make mutants MUTANTS=all`` runs them. CI runs the other
 27 rows.

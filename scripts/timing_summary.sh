@@ -75,7 +75,13 @@ for report in "$@"; do
 
   # Pick the checks each stage must have
   case "${info[stage]}" in
-    synth) checks=("WC setup") ;;
+    synth)
+      checks=("WC setup")
+      if ! has_section "$report" "reset-driven paths"; then
+        fail "$report has no 'reset-driven paths' section"
+        continue
+      fi
+      ;;
     final) checks=("WC setup" "BC setup" "WC hold" "BC hold") ;;
     *) fail "$report has unknown stage '${info[stage]}'"; continue ;;
   esac
@@ -153,6 +159,15 @@ for report in "$@"; do
       fi
     fi
   done
+
+  # Name the paths that wait for a buffered reset
+  if [[ "${info[stage]}" == synth ]]; then
+    reset_paths=$(section_body "$report" "reset-driven paths" | tail -n +2)
+    if [[ -n "$reset_paths" ]]; then
+      echo "Paths through reset nets, timed after layout (unbuffered slack ps | start | end):"
+      sed 's/^/  /' <<<"$reset_paths"
+    fi
+  fi
 
   # Reject unexcepted crossings and unconstrained endpoints
   crossings=$(section_body "$report" "unsynchronized crossings")

@@ -128,6 +128,36 @@ proc pin_or_port {name} {
   return $pin
 }
 
+# Set aside the paths through reset nets
+# Before placement a reset net drives every flop of its domain from one cell, and a path that
+# also uses it as data would show the delay of that unbuffered net. Such paths are listed here
+# and timed after layout, once the net is buffered.
+set reset_driven_ends {}
+if {$stage eq "synth"} {
+  array set reset_nets {}
+  foreach pin_name {RESETN SETN} {
+    foreach net [get_nets -quiet -of_objects [get_pins -quiet -hierarchical */$pin_name]] {
+      set reset_nets([get_full_name $net]) $net
+    }
+  }
+  set reset_net_list {}
+  foreach name [array names reset_nets] {
+    lappend reset_net_list $reset_nets($name)
+  }
+
+  section "reset-driven paths"
+  if {[llength $reset_net_list] > 0} {
+    puts $out "unbuffered_slack_ps|start|end"
+    foreach row [path_rows -path_delay max -scenes WC -through $reset_net_list -sort_by_slack \
+                   -group_path_count 1000 -endpoint_path_count 1] {
+      lassign $row slack depth start end
+      puts $out [format "%.1f|%s|%s" $slack $start $end]
+      lappend reset_driven_ends $end
+    }
+    set_false_path -through $reset_net_list
+  }
+}
+
 # Measure each corner and check
 # Every failing endpoint is kept, one path each, so that the groups below cover all of them.
 foreach check $checks {
@@ -237,12 +267,33 @@ foreach from_clock $clock_names {
 }
 
 # List the unconstrained endpoints
+# An endpoint reached only through a reset net was set aside above and is not counted again.
 section "unconstrained"
-close $out
-sta::redirect_file_append_begin $report_file
+sta::redirect_string_begin
 check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -no_output_delay -loops
-sta::redirect_file_end
-set out [open $report_file a]
+set setup_text [sta::redirect_string_end]
+set groups {}
+foreach line [split $setup_text "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {[string is space [string index $line 0]]} {
+    if {[lsearch -exact $reset_driven_ends [string trim $line]] < 0} {
+      lset groups end 1 [linsert [lindex $groups end 1] end $line]
+    }
+  } else {
+    lappend groups [list $line {}]
+  }
+}
+foreach group $groups {
+  lassign $group header entries
+  if {![string match "*unconstrained endpoint*" $header] || [llength $entries] > 0} {
+    puts $out $header
+    foreach entry $entries {
+      puts $out $entry
+    }
+  }
+}
 
 section end
 close $out

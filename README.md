@@ -83,8 +83,9 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys.
 | Top-level simulation speed, one core, assertions on | 60,000 to 80,000 core cycles/s | `make test` (each `tb` test prints it) |
 | Engine testbench simulation speed | 0.2 to 0.4 M cycles/s | `make test` |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
-| Worst setup slack at 409.2 MHz, WC corner, before placement | +391 ps (engine), +1,027 ps (`cg_top`) | `make synth-cg_corr_engine`, `make synth` |
-| Cells of one engine, of `cg_top` | 220,797 and 897,094 | `make synth-cg_corr_engine`, `make synth` |
+| Worst setup slack at 409.2 MHz, WC corner, before placement | +391 ps (engine), +1,028 ps (`cg_top`) | `make synth-cg_corr_engine`, `make synth` |
+| Cells of one engine, of `cg_top` | 220,797 and 901,590 | `make synth-cg_corr_engine`, `make synth` |
+| Full CI run (`.ci/run`), 8 cores shared with other jobs | 22 minutes | `.ci/run` |
 | Planted test bugs (30) | 23 killed by tests, 3 proved equivalent, 1 waived, 3 proofs unfinished | `make mutants MUTANTS=all` |
 
 ## Known issues
@@ -112,7 +113,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys.
 - Coverage and formal targets are not in CI yet.
 - Three planted test bugs (M19, M22 and M28) are equivalent by reading, but
   their eqy proofs on the engine's register block and the tracking-loop
-  processor had not finished in 30 minutes, so they are neither proved nor
+  processor had not finished after 40 minutes, so they are neither proved nor
   in CI. The test plan gives the reason for each.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
