@@ -44,3 +44,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout, outside CI
+include syn/flow.mk

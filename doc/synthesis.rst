@@ -47,7 +47,7 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2
      - ``NUM_CORES`` passed to the flow
    * - ``SYN_UNITS``
-     - the front end, timebase, host interface, code memory and engine
+     - the units of ``PNR_UNITS`` and the correlator engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter and
@@ -328,6 +328,20 @@ column gives the worst path between registers.
      - 390.9
      - 999.3
      - ``make synth-cg_corr_engine``
+   * - ``cg_replica``
+     - 33,119
+     - 0
+     - 4,064.8
+     - 1134.1
+     - 1281.7
+     - ``make synth-cg_replica``
+   * - ``cg_dump_arb``
+     - 3,791
+     - 0
+     - 676.7
+     - 229.5
+     - 1973.4
+     - ``make synth-cg_dump_arb``
    * - ``cg_top``
      - 901,590
      - 16
@@ -343,15 +357,21 @@ column gives the worst path between registers.
      - not run
      - ``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``
 
-No path fails at synthesis. One path of ``cg_top`` is set aside as
-reset-driven: ``m_axi_req.bready`` is the synchronized core reset itself, so
-the output sits behind the reset net of the whole core (about 61,000 loads
-on one inverter before placement). It will be timed after layout. The
-tightest paths are the engine's command
-issue check (``u_regs``, 25 cells from the register bus through the slot
-select and the apply-sample subtraction to the pending command registers)
-and its accumulator saturation flags (``u_acc_bank``, 21 cells). Both will
-lose part of their margin to wires after placement.
+No path fails at synthesis. In the run measured above, one path of
+``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
+synchronized core reset itself, so the output sat behind the reset net of
+the whole core (about 61,000 loads on one inverter before placement). The
+output now comes from its own flop, which rises one cycle after the core
+leaves reset, and ``make synth`` has not been run again since that change.
+
+The tightest paths are the engine's command issue check (``u_regs``, 25
+cells from the register bus through the slot select and the apply-sample
+subtraction to the pending command registers) and its accumulator
+saturation flags (``u_acc_bank``, 21 cells). Both will
+lose part of their margin to wires after placement. The dump arbiter's low
+figure is a port budget effect, because ``in_ready_o`` depends on
+``in_valid_i`` through the round-robin grant and such a path keeps only 20 %
+of the period between the input and output budgets.
 
 The engine is about four times the 50,000 cells that the architecture
 assumed. It holds about 34,000 flops, and its largest parts are the nine

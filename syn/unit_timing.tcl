@@ -50,13 +50,10 @@ proc logic_depth {path_end} {
   set cells {}
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    if {[get_property $pin direction] ne "output"} {
+    if {[string first / [get_full_name $pin]] < 0 || [get_property $pin direction] ne "output"} {
       continue
     }
-    if {[catch {get_cells -of_objects $pin} cell]} {
-      continue
-    }
-    set name [get_full_name $cell]
+    set name [get_full_name [get_cells -of_objects $pin]]
     if {$name ne $start_cell && [lsearch -exact $cells $name] < 0} {
       lappend cells $name
     }

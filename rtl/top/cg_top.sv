@@ -48,6 +48,7 @@ module cg_top #(
   // Synchronized resets
   logic rst_adc_sync_n;
   logic rst_core_sync_n;
+  logic bready_q;
 
   // Sample path
   cg_pkg::cg_sample_t sample;
@@ -258,17 +259,31 @@ module cg_top #(
   );
 
   // Keep the memory master idle
-  // The record writer will own this port. Until then bready is high once the core has left reset.
+  // The record writer will own this port. Until then bready rises from its own flop one cycle
+  // after the core leaves reset, so the port is not driven by the reset tree.
+  always_ff @(posedge clk_core or negedge rst_core_sync_n) begin
+    if (!rst_core_sync_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     m_axi_req        = '0;
-    m_axi_req.bready = rst_core_sync_n;
+    m_axi_req.bready = bready_q;
   end
 
 `ifndef SYNTHESIS
   // Issue no memory write yet
   assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
-                   !m_axi_req.awvalid && !m_axi_req.wvalid && m_axi_req.bready)
+                   !m_axi_req.awvalid && !m_axi_req.wvalid)
   else $error("memory master active before the record writer exists");
+
+  assert property (@(posedge clk_core) disable iff (!rst_core_sync_n) $past(
+      rst_core_sync_n
+  ) |-> m_axi_req.bready)
+  else $error("memory master not ready for a response");
 
   // Accept no write response in reset
   assert property (@(posedge clk_core) !rst_core_sync_n |-> !m_axi_req.bready)
