@@ -84,8 +84,8 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys.
 | Engine testbench simulation speed | 0.2 to 0.4 M cycles/s | `make test` |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | +391 ps (engine), +1,028 ps (`cg_top`) | `make synth-cg_corr_engine`, `make synth` |
-| Cells of one engine, of `cg_top` | 220,797 and 901,590 | `make synth-cg_corr_engine`, `make synth` |
-| Full CI run (`.ci/run`), 8 cores shared with other jobs | 22 minutes | `.ci/run` |
+| Cells of one engine, of `cg_top` | 220,797 and 901,590 | `make synth-cg_corr_engine`, `make synth` (run before `bready` got its own flop) |
+| Full CI run (`.ci/run`) on 8 cores | 12 minutes (22 with other jobs running) | `.ci/run` |
 | Planted test bugs (30) | 23 killed by tests, 3 proved equivalent, 1 waived, 3 proofs unfinished | `make mutants MUTANTS=all` |
 
 ## Known issues
