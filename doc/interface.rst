@@ -927,9 +927,16 @@ write-only register returns 0. Reserved bits read 0 and ignore writes.
      - front end
    * - ``0x10000 + 0x1000 * e + 0x100 * s``
      - channel in engine ``e`` (0 to 3), slot ``s`` (0 to 9)
+   * - ``0x00300``
+     - record rings
+   * - ``0x00400``
+     - lock estimators and channel controller, common registers
+   * - ``0x00500``
+     - acquisition
    * - ``0x30000 + 0x1000 * e + 0x100 * s``
-     - loop coefficients of engine ``e``, slot ``s`` (reserved while the
-       TLP is not connected)
+     - loop coefficients of engine ``e``, slot ``s``
+   * - ``0x40000 + 0x1000 * e + 0x100 * s``
+     - lock estimator and controller registers of engine ``e``, slot ``s``
    * - ``0x80000 + 0x10000 * e + 0x1000 * s``
      - code memory of engine ``e``, slot ``s``
 
@@ -996,6 +1003,39 @@ that a write clears it stays set.
    * - 6
      - ``EPOCH_DROP``
      - an epoch was dropped
+   * - 7
+     - ``STATE_CHANGE``
+     - the controller changed the state of a channel
+   * - 8
+     - ``CHANNEL_LOST``
+     - the controller declared a channel lost
+   * - 9, 10
+     - ``RING0_WRITTEN``, ``RING1_WRITTEN``
+     - a record was written to ring 0 or ring 1
+   * - 11, 12
+     - ``RING0_THRESHOLD``, ``RING1_THRESHOLD``
+     - the fill of ring 0 or ring 1 reached its threshold
+   * - 13
+     - ``RING_ERROR``
+     - a ring stopped on an error response
+   * - 14
+     - ``RECORD_DROP``
+     - a record was dropped
+   * - 15
+     - ``EVENT_MARK``
+     - an event mark was time-stamped
+   * - 16
+     - ``NOTCH_LOCK``
+     - a notch filter gained or lost lock
+   * - 17
+     - ``BLANK_RATE``
+     - the pulse blanker exceeded its rate threshold
+   * - 18
+     - ``ACQ_DONE``
+     - an acquisition search finished
+
+A block whose unit is not built answers every access with SLVERR, and its
+``IRQ_STATUS`` bits stay 0.
 
 Timebase and measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~

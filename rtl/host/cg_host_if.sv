@@ -22,6 +22,14 @@ module cg_host_if #(
     input  reg_rsp_t  [     NumEngines-1:0] eng_rsp_i,
     output reg_req_t  [     NumEngines-1:0] cm_req_o,
     input  reg_rsp_t  [     NumEngines-1:0] cm_rsp_i,
+    output reg_req_t                        ring_req_o,
+    input  reg_rsp_t                        ring_rsp_i,
+    output reg_req_t                        loop_req_o,
+    input  reg_rsp_t                        loop_rsp_i,
+    output reg_req_t                        coef_req_o,
+    input  reg_rsp_t                        coef_rsp_i,
+    output reg_req_t                        acq_req_o,
+    input  reg_rsp_t                        acq_rsp_i,
     input  logic      [cg_pkg::IrqBits-1:0] irq_evt_i,
     output logic                            irq_o
 );
@@ -36,6 +44,9 @@ module cg_host_if #(
   localparam logic [PageWidth-1:0] PageGlobal = 12'h000;
   localparam logic [PageWidth-1:0] PageTimebase = 12'h001;
   localparam logic [PageWidth-1:0] PageFrontend = 12'h002;
+  localparam logic [PageWidth-1:0] PageRing = 12'h003;
+  localparam logic [PageWidth-1:0] PageLoop = 12'h004;
+  localparam logic [PageWidth-1:0] PageAcq = 12'h005;
   localparam int ChanEngineLsb = 12;
   localparam int ChanSlotLsb = 8;
   localparam int CodeEngineLsb = 16;
@@ -44,6 +55,8 @@ module cg_host_if #(
   localparam int ChanEngineWidth = AddrWidth - ChanEngineLsb;
   localparam int CodeEngineWidth = AddrWidth - CodeEngineLsb;
   localparam logic [ChanEngineWidth-1:0] ChanFirst = 8'h10;
+  localparam logic [ChanEngineWidth-1:0] CoefFirst = 8'h30;
+  localparam logic [ChanEngineWidth-1:0] LoopFirst = 8'h40;
   localparam logic [CodeEngineWidth-1:0] CodeFirst = 4'h8;
   localparam logic [SlotFieldWidth-1:0] SlotLimit = SlotFieldWidth'(NumSlots);
 
@@ -53,7 +66,11 @@ module cg_host_if #(
   localparam int TargetFrontend = 2;
   localparam int TargetEngine = 3;
   localparam int TargetCodeMem = TargetEngine + NumEngines;
-  localparam int NumTargets = TargetCodeMem + NumEngines;
+  localparam int TargetRing = TargetCodeMem + NumEngines;
+  localparam int TargetLoop = TargetRing + 1;
+  localparam int TargetCoef = TargetLoop + 1;
+  localparam int TargetAcq = TargetCoef + 1;
+  localparam int NumTargets = TargetAcq + 1;
 
   typedef enum logic [1:0] {
     StateIdle,
@@ -159,11 +176,17 @@ module cg_host_if #(
   // Decode the block
   always_comb begin
     logic [ChanEngineWidth-1:0] chan_engine;
+    logic [ChanEngineWidth-1:0] coef_engine;
+    logic [ChanEngineWidth-1:0] loop_engine;
     logic [CodeEngineWidth-1:0] code_engine;
+    logic                       coef_hit;
+    logic                       loop_hit;
     logic [ SlotFieldWidth-1:0] chan_slot;
     logic [ SlotFieldWidth-1:0] code_slot;
 
     chan_engine  = start_addr[AddrWidth-1:ChanEngineLsb] - ChanFirst;
+    coef_engine  = start_addr[AddrWidth-1:ChanEngineLsb] - CoefFirst;
+    loop_engine  = start_addr[AddrWidth-1:ChanEngineLsb] - LoopFirst;
     code_engine  = start_addr[AddrWidth-1:CodeEngineLsb] - CodeFirst;
     chan_slot    = start_addr[ChanSlotLsb+:SlotFieldWidth];
     code_slot    = start_addr[CodeSlotLsb+:SlotFieldWidth];
@@ -172,6 +195,16 @@ module cg_host_if #(
     start_target[TargetGlobal] = start_addr[AddrWidth-1-:PageWidth] == PageGlobal;
     start_target[TargetTimebase] = start_addr[AddrWidth-1-:PageWidth] == PageTimebase;
     start_target[TargetFrontend] = start_addr[AddrWidth-1-:PageWidth] == PageFrontend;
+    start_target[TargetRing] = start_addr[AddrWidth-1-:PageWidth] == PageRing;
+    start_target[TargetAcq] = start_addr[AddrWidth-1-:PageWidth] == PageAcq;
+    coef_hit = 1'b0;
+    loop_hit = 1'b0;
+    for (int e = 0; e < NumEngines; e++) begin
+      coef_hit |= (coef_engine == ChanEngineWidth'(e)) && (chan_slot < SlotLimit);
+      loop_hit |= (loop_engine == ChanEngineWidth'(e)) && (chan_slot < SlotLimit);
+    end
+    start_target[TargetCoef] = coef_hit;
+    start_target[TargetLoop] = loop_hit || (start_addr[AddrWidth-1-:PageWidth] == PageLoop);
     for (int e = 0; e < NumEngines; e++) begin
       start_target[TargetEngine+e] = (chan_engine == ChanEngineWidth'(e))
           && (chan_slot < SlotLimit);
@@ -234,8 +267,16 @@ module cg_host_if #(
 
   assign tb_req_o = target_req[TargetTimebase];
   assign fe_req_o = target_req[TargetFrontend];
+  assign ring_req_o = target_req[TargetRing];
+  assign loop_req_o = target_req[TargetLoop];
+  assign coef_req_o = target_req[TargetCoef];
+  assign acq_req_o = target_req[TargetAcq];
   assign target_rsp[TargetTimebase] = tb_rsp_i;
   assign target_rsp[TargetFrontend] = fe_rsp_i;
+  assign target_rsp[TargetRing] = ring_rsp_i;
+  assign target_rsp[TargetLoop] = loop_rsp_i;
+  assign target_rsp[TargetCoef] = coef_rsp_i;
+  assign target_rsp[TargetAcq] = acq_rsp_i;
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_bus
     assign eng_req_o[e] = target_req[TargetEngine+e];

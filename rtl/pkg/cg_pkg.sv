@@ -82,8 +82,32 @@ package cg_pkg;
   localparam int AdcBits = 8;
   localparam int GainBits = 6;
   localparam int RepLatency = 3;
-  localparam int IrqBits = 7;
+  localparam int IrqBits = 19;
   localparam int NumEvents = 2;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // IRQ_STATUS bits
+  // Units that are not built yet own some bits, so unused names are waived.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int IrqSampleGap = 0;
+  localparam int IrqFifoOverflow = 1;
+  localparam int IrqDumpOverrun = 2;
+  localparam int IrqLateUpdate = 3;
+  localparam int IrqUpdateOverrun = 4;
+  localparam int IrqMeasReady = 5;
+  localparam int IrqEpochDrop = 6;
+  localparam int IrqStateChange = 7;
+  localparam int IrqChannelLost = 8;
+  localparam int IrqRing0Written = 9;
+  localparam int IrqRing1Written = 10;
+  localparam int IrqRing0Threshold = 11;
+  localparam int IrqRing1Threshold = 12;
+  localparam int IrqRingError = 13;
+  localparam int IrqRecordDrop = 14;
+  localparam int IrqEventMark = 15;
+  localparam int IrqNotchLock = 16;
+  localparam int IrqBlankRate = 17;
+  localparam int IrqAcqDone = 18;
   /* verilator lint_on UNUSEDPARAM */
 
   // Bus widths
@@ -262,6 +286,8 @@ package cg_pkg;
     logic saturated;
     logic restart;
     logic [CmdSeqWidth-1:0] cmd_seq;
+    logic [StateWidth-1:0] state;
+    logic overlay_bit;
     cg_acc_t [NumTaps-1:0] acc;
   } cg_dump_t;
 
@@ -274,6 +300,7 @@ package cg_pkg;
     logic [31:0] code_freq;
     logic signed [TapOffsetWidth-1:0] code_step;
     logic signed [31:0] carr_step;
+    logic [OverlayIndexWidth-1:0] overlay_step;
     logic [DumpMsWidth-1:0] dump_ms;
     logic overlay_wipe;
     logic [StateWidth-1:0] state;
@@ -281,8 +308,28 @@ package cg_pkg;
     logic [Cn0Width-1:0] cn0;
   } cg_update_t;
 
+  // Dump fields that pass through the TLP to the lock estimators and the controller
+  typedef struct packed {
+    logic [StateWidth-1:0] state;
+    logic [MsInCodeWidth-1:0] ms_in_code;
+    logic [OverlayIndexWidth-1:0] overlay_index;
+    logic overlay_bit;
+    logic [MsInCodeWidth-1:0] code_ms;
+    logic [OverlayLenWidth-1:0] overlay_len;
+    logic signed [TapOffsetWidth-1:0] off_ve;
+    logic signed [TapOffsetWidth-1:0] off_vl;
+    logic saturated;
+    logic signed [15:0] ve_i;
+    logic signed [15:0] ve_q;
+    logic signed [15:0] p_i;
+    logic signed [15:0] p_q;
+    logic signed [15:0] vl_i;
+    logic signed [15:0] vl_q;
+  } cg_loop_info_t;
+
   // Tracking-loop processor result for one dump
   typedef struct packed {
+    cg_loop_info_t info;
     logic [ChannelWidth-1:0] channel;
     logic [SampleWidth-1:0] sample;
     logic [CmdSeqWidth-1:0] cmd_seq;
@@ -300,6 +347,15 @@ package cg_pkg;
     logic [DumpMsWidth-1:0] dump_ms;
     logic overlay_wipe;
   } cg_tlp_result_t;
+
+  // Lock estimator result for one dump, on to the channel controller
+  typedef struct packed {
+    cg_tlp_result_t tlp;
+    logic [LockWidth-1:0] lock;
+    logic cn0_valid;
+    logic [Cn0Width-1:0] cn0;
+    logic signed [15:0] pli;
+  } cg_lock_result_t;
 
   // Measurement latch of one slot
   typedef struct packed {

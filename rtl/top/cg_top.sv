@@ -27,14 +27,13 @@ module cg_top #(
 
   localparam int NumEngines = cg_pkg::NumEngines;
 
-  // Interrupt bits
-  localparam int IrqSampleGap = 0;
-  localparam int IrqFifoOverflow = 1;
-  localparam int IrqDumpOverrun = 2;
-  localparam int IrqLateUpdate = 3;
-  localparam int IrqUpdateOverrun = 4;
-  localparam int IrqMeasReady = 5;
-  localparam int IrqEpochDrop = 6;
+  import cg_pkg::IrqSampleGap;
+  import cg_pkg::IrqFifoOverflow;
+  import cg_pkg::IrqDumpOverrun;
+  import cg_pkg::IrqLateUpdate;
+  import cg_pkg::IrqUpdateOverrun;
+  import cg_pkg::IrqMeasReady;
+  import cg_pkg::IrqEpochDrop;
 
   typedef cg_pkg::cg_reg_req_t reg_req_t;
   typedef cg_pkg::cg_reg_rsp_t reg_rsp_t;
@@ -68,6 +67,14 @@ module cg_top #(
   reg_rsp_t [NumEngines-1:0] eng_rsp;
   reg_req_t [NumEngines-1:0] cm_req;
   reg_rsp_t [NumEngines-1:0] cm_rsp;
+  reg_req_t ring_req;
+  reg_rsp_t ring_rsp;
+  reg_req_t loop_req;
+  reg_rsp_t loop_rsp;
+  reg_req_t coef_req;
+  reg_rsp_t coef_rsp;
+  reg_req_t acq_req;
+  reg_rsp_t acq_rsp_bus;
 
   // Engine streams
   dump_t [NumEngines-1:0] engine_dump;
@@ -254,8 +261,57 @@ module cg_top #(
       .eng_rsp_i   (eng_rsp),
       .cm_req_o    (cm_req),
       .cm_rsp_i    (cm_rsp),
+      .ring_req_o  (ring_req),
+      .ring_rsp_i  (ring_rsp),
+      .loop_req_o  (loop_req),
+      .loop_rsp_i  (loop_rsp),
+      .coef_req_o  (coef_req),
+      .coef_rsp_i  (coef_rsp),
+      .acq_req_o   (acq_req),
+      .acq_rsp_i   (acq_rsp_bus),
       .irq_evt_i   (irq_evt),
       .irq_o       (irq)
+  );
+
+  // Answer the blocks of the units that are not built yet
+  cg_reg_reserved #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_ring_reserved (
+      .clk      (clk_core),
+      .rst_n    (rst_core_sync_n),
+      .reg_req_i(ring_req),
+      .reg_rsp_o(ring_rsp)
+  );
+
+  cg_reg_reserved #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_loop_reserved (
+      .clk      (clk_core),
+      .rst_n    (rst_core_sync_n),
+      .reg_req_i(loop_req),
+      .reg_rsp_o(loop_rsp)
+  );
+
+  cg_reg_reserved #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_coef_reserved (
+      .clk      (clk_core),
+      .rst_n    (rst_core_sync_n),
+      .reg_req_i(coef_req),
+      .reg_rsp_o(coef_rsp)
+  );
+
+  cg_reg_reserved #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_acq_reserved (
+      .clk      (clk_core),
+      .rst_n    (rst_core_sync_n),
+      .reg_req_i(acq_req),
+      .reg_rsp_o(acq_rsp_bus)
   );
 
   // Keep the memory master idle
