@@ -348,6 +348,14 @@ package cg_pkg;
     logic overlay_wipe;
   } cg_tlp_result_t;
 
+  // Lock estimator settings, common to every channel
+  typedef struct packed {
+    logic [7:0] cn0_dumps;
+    logic [3:0] pli_shift;
+    logic signed [15:0] pli_thresh;
+    logic [Cn0Width-1:0] cn0_thresh;
+  } cg_lock_cfg_t;
+
   // Lock estimator result for one dump, on to the channel controller
   typedef struct packed {
     cg_tlp_result_t tlp;
