@@ -251,6 +251,10 @@ every strobe, in slot order, and the result equals the algorithm in
    * - ``state``, ``lock``, ``cn0``
      - 4, 2, 8
      - channel state, lock flags and C/N0 as last delivered
+   * - ``prompt_overlay``
+     - 1
+     - overlay bit ``overlay_index`` of the prompt on the last correlated
+       sample, whatever ``overlay_wipe`` is
    * - ``active_set``, ``shadow_set``, ``committed``
      - see `Channel settings`_
      - settings in use, settings written by the host, commit flag
@@ -415,7 +419,8 @@ results of the steps before it.
    ``overlay_wipe`` take ``next_dump_ms`` and ``next_wipe`` and
    ``next_valid`` is cleared. ``dump_due`` is cleared.
 2. Loop update. A pending loop update whose apply sample is ``n`` is taken
-   from the pending register (see `Loop updates`_).
+   from the pending register and applied, its phase steps and overlay step
+   included (see `Loop updates`_).
 3. Host command. A pending host command whose apply sample is ``n`` is
    executed and leaves the pending register. A pending handoff whose apply
    sample is ``n + 32`` starts arming instead and stays pending.
@@ -423,7 +428,8 @@ results of the steps before it.
    measurement latch (see `Measurements`_).
 5. Correlation. If ``active`` is set and ``arming`` is clear, the nine
    replica values are formed from the current position and each
-   accumulator adds its product with the wiped-off sample.
+   accumulator adds its product with the wiped-off sample. The overlay bit
+   ``overlay_index`` is copied into ``prompt_overlay``.
 6. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
 
    .. code-block:: text
@@ -462,6 +468,21 @@ chip: ``code_frac[31:26]`` takes the low six bits of
 ``period_count`` and ``overlay_index`` all wrap in both directions as they
 do when the NCO advances. A step is not a millisecond boundary: it never
 changes ``ms_count`` or ``dump_due``.
+
+An overlay step ``v`` (11 bits, unsigned, below ``overlay_len``) sets
+``overlay_index = (overlay_index + v) mod overlay_len``. It is applied
+before the code phase step of the same sample, and because both are
+additions modulo ``overlay_len`` the order does not change the result. A
+step of ``overlay_len`` or more gives an undefined overlay index.
+
+After a non-zero overlay step the slot refetches its overlay bits from the
+code memory. For 32 samples after the step, a correlation with
+``overlay_wipe`` set and the ``prompt_overlay`` bit are undefined for that
+channel. The code bits are not refetched, so the correlations stay exact
+while ``overlay_wipe`` is clear. The channel controller issues a non-zero
+step only while ``overlay_wipe`` is clear, together with a staged
+``next_wipe`` of 1, so the wipe starts at the next dump, at least 1 ms
+later.
 
 Channel settings
 ----------------
@@ -606,7 +627,8 @@ applies it as follows:
   have seen no dump of the new setting yet, so their frequencies and steps
   belong to the old one.
 * Otherwise ``carr_freq`` and ``code_freq`` take the update's words, the
-  carrier and code steps are added, ``next_dump_ms`` and ``next_wipe`` take
+  carrier, code and overlay steps are added (see `Phase steps`_),
+  ``next_dump_ms`` and ``next_wipe`` take
   the update's fields and ``next_valid`` is set, and ``state``, ``lock`` and
   ``cn0`` take the update's fields.
 
@@ -662,6 +684,15 @@ engine emitted them.
    * - ``cmd_seq``
      - 4
      - the slot's ``cmd_seq`` at the start of sample ``n``
+   * - ``state``
+     - 4
+     - the slot's ``state`` at the start of sample ``n``, before the loop
+       update of step 2; the first dump after a handoff carries 2
+   * - ``overlay_bit``
+     - 1
+     - ``prompt_overlay`` at the start of sample ``n``, which is the raw
+       overlay bit of the prompt's code period on sample ``n - 1``, the
+       last sample of the finished integration
    * - ``acc[0..8]``
      - 2 x 26 each
      - VE, E, P, L, VL, E6, P6, L6 and data prompt, ``i`` then ``q``
@@ -699,6 +730,9 @@ Update record
    * - ``carr_step``
      - 32
      - carrier phase step in 2^-32 cycle
+   * - ``overlay_step``
+     - 11
+     - overlay step, unsigned, below ``overlay_len``
    * - ``dump_ms``, ``overlay_wipe``
      - 5, 1
      - for the next integration
@@ -727,8 +761,12 @@ The tracking-loop processor (TLP) turns each dump into the frequency words and
 phase steps of a loop update. It is one time-shared datapath for all 40
 channels, and every dump takes the same steps, so the results below are
 exact and depend only on the dump record, the channel's coefficients and the
-channel's loop state. Note that the TLP is not connected in this build: the
-dump stream ends at the arbiter and no loop update reaches a slot.
+channel's loop state. The TLP takes the dumps from the dump arbiter, and
+its results pass through the lock estimators (see `Lock estimators`_) and
+the channel controller, which sends the loop update of each dump to the
+engine of its channel. Every link of this chain is a valid and ready stream
+that drops nothing, and every unit passes its results on in the order of
+the dumps.
 
 The TLP reads the mode from ``tlp_mode`` of the dump's settings:
 
@@ -882,6 +920,174 @@ The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
 ``sample + 512``. The double-precision twin runs the same equations on real
 numbers with no shift, rounding or clamping, an exact arctangent and an
 exact quotient.
+
+Lock estimators
+---------------
+
+The lock estimators take every TLP result in the order of the dumps and add
+the channel's phase lock indicator (PLI), its C/N0 and its two lock flags
+before the result goes on to the channel controller. Every result is
+processed in the same way, whatever the channel's state and ``tlp_mode``
+are, and the arithmetic below is exact.
+
+The settings are common to every channel and are held in the common
+register block of the lock estimators and the channel controller.
+
+.. list-table:: Lock estimator settings (``cg_lock_cfg_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``cn0_dumps``
+     - 8, unsigned
+     - dumps per C/N0 value (``K``)
+   * - ``pli_shift``
+     - 4, unsigned
+     - shift of the PLI filter
+   * - ``pli_thresh``
+     - 16, Q15
+     - phase lock threshold
+   * - ``cn0_thresh``
+     - 8, unsigned
+     - code lock threshold in dB-Hz
+
+A result uses the settings as they stand in the cycle in which the lock
+estimators take it. A settings write that meets a result in that cycle may
+be seen by it or not.
+
+Every channel keeps the state below. A core reset clears it.
+
+.. list-table:: Lock estimator state of one channel
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - ``sum_i``, ``sum_q``
+     - 34 each
+     - sums of the prompt rails over the window
+   * - ``wbp``
+     - 59, unsigned
+     - wideband power, the sum of the prompt powers over the window
+   * - ``count``
+     - 8, unsigned
+     - dumps in the window
+   * - ``window_ms``
+     - 5, unsigned
+     - dump period of the dumps in the window
+   * - ``pli``
+     - 16, Q15
+     - filtered PLI
+   * - ``cn0``
+     - 8, unsigned
+     - last C/N0 in dB-Hz
+
+Processing of one result
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prompt is taken from the result's ``prompt_i`` and ``prompt_q``
+(``y_i``, ``y_q``) and ``exponent`` (``e``). The exponent never exceeds 10,
+because the accumulators have 26 bits, so the denormalized prompt
+``I = y_i << e``, ``Q = y_q << e`` fits 26 bits. With ``restart``,
+``dump_ms`` and ``channel`` from the result, the channel's state changes as
+follows:
+
+.. code-block:: text
+
+   if restart:
+       sum_i = sum_q = wbp = count = 0, pli = 0, cn0 = 0
+   else if count != 0 and dump_ms != window_ms:
+       sum_i = sum_q = wbp = count = 0
+
+   p_i = y_i * y_i, p_q = y_q * y_q                  (31 bits, unsigned)
+   sum_i += y_i << e, sum_q += y_q << e
+   wbp   += (p_i + p_q) << 2e
+   count += 1, window_ms = dump_ms
+
+   a = p_i - p_q, b = p_i + p_q                      (32 bits)
+   inst = 0 if b == 0
+          -floor(-a * 2^15 / b) if a < 0
+          min(floor(a * 2^15 / b), 32767) otherwise
+   pli  = pli + ((inst - pli) >>> pli_shift)         (17-bit difference)
+
+   cn0_valid = (count >= cn0_dumps)
+   if cn0_valid:
+       NBP = sum_i^2 + sum_q^2                       (67 bits, unsigned)
+       N   = NBP - wbp                               (68 bits)
+       D   = count * wbp - NBP                       (67 bits, never negative)
+       cn0 = 0 if N <= 0, else 255 if D == 0, else ratio_db(N, D, window_ms)
+       sum_i = sum_q = wbp = count = 0
+
+   lock[0] = (pli > pli_thresh)
+   lock[1] = (cn0 >= cn0_thresh)
+
+``>>>`` is an arithmetic shift, so it rounds toward minus infinity, and the
+filtered ``pli`` always lies between its old value and ``inst``. A window
+therefore holds up to ``cn0_dumps`` dumps of one dump period. A change of
+the dump period starts a new window without a C/N0 value and keeps ``pli``
+and ``cn0``. A ``cn0_dumps`` of 0 or 1 gives a C/N0 value on every dump,
+and that value is 0 because ``N`` is 0. A ``cn0_dumps`` lowered below
+``count`` gives a value on the next dump.
+
+The ratio ``N / D`` is converted to dB with a leading-zero normalization,
+one division and a logarithm table:
+
+.. code-block:: text
+
+   bN, bD = bit lengths of N and D
+   mN = N << (32 - bN) if bN <= 32, else N >> (bN - 32)    (2^31 <= mN < 2^32)
+   mD = D << (32 - bD) if bD <= 32, else D >> (bD - 32)
+   q  = floor(mN * 2^16 / mD)                              (2^15 <= q < 2^17)
+   if q >= 2^16:  E = bN - bD,      f = q - 2^16
+   else:          E = bN - bD - 1,  f = 2 q - 2^16
+   x  = 3083 * E + LOG[f >> 8] + OFFSET[window_ms]         (2^-10 dB)
+   ratio_db = clamp((x + 512) >>> 10, 0, 255)
+
+The right shifts of ``mN`` and ``mD`` truncate. The tables are
+
+.. code-block:: text
+
+   LOG[j]    = round(10240 * log10(1 + (2 j + 1) / 512))   for j = 0 .. 255
+   OFFSET[m] = round(10240 * log10(1000 / m))              for m = 1 .. 20
+   OFFSET[m] = 0                                           for m = 0 and 21 .. 31
+
+and 3083 is ``round(1024 * 10 log10(2))``. ``x`` is thus
+``10 log10(N / D) + 10 log10(1000 / window_ms)`` in units of 2^-10 dB, and
+``ratio_db`` is ``x`` rounded to whole dB-Hz, halves rounded up. Every
+exact table value lies at least 0.0008 from a rounding tie, so double
+precision gives the tables.
+
+Result
+~~~~~~
+
+The lock estimators pass ``cg_lock_result_t`` to the channel controller.
+Its ``tlp`` field is the TLP result unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``lock``
+     - 2
+     - bit 0 phase lock, bit 1 code lock, as computed above
+   * - ``cn0_valid``
+     - 1
+     - a new C/N0 value was computed on this dump
+   * - ``cn0``
+     - 8
+     - the channel's ``cn0`` after this dump: the new value when
+       ``cn0_valid`` is set, otherwise the value held since the last
+       computation, or 0 after a restart or a reset
+   * - ``pli``
+     - 16
+     - the channel's filtered ``pli`` after this dump, Q15
+
+Between two C/N0 values the code lock flag follows the held ``cn0`` and the
+current ``cn0_thresh``. After a restart it is clear until the first C/N0
+value unless ``cn0_thresh`` is 0.
 
 Acquisition search rules
 ------------------------
@@ -1284,8 +1490,9 @@ Loop coefficients
 Each channel has two banks of two coefficient sets. Word ``k`` of set ``t``
 in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
 the mantissa and [21:16] the shift. The host writes the bank that the
-channel does not use and switches ``coef_bank`` with a commit. This block
-answers SLVERR while the TLP is not connected.
+channel does not use and switches ``coef_bank`` with a commit. An access
+waits at most seven cycles while the TLP reads its coefficients. A slot of
+10 to 15 or an offset above ``0x7C`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1367,8 +1574,31 @@ applied on that sample or, as a late update, on the next one.
 Internal observation points
 ---------------------------
 
-The testbench watches two internal streams of ``cg_top``: the sample
-strobe that leaves the timebase (``cg_strobe_t``) and the dump stream that
-leaves the dump arbiter (``cg_dump_t`` with valid and ready). These are
-unit boundaries of the design and are reached by hierarchical reference from
-the testbench wrapper.
+The testbench watches these internal streams of ``cg_top``. They are unit
+boundaries of the design and are reached by hierarchical reference from the
+testbench wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Signals in ``cg_top``
+     - Type
+   * - sample strobe leaving the timebase
+     - ``strobe``
+     - ``cg_strobe_t``
+   * - dumps leaving the dump arbiter
+     - ``dump_out``, ``dump_out_valid``, ``dump_out_ready``
+     - ``cg_dump_t``
+   * - TLP results
+     - ``tlp_result``, ``tlp_result_valid``, ``tlp_result_ready``
+     - ``cg_tlp_result_t``
+   * - lock estimator results
+     - ``lock_result``, ``lock_result_valid``, ``lock_result_ready``
+     - ``cg_lock_result_t``
+   * - loop updates leaving the channel controller
+     - ``loop_update``, ``loop_update_valid``, ``loop_update_ready``
+     - ``cg_update_t``
+
+A record passes a stream in the cycle in which its valid and ready are both
+high.
