@@ -125,6 +125,7 @@ module tb_engine
   assign update.carr_step = update_carr_step;
   assign update.dump_ms = update_dump_ms;
   assign update.overlay_wipe = update_overlay_wipe;
+  assign update.overlay_step = '0;
   assign update.state = update_state;
   assign update.lock = update_lock;
   assign update.cn0 = update_cn0;

@@ -254,6 +254,8 @@ module cg_corr_engine #(
     dump_o.saturated     = head_meta.saturated;
     dump_o.restart       = head_meta.restart;
     dump_o.cmd_seq       = head_meta.cmd_seq;
+    dump_o.state         = head_meta.state;
+    dump_o.overlay_bit   = head_meta.overlay_bit;
     dump_o.acc           = head_acc;
   end
 

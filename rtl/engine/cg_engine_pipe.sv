@@ -78,6 +78,7 @@ module cg_engine_pipe #(
     update_t update;
     logic take;
     logic saturated;
+    logic overlay_bit;
     logic keep;
   } read_stage_t;
 
@@ -103,6 +104,7 @@ module cg_engine_pipe #(
     logic [31:0] period_down;
     logic [OverlayIndexWidth-1:0] overlay_up;
     logic [OverlayIndexWidth-1:0] overlay_down;
+    logic overlay_step;
     logic [ChipWidth-1:0] hand_chip;
     logic [Mod33Width-1:0] hand_mod33;
     logic [31:0] hand_frac;
@@ -164,6 +166,7 @@ module cg_engine_pipe #(
   cg_nco_t [NumSlots-1:0] nco_q;
   cg_ctrl_t [NumSlots-1:0] ctrl_q;
   cg_settings_t [NumSlots-1:0] active_set_q;
+  logic [NumSlots-1:0] prompt_overlay_q;
 
   // Sequencer
   logic [SampleWidth-1:0] sample_index_q;
@@ -219,6 +222,7 @@ module cg_engine_pipe #(
   logic [31:0] s1_period_down;
   logic [OverlayIndexWidth-1:0] s1_overlay_up;
   logic [OverlayIndexWidth-1:0] s1_overlay_down;
+  logic s1_overlay_step;
   logic [ChipWidth-1:0] s1_hand_chip;
   logic [Mod33Width-1:0] s1_hand_mod33;
   step_stage_t s1_next;
@@ -349,6 +353,7 @@ module cg_engine_pipe #(
     s0.cmd = s0_cmd;
     s0.update = s0_update;
     s0.saturated = s0_saturated;
+    s0.overlay_bit = prompt_overlay_q[seq_slot_q];
 
     // Take an update on its apply sample or, when it came late, on the next one
     s0.take = seq_run_q && s0_update_pending && !update_distance[ApplyWidth-1];
@@ -407,6 +412,7 @@ module cg_engine_pipe #(
       .period_down_o  (s1_period_down),
       .overlay_up_o   (s1_overlay_up),
       .overlay_down_o (s1_overlay_down),
+      .overlay_step_o (s1_overlay_step),
       .handoff_chip_o (s1_hand_chip),
       .handoff_mod33_o(s1_hand_mod33)
   );
@@ -433,6 +439,8 @@ module cg_engine_pipe #(
     meta_o.saturated     = s1_q.saturated;
     meta_o.restart       = s1_q.ctrl.restart;
     meta_o.cmd_seq       = s1_q.ctrl.cmd_seq;
+    meta_o.state         = s1_q.ctrl.state;
+    meta_o.overlay_bit   = s1_q.overlay_bit;
   end
 
   // Return consumed host state and raise channel flags
@@ -481,6 +489,7 @@ module cg_engine_pipe #(
     s1_next.period_down  = s1_period_down;
     s1_next.overlay_up   = s1_overlay_up;
     s1_next.overlay_down = s1_overlay_down;
+    s1_next.overlay_step = s1_q.valid && s1_overlay_step;
     s1_next.hand_chip    = s1_hand_chip;
     s1_next.hand_mod33   = s1_hand_mod33;
     s1_next.hand_frac    = s1_q.cmd.param.code_frac;
@@ -563,6 +572,7 @@ module cg_engine_pipe #(
       s2_req.frac          = s2_q.nco.code_frac;
       s2_req.overlay_index = s2_moved.overlay_index;
       s2_req.overlay_wipe  = s2_q.ctrl.overlay_wipe;
+      s2_req.overlay_step  = s2_q.overlay_step;
     end
   end
 
@@ -679,6 +689,15 @@ module cg_engine_pipe #(
       s7_q.clear <= s6_q.clear;
       s7_q.keep <= s6_q.keep;
       s7_q.add <= s6_add;
+    end
+  end
+
+  // Keep the raw prompt overlay bit of the last correlated sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_overlay_q <= '0;
+    end else if (s6_q.valid && s6_q.run) begin
+      prompt_overlay_q[s6_q.slot] <= rep_rsp_i.overlay;
     end
   end
 

@@ -78,6 +78,8 @@ package cg_engine_pkg;
     logic saturated;
     logic restart;
     logic [cg_pkg::CmdSeqWidth-1:0] cmd_seq;
+    logic [cg_pkg::StateWidth-1:0] state;
+    logic overlay_bit;
   } cg_dump_meta_t;
 
   // Complex value of one tap before accumulation

@@ -31,6 +31,7 @@ module cg_engine_steps #(
     output logic                    [                         31:0] period_down_o,
     output logic                    [cg_pkg::OverlayIndexWidth-1:0] overlay_up_o,
     output logic                    [cg_pkg::OverlayIndexWidth-1:0] overlay_down_o,
+    output logic                                                    overlay_step_o,
     output logic                    [             CodeLenWidth-1:0] handoff_chip_o,
     output logic                    [       cg_pkg::Mod33Width-1:0] handoff_mod33_o
 );
@@ -43,21 +44,24 @@ module cg_engine_steps #(
   localparam int LowWidth = 5;
   localparam int Mod33SumWidth = Mod33Width + 1;
 
-  logic                                         dump;
-  logic                                         update_apply;
-  logic                                         nco_cmd;
-  logic                                         stop_cmd;
-  logic signed            [   TapOffsetWidth:0] code_step_sum;
-  logic signed            [      StepWidth-1:0] step_sum;
-  logic signed            [               32:0] update_carr_step;
-  logic signed            [               32:0] cmd_carr_step;
-  logic                   [   CodeLenWidth-1:0] hand_chip;
-  logic signed            [  Mod33SumWidth-1:0] hand_mod_diff;
-  logic                   [     Mod33Width-1:0] hand_mod33;
-  logic                   [      HighWidth-1:0] chip_high;
-  logic                   [       LowWidth-1:0] chip_low;
-  logic                   [OverlaySumWidth-1:0] overlay_next;
-  cg_engine_pkg::cg_nco_t                       nco;
+  logic                                           dump;
+  logic                                           update_apply;
+  logic                                           nco_cmd;
+  logic                                           stop_cmd;
+  logic signed            [     TapOffsetWidth:0] code_step_sum;
+  logic signed            [        StepWidth-1:0] step_sum;
+  logic signed            [                 32:0] update_carr_step;
+  logic signed            [                 32:0] cmd_carr_step;
+  logic                   [     CodeLenWidth-1:0] hand_chip;
+  logic signed            [    Mod33SumWidth-1:0] hand_mod_diff;
+  logic                   [       Mod33Width-1:0] hand_mod33;
+  logic                   [        HighWidth-1:0] chip_high;
+  logic                   [         LowWidth-1:0] chip_low;
+  logic                   [  OverlaySumWidth-1:0] overlay_next;
+  logic                   [  OverlaySumWidth-1:0] overlay_sum;
+  logic                   [OverlayIndexWidth-1:0] overlay_wrap;
+  logic                   [OverlayIndexWidth-1:0] overlay_stepped;
+  cg_engine_pkg::cg_nco_t                         nco;
 
   assign dump = nco_i.dump_due;
   assign handoff_o = exec_i && cmd_i.kind == CMD_HANDOFF;
@@ -142,6 +146,14 @@ module cg_engine_steps #(
   assign update_carr_step = update_apply ? 33'(update_i.carr_step) : '0;
   assign cmd_carr_step = nco_cmd ? 33'($signed(cmd_i.param.carr_phase)) : '0;
 
+  // Add the overlay step modulo the overlay length
+  assign overlay_step_o = update_apply && update_i.overlay_step != '0;
+  assign overlay_sum = OverlaySumWidth'(nco_i.overlay_index)
+      + (overlay_step_o ? OverlaySumWidth'(update_i.overlay_step) : '0);
+  assign overlay_wrap = OverlayIndexWidth'(overlay_sum - OverlaySumWidth'(set_o.overlay_len));
+  assign overlay_stepped = overlay_sum >= OverlaySumWidth'(set_o.overlay_len)
+      ? overlay_wrap : OverlayIndexWidth'(overlay_sum);
+
   // Find the handoff chip and mask index
   // The mask index is chip_in_ms mod 33. With chip_in_ms = 32 h + l and 32 = -1 mod 33, it is
   // l - h, plus 33 when negative.
@@ -163,6 +175,7 @@ module cg_engine_steps #(
       nco.ms_count = '0;
     end
     nco.code_frac = {step_sum[5:0], nco_i.code_frac[25:0]};
+    nco.overlay_index = overlay_stepped;
     move_o = step_sum[StepWidth-1-:MoveWidth];
     carr_step_o = update_carr_step + cmd_carr_step;
     if (handoff_o) begin
@@ -189,11 +202,11 @@ module cg_engine_steps #(
       - CodeLenWidth'(set_o.code_ms);
   assign period_up_o = nco_i.period_count + 32'd1;
   assign period_down_o = nco_i.period_count - 32'd1;
-  assign overlay_next = OverlaySumWidth'(nco_i.overlay_index) + OverlaySumWidth'(1);
+  assign overlay_next = OverlaySumWidth'(overlay_stepped) + OverlaySumWidth'(1);
   assign overlay_up_o = overlay_next == OverlaySumWidth'(set_o.overlay_len) ? '0
       : OverlayIndexWidth'(overlay_next);
-  assign overlay_down_o = nco_i.overlay_index == '0
+  assign overlay_down_o = overlay_stepped == '0
       ? OverlayIndexWidth'(set_o.overlay_len - OverlayLenWidth'(1))
-      : nco_i.overlay_index - OverlayIndexWidth'(1);
+      : overlay_stepped - OverlayIndexWidth'(1);
 
 endmodule

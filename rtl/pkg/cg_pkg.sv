@@ -389,6 +389,7 @@ package cg_pkg;
     logic [31:0] frac;
     logic [OverlayIndexWidth-1:0] overlay_index;
     logic overlay_wipe;
+    logic overlay_step;
     cg_settings_t settings;
   } cg_rep_req_t;
 
@@ -401,6 +402,7 @@ package cg_pkg;
   typedef struct packed {
     logic valid;
     logic [SlotWidth-1:0] slot;
+    logic overlay;
     cg_rep_val_t [NumTaps-1:0] tap;
   } cg_rep_rsp_t;
 

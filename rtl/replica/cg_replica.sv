@@ -22,6 +22,7 @@ module cg_replica #(
   localparam int OverlayLenWidth = cg_pkg::OverlayLenWidth;
   localparam int MaskLen = cg_pkg::MaskLen;
   localparam int NumPos = 3;
+  localparam int PosCur = 1;
   localparam int WordBits = 32;
   localparam int WordBitWidth = 5;
   localparam int WindowBits = NumPos * WordBits;
@@ -150,6 +151,7 @@ module cg_replica #(
       .stage_valid_i  (req_q.valid),
       .move_i         (move),
       .load_i         (req_q.load),
+      .overlay_step_i (req_q.overlay_step),
       .slot_i         (req_q.slot),
       .word_i         (req_q.chip[ChipWidth-1:WordBitWidth]),
       .overlay_index_i(req_q.overlay_index),
@@ -261,8 +263,9 @@ module cg_replica #(
       rsp_q <= '0;
     end else begin
       rsp_q.valid <= s2_valid_q;
-      rsp_q.slot  <= s2_slot_q;
-      rsp_q.tap   <= tap_value;
+      rsp_q.slot <= s2_slot_q;
+      rsp_q.overlay <= s2_overlay_q[PosCur];
+      rsp_q.tap <= tap_value;
     end
   end
 

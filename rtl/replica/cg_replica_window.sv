@@ -18,6 +18,10 @@ module cg_replica_window #(
     input  logic                                              stage_valid_i,
     input  logic                                              move_i,
     input  logic                                              load_i,
+    // The overlay step flag only qualifies an assertion.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                              overlay_step_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        [        SlotWidth-1:0]               slot_i,
     input  logic        [    CodeWordWidth-1:0]               word_i,
     input  logic        [OverlayIndexWidth-1:0]               overlay_index_i,
@@ -120,6 +124,7 @@ module cg_replica_window #(
   logic                                              overlay_back;
   logic                                              config_change;
   logic                                              jump;
+  logic                                              overlay_jump;
   logic                                              rebuild;
 
   // Returning refill
@@ -182,8 +187,8 @@ module cg_replica_window #(
         && overlay_index_i == sel_ctrl.bit_index[PosNext];
     overlay_back = !overlay_same && code_back && overlay_index_i == sel_ctrl.bit_index[PosPrev];
     config_change = code_ms_i != sel_ctrl.code_ms || overlay_len_i != sel_ctrl.overlay_len;
-    jump = !(code_same || code_forward || code_back)
-        || !(overlay_same || overlay_forward || overlay_back);
+    jump = !(code_same || code_forward || code_back);
+    overlay_jump = !(overlay_same || overlay_forward || overlay_back);
     rebuild = load_i || config_change || jump;
 
     move_ctrl = sel_ctrl;
@@ -227,7 +232,13 @@ module cg_replica_window #(
           move_ctrl.state[r][PosPrev] = WordNeed;
         end
       end
-      if (overlay_forward) begin
+      // Refetch the three overlay bits after an overlay step and keep the code words
+      if (overlay_jump) begin
+        move_ctrl.bit_index = {bit_next, overlay_index_i, bit_prev};
+        for (int p = 0; p < NumPos; p++) begin
+          move_ctrl.state[RegionOverlay][p] = WordNeed;
+        end
+      end else if (overlay_forward) begin
         move_ctrl.bit_index = {bit_next, sel_ctrl.bit_index[PosNext], sel_ctrl.bit_index[PosCur]};
         move_contents.overlay = {
           sel_contents.overlay[PosNext], sel_contents.overlay[PosNext], sel_contents.overlay[PosCur]
@@ -489,7 +500,7 @@ module cg_replica_window #(
 
   // Position moves by at most one word or overlay bit
   assert property (@(posedge clk) disable iff (!rst_n)
-                   move_i && !load_i && !config_change |-> !jump)
+                   move_i && !load_i && !config_change |-> !jump && (!overlay_jump || overlay_step_i))
   else
     $error(
         "slot %0d prompt jumped from word %0d to %0d",
