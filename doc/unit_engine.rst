@@ -35,8 +35,9 @@ arrives in cycle ``t``.
        command) and writes the control state and the active set back. Writes
        the record fields of a dump into the buffer, returns the consumed
        commit and command to the register block and raises the channel flags.
-       Sums the code and carrier steps of the update and the command and
-       loads a handoff position.
+       Sums the code and carrier steps of the update and the command, adds
+       the update's overlay step to ``overlay_index`` modulo
+       ``overlay_len`` and loads a handoff position.
    * - S2, move
      - ``t + 3 + s``
      - Moves the code counters by the summed step (at most four chips either
@@ -56,7 +57,9 @@ arrives in cycle ``t``.
      - Waits for the replica.
    * - S6, products
      - ``t + 7 + s``
-     - Takes the replica response and forms the nine tap products.
+     - Takes the replica response and forms the nine tap products. Keeps
+       the response's raw prompt overlay bit as ``prompt_overlay`` of a
+       correlated slot.
    * - S7, accumulate
      - ``t + 8 + s``
      - Adds the products to the accumulators with saturation, keeps the
@@ -78,6 +81,13 @@ request carries the handoff position and the handoff overlay wipe with
 window stays on the position it was loaded with. An idle slot sends its own
 position with ``hold`` set. The response is expected exactly
 ``RepLatency`` cycles after the request, and an assertion checks its slot.
+A request on which a non-zero overlay step was applied has
+``overlay_step`` set, so the window refetches its overlay bits.
+
+The dump record takes ``state`` from the control state and
+``overlay_bit`` from ``prompt_overlay`` in S1, before the loop update of
+the dump sample is applied. ``prompt_overlay`` is written in S6 of the
+previous sample, at least three cycles before it is read.
 
 Arrays
 ------

@@ -47,7 +47,9 @@ sign is bit 16 of ``12 * tap_frac[31:16]``, which is formed as
 
 A blanked tap is answered as ``{nonzero, negative} = {0, 0}``. Every tap of
 a request with ``hold`` or ``load`` set is also answered as zero, so an
-engine that used such a response would add nothing.
+engine that used such a response would add nothing. The response also
+carries ``overlay``, the current overlay bit of the window, which is the
+raw overlay bit of the prompt whatever ``overlay_wipe`` is.
 
 Code window
 ~~~~~~~~~~~
@@ -143,9 +145,15 @@ changes them without a handoff. The correlations of that slot are then
 undefined for up to 10 samples while the window refills. You should change
 the code length or overlay length with a handoff.
 
-A prompt that moves by more than one word, or an overlay index that moves
-without the code epoch, also rebuilds the window and fires an assertion,
-because the engine never sends such a position.
+An overlay step of a loop update moves the overlay index without the code
+epoch. The request then has ``overlay_step`` set, and the three overlay
+positions are marked as needed around the new index while the code words
+stay. The overlay bits are back within about 100 cycles, and the channel
+controller keeps the overlay wipe off until the next dump.
+
+A prompt that moves by more than one word rebuilds the whole window. It
+fires an assertion, as does an overlay index that moves without the code
+epoch or an overlay step, because the engine never sends such a position.
 
 Code memory
 -----------
