@@ -758,6 +758,13 @@ The TLP reads the mode from ``tlp_mode`` of the dump's settings:
      - 1 produces an update for the dump, 0 drops the dump after the loop
        state is written
 
+The channel state carried by the dump (``state``) overrides part of the
+mode. When it is pull-in (2), overlay sync (3) or reacquisition (5), the
+TLP uses the Costas discriminator, FLL assist on and coefficient set 0,
+which is ``tlp_mode[6:3] = 4'b0100``, whatever those bits hold. The code
+discriminator, combine and closed loop bits are always taken from
+``tlp_mode``. In every other state ``tlp_mode`` is used as written.
+
 Normalization
 ~~~~~~~~~~~~~
 
@@ -882,6 +889,36 @@ The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
 ``sample + 512``. The double-precision twin runs the same equations on real
 numbers with no shift, rounding or clamping, an exact arctangent and an
 exact quotient.
+
+Loop information
+~~~~~~~~~~~~~~~~
+
+Every TLP result carries ``info`` (``cg_loop_info_t``) for the lock
+estimators and the channel controller. The TLP copies it from the dump
+unchanged, except for the rails, which are the normalized taps before any
+combination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Source
+   * - ``state``
+     - 4
+     - ``state`` of the dump, as received (before the mode override)
+   * - ``ms_in_code``, ``overlay_index``, ``overlay_bit``
+     - 4, 11, 1
+     - the dump fields of the same names
+   * - ``code_ms``, ``overlay_len``, ``off_ve``, ``off_vl``
+     - 4, 12, 8, 8
+     - the dump's settings
+   * - ``saturated``
+     - 1
+     - ``saturated`` of the dump
+   * - ``ve_i``, ``ve_q``, ``p_i``, ``p_q``, ``vl_i``, ``vl_q``
+     - 16 each
+     - ``x_VE``, ``x_P`` and ``x_VL`` of `Normalization`_, never combined
 
 Acquisition search rules
 ------------------------

@@ -50,6 +50,24 @@ and ``step`` as ``carr_freq``, ``code_freq`` and ``carr_step``. A dump with
 ``closed_loop`` at 0 is processed in full, writes the loop state and
 produces a result, and the units downstream decide what to do with it.
 
+The ``info`` field of the result is filled as the interface specification
+lists under loop information. Its dump fields are kept in the context from
+the cycle the dump is taken, and its rails ``x_VE``, ``x_P`` and ``x_VL``
+are read at the head of the result queue from the rail registers 3, 4, 7,
+8, 11 and 12 of the context, which no operation writes after the load.
+
+Mode by channel state
+---------------------
+
+The mode is fixed when the dump is taken. If the dump's ``state`` is
+pull-in (2), overlay sync (3) or reacquisition (5), bits 6:3 of
+``tlp_mode`` are replaced by ``4'b0100`` (coefficient set 0, FLL assist
+on, Costas) before the context keeps the mode. Everything after that,
+the coefficient address, the mode decode and the FLL predicate, sees the
+replaced bits, so an acquiring channel runs exactly as if the host had
+written that mode. ``closed_loop``, the code discriminator and combine
+are never replaced, and ``info.state`` carries the state as received.
+
 Frames and contexts
 -------------------
 

@@ -8,8 +8,7 @@ module cg_tlp #(
 ) (
     input  logic     clk,
     input  logic     rst_n,
-    // The TLP uses the accumulators, words, settings and flags of a dump but not its prompt
-    // counters or saturation flag, which only the records carry.
+    // The replica settings and the period count of a dump are not used here.
     // verilator lint_off UNUSEDSIGNAL
     input  dump_t    dump_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -43,6 +42,9 @@ module cg_tlp #(
   localparam int ModeSet = 6;
   localparam int ModeClosedLoop = 7;
 
+  // Carrier bits of tlp_mode in the acquiring states: set 0, assist on, Costas
+  localparam logic [ModeSet:ModeCarrierLow] AcquireCarrierMode = 4'b0100;
+
   typedef logic [ContextWidth-1:0] context_t;
 
   // Dump fields kept by a context
@@ -55,6 +57,15 @@ module cg_tlp #(
     logic coef_bank;
     logic [DumpMsWidth-1:0] dump_ms;
     logic overlay_wipe;
+    logic [StateWidth-1:0] state;
+    logic [MsInCodeWidth-1:0] ms_in_code;
+    logic [OverlayIndexWidth-1:0] overlay_index;
+    logic overlay_bit;
+    logic [MsInCodeWidth-1:0] code_ms;
+    logic [OverlayLenWidth-1:0] overlay_len;
+    logic signed [TapOffsetWidth-1:0] off_ve;
+    logic signed [TapOffsetWidth-1:0] off_vl;
+    logic saturated;
   } meta_t;
 
   // Context started some frames ago
@@ -76,6 +87,8 @@ module cg_tlp #(
   logic [NumContexts-1:0][ExponentWidth-1:0] exponent_q;
 
   logic frame_start;
+  logic acquiring;
+  logic [TlpModeWidth-1:0] dump_mode;
   logic conflict;
   logic take;
   logic pop;
@@ -212,6 +225,15 @@ module cg_tlp #(
     end
   end
 
+  // Force the pull-in carrier loop while the channel acquires
+  always_comb begin
+    acquiring = dump_i.state inside {CH_PULL_IN, CH_OVERLAY, CH_REACQ};
+    dump_mode = dump_i.settings.tlp_mode;
+    if (acquiring) begin
+      dump_mode[ModeSet:ModeCarrierLow] = AcquireCarrierMode;
+    end
+  end
+
   // Keep the dump fields of the context
   always_ff @(posedge clk) begin
     if (take) begin
@@ -220,10 +242,19 @@ module cg_tlp #(
           sample : dump_i.sample,
           cmd_seq: dump_i.cmd_seq,
           restart: dump_i.restart,
-          tlp_mode: dump_i.settings.tlp_mode,
+          tlp_mode: dump_mode,
           coef_bank: dump_i.settings.coef_bank,
           dump_ms: dump_i.dump_ms,
-          overlay_wipe: dump_i.overlay_wipe
+          overlay_wipe: dump_i.overlay_wipe,
+          state: dump_i.state,
+          ms_in_code: dump_i.ms_in_code,
+          overlay_index: dump_i.overlay_index,
+          overlay_bit: dump_i.overlay_bit,
+          code_ms: dump_i.settings.code_ms,
+          overlay_len: dump_i.settings.overlay_len,
+          off_ve: dump_i.settings.off_ve,
+          off_vl: dump_i.settings.off_vl,
+          saturated: dump_i.saturated
       };
     end
   end
@@ -510,23 +541,39 @@ module cg_tlp #(
   assign result_valid_o = busy_q[head_q] && done_q[head_q];
 
   always_comb begin
-    result_o              = '0;
-    result_o.channel      = meta_q[head_q].channel;
-    result_o.sample       = meta_q[head_q].sample;
-    result_o.cmd_seq      = meta_q[head_q].cmd_seq;
-    result_o.restart      = meta_q[head_q].restart;
-    result_o.closed_loop  = meta_q[head_q].tlp_mode[ModeClosedLoop];
-    result_o.exponent     = exponent_q[head_q];
-    result_o.prompt_i     = view[head_q].prompt_i;
-    result_o.prompt_q     = view[head_q].prompt_q;
-    result_o.phase_error  = view[head_q].phase_error;
-    result_o.freq_error   = view[head_q].freq_error;
-    result_o.code_error   = view[head_q].code_error;
-    result_o.carr_freq    = view[head_q].carr_freq;
-    result_o.code_freq    = view[head_q].code_freq;
-    result_o.carr_step    = view[head_q].carr_step;
-    result_o.dump_ms      = meta_q[head_q].dump_ms;
-    result_o.overlay_wipe = meta_q[head_q].overlay_wipe;
+    result_o                    = '0;
+    result_o.channel            = meta_q[head_q].channel;
+    result_o.sample             = meta_q[head_q].sample;
+    result_o.cmd_seq            = meta_q[head_q].cmd_seq;
+    result_o.restart            = meta_q[head_q].restart;
+    result_o.closed_loop        = meta_q[head_q].tlp_mode[ModeClosedLoop];
+    result_o.exponent           = exponent_q[head_q];
+    result_o.prompt_i           = view[head_q].prompt_i;
+    result_o.prompt_q           = view[head_q].prompt_q;
+    result_o.phase_error        = view[head_q].phase_error;
+    result_o.freq_error         = view[head_q].freq_error;
+    result_o.code_error         = view[head_q].code_error;
+    result_o.carr_freq          = view[head_q].carr_freq;
+    result_o.code_freq          = view[head_q].code_freq;
+    result_o.carr_step          = view[head_q].carr_step;
+    result_o.dump_ms            = meta_q[head_q].dump_ms;
+    result_o.overlay_wipe       = meta_q[head_q].overlay_wipe;
+
+    result_o.info.state         = meta_q[head_q].state;
+    result_o.info.ms_in_code    = meta_q[head_q].ms_in_code;
+    result_o.info.overlay_index = meta_q[head_q].overlay_index;
+    result_o.info.overlay_bit   = meta_q[head_q].overlay_bit;
+    result_o.info.code_ms       = meta_q[head_q].code_ms;
+    result_o.info.overlay_len   = meta_q[head_q].overlay_len;
+    result_o.info.off_ve        = meta_q[head_q].off_ve;
+    result_o.info.off_vl        = meta_q[head_q].off_vl;
+    result_o.info.saturated     = meta_q[head_q].saturated;
+    result_o.info.ve_i          = view[head_q].rail_ve_i;
+    result_o.info.ve_q          = view[head_q].rail_ve_q;
+    result_o.info.p_i           = view[head_q].rail_p_i;
+    result_o.info.p_q           = view[head_q].rail_p_q;
+    result_o.info.vl_i          = view[head_q].rail_vl_i;
+    result_o.info.vl_q          = view[head_q].rail_vl_q;
   end
 
 `ifndef SYNTHESIS

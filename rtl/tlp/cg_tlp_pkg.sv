@@ -257,6 +257,12 @@ package cg_tlp_pkg;
 
   // Values a context holds when it retires
   typedef struct packed {
+    logic signed [RailWidth-1:0] rail_ve_i;
+    logic signed [RailWidth-1:0] rail_ve_q;
+    logic signed [RailWidth-1:0] rail_p_i;
+    logic signed [RailWidth-1:0] rail_p_q;
+    logic signed [RailWidth-1:0] rail_vl_i;
+    logic signed [RailWidth-1:0] rail_vl_q;
     logic signed [RailWidth-1:0] prompt_i;
     logic signed [RailWidth-1:0] prompt_q;
     logic signed [AngleWidth-1:0] phase_error;

@@ -189,6 +189,12 @@ module cg_tlp_regfile #(
 
   always_comb begin
     for (int index = 0; index < NumContexts; index++) begin
+      view_o[index].rail_ve_i   = rails_q[index][XVeI-RegRailBase];
+      view_o[index].rail_ve_q   = rails_q[index][XVeQ-RegRailBase];
+      view_o[index].rail_p_i    = rails_q[index][XPI-RegRailBase];
+      view_o[index].rail_p_q    = rails_q[index][XPQ-RegRailBase];
+      view_o[index].rail_vl_i   = rails_q[index][XVlI-RegRailBase];
+      view_o[index].rail_vl_q   = rails_q[index][XVlQ-RegRailBase];
       view_o[index].prompt_i    = RailWidth'(alu_q[index][YPI-RegAluBase]);
       view_o[index].prompt_q    = RailWidth'(alu_q[index][YPQ-RegAluBase]);
       view_o[index].phase_error = AngleWidth'(alu_q[index][PhaseError-RegAluBase]);
