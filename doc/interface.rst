@@ -883,6 +883,304 @@ The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
 numbers with no shift, rounding or clamping, an exact arctangent and an
 exact quotient.
 
+Channel controller
+------------------
+
+The channel controller takes every lock estimator result, which is the TLP
+result of one dump together with its lock flags, C/N0 and PLI, in dump
+order. It runs the channel's state rules on it and issues at most one loop
+update per dump. The controller does not store the channel state. It uses
+the ``state`` field of the dump, which the slot took from the last applied
+update or from a handoff, and it keeps only its own counters per channel.
+Below, ``r`` is the TLP result, ``i = r.info``, ``lock``, ``cn0_valid``,
+``cn0`` and ``pli`` are the lock estimator's fields, and names in capitals
+are the register fields of `Lock estimators and channel controller`_ and
+`Channel loop registers`_.
+
+.. list-table:: Channel states
+   :header-rows: 1
+
+   * - State
+     - Name
+     - Integration staged by the controller
+     - Updates
+   * - 0
+     - idle
+     - none
+     - none
+   * - 1
+     - waiting for the handoff start
+     - none
+     - none
+   * - 2
+     - pull-in
+     - 1 ms, overlay wipe off
+     - every processed dump
+   * - 3
+     - overlay sync
+     - ``i.code_ms``, overlay wipe off
+     - every processed dump
+   * - 4
+     - lock
+     - ``TRACK_MS``, overlay wipe on
+     - every processed dump
+   * - 5
+     - reacquisition
+     - 1 ms, overlay wipe off
+     - every processed dump
+   * - 6
+     - lost
+     - none
+     - none
+
+A handoff puts the channel in pull-in. You should issue it with a dump
+period of 1 ms and overlay wipe off in ``CMD_DUMP``, and with the overlay
+index in ``CMD_OVERLAY`` when you know it. States 7 to 15 behave as idle.
+
+Dumps that are processed
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every result, in any state, writes ``lock``, ``cn0`` and ``pli`` to the
+channel's ``LOCK_STATUS``. A result is processed only when ``i.state`` is 2
+to 5 and ``r.closed_loop`` is 1. A result that is not processed changes
+nothing else and gives no update, even when it is a restart. Channels in
+idle, waiting and lost therefore keep their counters and the words of the
+last update until the next handoff, and a closed-loop bit of 0 freezes the
+controller for that channel.
+
+The controller keeps the fields below for every channel. A core reset
+clears all of them, and so does a processed result with ``r.restart`` set,
+before anything else is done with it.
+
+.. list-table:: Controller state of one channel
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``pull_count``
+     - 16
+     - dumps in pull-in and overlay sync, saturating
+   * - ``qual``
+     - 8
+     - consecutive pull-in dumps with ``lock`` = 3, saturating
+   * - ``loss``
+     - 8
+     - consecutive lock dumps with ``lock`` not 3, saturating
+   * - ``early``, ``late``
+     - 8 each
+     - bump-jump counters, 0 to 255
+   * - ``ovl_count``, ``ovl_agree``
+     - 8 each
+     - overlay periods collected and, in confirmation, sign agreements
+   * - ``ovl_signs``, ``ovl_bits``
+     - 32 each
+     - collected prompt signs and overlay bits, bit ``k`` from period ``k``
+   * - ``next_entry``, ``dwell``
+     - 4, 8
+     - next reacquisition pattern entry and dumps spent on the current one
+   * - ``good_carr``, ``good_code``
+     - 32 each
+     - last good frequency words
+   * - ``last_state``
+     - 4
+     - state of the last update issued
+   * - statistics
+     - see `Channel loop registers`_
+     - ``STATE_ENTRIES``, jump counts and the last overlay decision
+
+A state change clears ``qual``, ``loss``, ``early``, ``late`` and the four
+overlay fields. ``pull_count`` is also cleared on entry to lock and to
+reacquisition and on the move from reacquisition to pull-in, but not
+between pull-in and overlay sync, so the pull-in time limit covers failed
+overlay attempts. ``next_entry`` is cleared on entry to lock.
+
+Every processed result is handled in this order:
+
+.. code-block:: text
+
+   if r.restart: clear the channel's controller state
+   if r.restart or (i.state in 2..4 and lock == 3):
+       good_carr = r.carr_freq, good_code = r.code_freq
+   u = base update
+   run the rules of state i.state, which set the new state and may change u
+   u.state = new state
+   u.dump_ms, u.overlay_wipe = the integration of the new state (table above)
+
+The base update is:
+
+.. code-block:: text
+
+   channel = r.channel            apply = r.sample[31:0] + 512 (modulo 2^32)
+   cmd_seq = r.cmd_seq            lock = lock, cn0 = cn0
+   carr_freq = r.carr_freq        code_freq = r.code_freq
+   carr_step = r.carr_step        code_step = 0, overlay_step = 0
+
+Sums and comparisons below are exact integers unless they are marked
+modulo 2^32. Counters named saturating stop at their largest value.
+
+Pull-in
+~~~~~~~
+
+Pull-in waits for both lock flags and then aligns the dumps to the code
+epoch before the dump period grows. This alignment is the bit sync, because
+E1 and L1C symbols start on the primary code epoch.
+
+.. code-block:: text
+
+   pull_count += 1 (saturating), qual = (lock == 3) ? qual + 1 (saturating) : 0
+   if qual >= PULL_QUAL and i.ms_in_code == i.code_ms - 1:
+       new state 3
+   else if pull_count >= PULL_TIMEOUT:
+       enter reacquisition
+   else:
+       stay in 2
+
+The condition on ``i.ms_in_code`` makes the next dump fall on a code epoch,
+which is where the staged period of one code period starts.
+
+Overlay sync
+~~~~~~~~~~~~
+
+The first overlay sync dump still holds a 1 ms integration. The controller
+uses only dumps of exactly one code period without overlay wipe, so a dump
+with ``r.dump_ms != i.code_ms`` or ``r.overlay_wipe = 1`` counts in
+``pull_count`` and otherwise only repeats the update of state 3. For a used
+dump, the sign ``s = (r.prompt_i < 0)`` of the prompt's in-phase rail is
+compared with ``b = i.overlay_bit``, the overlay bit the slot used for the
+period. An overlay bit of 1 is the chip value -1, so ``s == b`` is an
+agreement.
+
+.. code-block:: text
+
+   pull_count += 1 (saturating)
+   if r.dump_ms != i.code_ms or r.overlay_wipe: stay in 3
+   else if OVERLAY_SEARCH and i.overlay_len <= 32:        (search)
+       ovl_signs[ovl_count] = s, ovl_bits[ovl_count] = b, ovl_count += 1
+       if ovl_count >= i.overlay_len: decide over rotations 0 .. overlay_len - 1
+       else stay in 3
+   else:                                                   (confirmation)
+       ovl_count += 1, ovl_agree += (s == b)
+       if ovl_count >= OVL_CONFIRM: decide over rotation 0
+       else stay in 3
+
+A search collects ``n = overlay_len`` periods and a confirmation
+``n = ovl_count`` periods. A sign or bit at ``ovl_count`` 32 or above is
+not stored, which only happens when ``OVERLAY_SEARCH`` is changed during a
+collection. An overlay longer than 32 bits is always
+confirmed, whatever ``OVERLAY_SEARCH`` says. For rotation ``d`` the
+agreement count is
+
+.. code-block:: text
+
+   search:        a_d = #{ k < n : ovl_signs[k] == ovl_bits[(k + d) mod n] }
+   confirmation:  a_0 = ovl_agree
+
+Every rotation gives two candidates: in phase with ``n - a_d`` errors and
+inverted with ``a_d`` errors. The winner is the candidate with the fewest
+errors. On equal errors an in-phase candidate wins over an inverted one,
+and then the smaller rotation wins. The decision succeeds when the winner
+has at most ``OVL_ERRORS`` errors.
+
+On success the new state is 4, ``u.overlay_step = d`` of the winner (0 in
+confirmation) and, for an inverted winner, ``u.carr_step = r.carr_step +
+2^31`` modulo 2^32. The step moves the slot's overlay index to the incoming
+overlay, and the half-cycle step moves the carrier out of the Costas
+ambiguity before the four-quadrant PLL of the lock state starts. The slot
+applies both 512 samples after the dump, and the overlay wipe only starts
+at the next dump, one code period later. ``LOCK_ENTRIES`` is incremented.
+
+On failure the new state is 2 and ``OVL_FAILS`` is incremented. Both
+outcomes write the winner, its errors, ``n`` and the outcome to
+``OVERLAY_STATUS``.
+
+Lock
+~~~~
+
+.. code-block:: text
+
+   if lock != 3: loss += 1 (saturating) else: loss = 0
+   if lock != 3 and loss >= LOSS_COUNT:
+       enter reacquisition
+   else:
+       stay in 4, then run the bump-jump test
+
+The bump-jump test compares the powers of the normalized pilot taps
+``pE = i.ve_i^2 + i.ve_q^2``, ``pP = i.p_i^2 + i.p_q^2`` and
+``pL = i.vl_i^2 + i.vl_q^2`` (exact, unsigned):
+
+.. code-block:: text
+
+   if pE > pP and pE > pL:   early += 1 (saturating), late = max(late - 1, 0)
+   elif pL > pP and pL > pE: late += 1 (saturating), early = max(early - 1, 0)
+   else:                     early = max(early - 1, 0), late = max(late - 1, 0)
+   if BUMP_THRESH != 0 and early >= BUMP_THRESH:
+       u.code_step = i.off_ve, early = 0, late = 0, EARLY_JUMPS += 1
+   elif BUMP_THRESH != 0 and late >= BUMP_THRESH:
+       u.code_step = i.off_vl, early = 0, late = 0, LATE_JUMPS += 1
+
+The step moves the prompt onto the position of the winning tap, so a
+channel that locked on a side peak moves to the main peak. A
+``BUMP_THRESH`` of 0 turns the test off, and the counters then still count.
+
+Reacquisition
+~~~~~~~~~~~~~
+
+Reacquisition coasts on the last good words and tries the entries of the
+pattern ``REACQ_PAT`` in order, each for ``REACQ_DWELL`` dumps. Each entry
+has a code step, issued once when the entry starts, and a carrier offset
+added to ``good_carr`` for as long as the entry lasts. The controller
+enters reacquisition from pull-in or lock, and from a result in state 5
+whose ``next_entry`` is 0, by starting an entry:
+
+.. code-block:: text
+
+   start an entry:
+       if next_entry >= REACQ_LEN:
+           new state 6, CHANNEL_LOST
+           u.carr_freq = good_carr, u.code_freq = good_code, u.carr_step = 0
+       else:
+           new state 5, dwell = 0
+           u.code_step = step[next_entry]
+           u.carr_freq = good_carr + offset[next_entry] (modulo 2^32)
+           u.code_freq = good_code, u.carr_step = 0
+           next_entry += 1
+
+   enter reacquisition (from 2 or 4):
+       REACQ_ENTRIES += 1, start an entry
+
+   state 5:
+       if cn0_valid and lock[1]:
+           new state 2, RECOVERIES += 1                (the base update is kept)
+       else:
+           dwell += 1 (saturating)
+           if dwell >= REACQ_DWELL or next_entry == 0: start an entry
+           else:
+               stay in 5, u.code_step = 0
+               u.carr_freq = good_carr + offset[next_entry - 1] (modulo 2^32)
+               u.code_freq = good_code, u.carr_step = 0
+
+A C/N0 computed in reacquisition that reaches ``cn0_thresh`` ends it, and
+the channel pulls in again from the TLP's words. ``next_entry`` is kept
+through such a recovery, so a channel that fails pull-in again goes on with
+the next entry, and every path ends in lock or lost after at most
+``REACQ_LEN`` entries. Choose ``REACQ_DWELL`` at least ``cn0_dumps`` so that
+every entry gets a C/N0 of its own. The code steps are relative moves and
+add up, so an entry that searches both sides of the last position steps back
+past it. Note that the TLP keeps its own loop state through reacquisition.
+
+Lost and interrupts
+~~~~~~~~~~~~~~~~~~~
+
+A lost channel runs on at ``good_carr`` and ``good_code`` and gets no
+update until you hand it off again.
+
+Every update whose state differs from ``i.state`` sets the channel's bit in
+``STATE_CHANGE`` and raises ``IRQ_STATUS.STATE_CHANGE``. An update with
+state 6 also sets the channel's bit in ``CHANNEL_LOST`` and raises
+``IRQ_STATUS.CHANNEL_LOST``. Both are raised when the update is handed on,
+and both bits are set on the same handshake.
+
 Acquisition search rules
 ------------------------
 
@@ -1317,6 +1615,157 @@ answers SLVERR while the TLP is not connected.
    * - 7
      - reserved
      -
+
+Lock estimators and channel controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers are common to all channels. The first two hold the lock
+estimator settings (``cg_lock_cfg_t``), and the lock estimators use the
+values in force when they process a dump. Writes answer SLVERR and change
+nothing when ``cn0_dumps`` is 0 or ``REACQ_LEN`` is above 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x400``
+     - ``LOCK_CFG``
+     - RW
+     - [7:0] ``cn0_dumps``, dumps per C/N0 value, reset 20; [11:8]
+       ``pli_shift``, reset 4; [23:16] ``cn0_thresh`` in dB-Hz, reset 30
+   * - ``0x404``
+     - ``PLI_THRESH``
+     - RW
+     - [15:0] ``pli_thresh``, signed Q15, reset ``0x6666`` (0.8)
+   * - ``0x408``
+     - ``PULL_CFG``
+     - RW
+     - [7:0] ``PULL_QUAL``, reset 50; [31:16] ``PULL_TIMEOUT``, reset 2000
+   * - ``0x40C``
+     - ``OVERLAY_CFG``
+     - RW
+     - [7:0] ``OVL_CONFIRM``, reset 8; [12:8] ``OVL_ERRORS``, reset 2
+   * - ``0x410``
+     - ``TRACK_CFG``
+     - RW
+     - [7:0] ``LOSS_COUNT``, reset 20; [15:8] ``BUMP_THRESH``, reset 8
+   * - ``0x414``
+     - ``REACQ_CFG``
+     - RW
+     - [3:0] ``REACQ_LEN``, 0 to 8, reset 4; [15:8] ``REACQ_DWELL``, reset
+       50
+   * - ``0x420``
+     - ``STATE_CHANGE_LO``
+     - W1C
+     - bit ``c``: channel ``c`` (0 to 31) changed state
+   * - ``0x424``
+     - ``STATE_CHANGE_HI``
+     - W1C
+     - [7:0]: channels 32 to 39 changed state
+   * - ``0x428``
+     - ``CHANNEL_LOST_LO``
+     - W1C
+     - bit ``c``: channel ``c`` (0 to 31) was declared lost
+   * - ``0x42C``
+     - ``CHANNEL_LOST_HI``
+     - W1C
+     - [7:0]: channels 32 to 39 were declared lost
+   * - ``0x440 + 4 p``
+     - ``REACQ_PAT``
+     - RW
+     - entry ``p`` (0 to 7): [7:0] ``step[p]``, code step in 1/64 chip;
+       [31:8] ``offset[p]``, signed carrier word offset; reset 0
+
+The carrier offset is in the unit of the carrier word, 2^-32 cycle per
+sample (about 0.0095 Hz). A status bit that is set in the same cycle as a
+write clears it stays set. The sticky words feed ``IRQ_STATUS`` only
+through their events, so clearing them does not clear ``IRQ_STATUS``.
+
+Channel loop registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a block at ``0x40000 + 0x1000 * e + 0x100 * s``. A write
+to ``CTRL_CFG`` with ``TRACK_MS`` outside 1 to 20 answers SLVERR and
+changes nothing. ``TRACK_MS`` must be a multiple of the channel's
+``code_ms``, otherwise the dumps in lock lose the code epoch. The read-only
+registers show the controller state of `Channel controller`_ and are
+cleared by a core reset and by a processed restart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``CTRL_CFG``
+     - RW
+     - [4:0] ``TRACK_MS``, track dump period in ms, reset 4; [8]
+       ``OVERLAY_SEARCH``, 1 searches the overlay rotation, 0 confirms the
+       handoff's index, reset 0
+   * - ``0x10``
+     - ``CTRL_STATE``
+     - RO
+     - [3:0] ``last_state``
+   * - ``0x14``
+     - ``LOCK_STATUS``
+     - RO
+     - of the channel's last result: [1:0] ``lock``, [15:8] ``cn0``,
+       [31:16] ``pli``
+   * - ``0x18``
+     - ``CTRL_COUNTS``
+     - RO
+     - [15:0] ``pull_count``, [23:16] ``qual``, [31:24] ``loss``
+   * - ``0x1C``
+     - ``BUMP_STATUS``
+     - RO
+     - [7:0] ``early``, [15:8] ``late``, [23:16] ``EARLY_JUMPS``, [31:24]
+       ``LATE_JUMPS``
+   * - ``0x20``
+     - ``OVERLAY_STATUS``
+     - RO
+     - last decision: [4:0] rotation, [5] inverted, [7:6] outcome (0 none,
+       1 success, 2 failure), [15:8] errors, [23:16] ``n``
+   * - ``0x24``
+     - ``OVERLAY_COLLECT``
+     - RO
+     - [7:0] ``ovl_count``, [15:8] ``ovl_agree``
+   * - ``0x28``
+     - ``OVERLAY_SIGNS``
+     - RO
+     - ``ovl_signs``
+   * - ``0x2C``
+     - ``OVERLAY_BITS``
+     - RO
+     - ``ovl_bits``
+   * - ``0x30``
+     - ``REACQ_STATUS``
+     - RO
+     - [3:0] ``next_entry``, [15:8] ``dwell``
+   * - ``0x34``
+     - ``STATE_ENTRIES``
+     - RO
+     - [7:0] ``LOCK_ENTRIES``, [15:8] ``REACQ_ENTRIES``, [23:16]
+       ``OVL_FAILS``, [31:24] ``RECOVERIES``
+   * - ``0x38``
+     - ``GOOD_CARR``
+     - RO
+     - ``good_carr``
+   * - ``0x3C``
+     - ``GOOD_CODE``
+     - RO
+     - ``good_code``
+
+The jump and entry counts saturate at 255. ``LOCK_STATUS`` is written by
+every result and is cleared only by a core reset. A register access to a
+channel may be ordered before or after a result of that channel that is
+processed at the same time, and software must not rely on the order. The
+settings in force when the controller processes a result are those written
+before it takes the result.
 
 Code memory
 ~~~~~~~~~~~
