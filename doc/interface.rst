@@ -990,10 +990,9 @@ before anything else is done with it.
      - ``STATE_ENTRIES``, jump counts and the last overlay decision
 
 A state change clears ``qual``, ``loss``, ``early``, ``late`` and the four
-overlay fields. ``pull_count`` is also cleared on entry to lock and to
-reacquisition and on the move from reacquisition to pull-in, but not
-between pull-in and overlay sync, so the pull-in time limit covers failed
-overlay attempts. ``next_entry`` is cleared on entry to lock.
+overlay fields. It also clears ``pull_count``, except between pull-in and
+overlay sync, so the pull-in time limit covers failed overlay attempts.
+``next_entry`` is cleared on entry to lock.
 
 Every processed result is handled in this order:
 
@@ -1763,9 +1762,9 @@ cleared by a core reset and by a processed restart.
 The jump and entry counts saturate at 255. ``LOCK_STATUS`` is written by
 every result and is cleared only by a core reset. A register access to a
 channel may be ordered before or after a result of that channel that is
-processed at the same time, and software must not rely on the order. The
-settings in force when the controller processes a result are those written
-before it takes the result.
+processed at the same time, and software must not rely on the order. A
+settings write that lands while the controller processes a result may act
+on that result or only on the next one.
 
 Code memory
 ~~~~~~~~~~~

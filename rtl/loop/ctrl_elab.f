@@ -1,0 +1,2 @@
+rtl/pkg/cg_pkg.sv
+-f rtl/loop/loop.f
