@@ -102,7 +102,7 @@ Top-level ports
      - out
      - 1
      - core
-     - pulse per second (low until the timebase drives it)
+     - pulse per second, see `PPS output`_
    * - ``event_in``
      - in
      - 2
@@ -138,8 +138,9 @@ Top-level ports
 
 The bus structs and every record below are defined in the package
 ``cg_pkg``. The memory master issues no reads and has no AR or R channel.
-Until the record writer is built the master keeps ``awvalid`` and
-``wvalid`` low, and ``bready`` is high once the core has left reset.
+The master writes the record rings described in `Record rings`_, with the
+bursts given in `Bursts`_. It keeps ``bready`` high from one cycle after the
+core leaves reset.
 
 Sample path
 -----------
@@ -718,7 +719,8 @@ latches have two banks. An epoch fills a free bank for all 40 channels at
 once and marks it full. An epoch that finds both banks full is dropped
 whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
 the oldest full bank through the ``MEAS_*`` registers and frees it with
-``MEAS_RELEASE``.
+``MEAS_RELEASE``. With measurement records enabled the record writer reads
+and frees the banks instead, as `Measurement records`_ describes.
 
 Tracking-loop processor
 -----------------------
@@ -903,6 +905,326 @@ through a partial-sum buffer, and the engine keeps the code spectra of every
 block of the search. A search whose blocks do not fit the snapshot is
 refused when it is started.
 
+PPS output
+----------
+
+``pps_out`` rises on a sample that you set, delayed by a phase of whole
+core cycles (2.44 ns each), and stays high for a set number of core cycles.
+While ``PPS_CTRL.enable`` is set, the strobe whose index equals
+``PPS_NEXT`` starts a pulse, and ``PPS_NEXT`` then advances by
+``PPS_PERIOD``. With a period of 0 the enable clears after that strobe.
+
+If the strobe of the pulse's sample is on the strobe observation point in
+core cycle ``s``, ``pps_out`` is high from cycle ``s + 1 + phase`` for
+``PPS_WIDTH`` cycles. At the 10:1 clock ratio a phase of 0 to 9 places the
+edge on each core cycle of the sample. A pulse that starts while the output
+is still high keeps it high for ``PPS_WIDTH`` cycles from the new start. A
+second start while the phase delay of the first still runs replaces the
+first. Clearing the enable stops further pulses, and a pulse already
+started completes. For a pulse per second at 40.92 Msps you set
+``PPS_PERIOD`` to 40,920,000.
+
+Event marks
+-----------
+
+Each input ``event_in[k]`` passes two synchronizer flops in the core. While
+``EVENT_CTRL`` bit ``k`` is set, every rising edge that the synchronizer
+shows is a mark. The mark is time-stamped with the core cycle in which
+``event_in`` rose, which is two cycles before the synchronizer shows it, so
+the timebase subtracts this fixed delay. A change inside the setup and hold
+window of a clock edge can be stamped one cycle late. An input must stay
+high and low for at least two core cycles each to give one mark per rising
+edge.
+
+The stamp is the pair (``n``, ``p``). ``n`` is the index of the last strobe
+that was on the strobe observation point in or before the mark's cycle, and
+``p`` is the number of core cycles from that strobe's cycle to the mark's
+cycle, which saturates at 15. A mark in the cycle of a strobe therefore has
+``p`` = 0 and the strobe's index. Before the first strobe after a core
+reset, ``n`` is 0 and ``p`` is 15.
+
+Each mark increments the 16-bit mark count of its input, which wraps, and
+replaces the input's stamp in the ``EVENTk_*`` registers. It raises
+``EVENT_MARK`` and, with event records enabled, offers an event record to
+ring 0. Both inputs can mark on the same cycle, and each is stamped. You
+read a stamp with ``EVENTk_SAMPLE_LO`` first: that read captures the high
+half, the cycle and the count of the same mark, so the three reads form one
+stamp even if a new mark arrives between them.
+
+Record rings
+------------
+
+The record writer copies records into two rings in memory through the AXI4
+write master. Ring 0 takes measurement, event and acquisition records, and
+ring 1 takes dump records. A ring is a region of ``SIZE`` units of 64 bytes
+that starts at ``BASE``, which is 64-byte aligned, and unit ``u`` lies at
+``BASE + 64 u``. Addresses wrap modulo 2^40.
+
+The writer owns ``WRITE``, the unit at which the next record will start,
+and the host owns ``READ``, the first unit it has not yet consumed. Both run
+from 0 to ``SIZE - 1`` and wrap to 0. The ring holds
+``fill = (WRITE - READ) mod SIZE`` units, and at most ``SIZE - 1`` units are
+ever in use, so ``WRITE == READ`` means empty. You read records from
+``READ`` up to ``WRITE`` and then write ``READ`` past them. Every record is
+a whole number of units and starts with its header, and a record can wrap,
+so its units after ``SIZE - 1`` continue at unit 0.
+
+Writing a record
+~~~~~~~~~~~~~~~~
+
+The writer takes one record at a time and first checks its ring. The record
+is dropped when the ring is disabled, or when its length is larger than
+``SIZE - 1 - used``, where ``used = (next - READ) mod SIZE`` and ``next`` is
+the unit after the last record reserved. ``used`` therefore counts records
+still in flight as well as written ones. A dropped record increments
+``RINGn_DROPS``, raises ``RECORD_DROP`` and writes nothing. Otherwise the
+writer reserves the record's units and writes them with the bursts below.
+
+``WRITE`` moves past a record, by its length modulo ``SIZE``, within two
+core cycles after the last B response of the record, and only if every B
+response of the record was OKAY. ``RINGn_WRITTEN`` is raised at the same
+time, and ``RINGn_THRESHOLD`` as well when ``THRESHOLD`` is not 0 and the
+fill after the move is at least ``THRESHOLD``. Records of one ring complete
+in the order they were reserved, so ``WRITE`` only ever passes whole,
+written records.
+
+Each ring counts the records offered to it in a 16-bit sequence number,
+which is 0 after a core reset and wraps. A record takes the next number
+whether it is written or dropped, and the header carries it, so a gap in the
+numbers of a ring shows the records it dropped.
+
+A ``READ`` write is used by the checks from at most four core cycles after
+its response. A ``READ`` that has not been moved past a record only makes
+the check stricter, so software that only moves ``READ`` forward over read
+records never loses one.
+
+Bursts
+~~~~~~
+
+Every burst is INCR with ``awsize`` 3 (8 bytes), ``awid`` 0, ``awcache``
+0b0010, ``awprot`` 0b000 and every ``wstrb`` bit set. A burst covers one
+unit (``awlen`` 7) or two units (``awlen`` 15). From unit ``u`` of a record
+with ``r`` units left, the burst covers two units when ``r`` is at least 2,
+``u`` is not ``SIZE - 1`` and address bits [11:6] of unit ``u`` are not all
+ones. Otherwise it covers one unit. No burst therefore crosses a 4 KB
+boundary or the ring end.
+
+The beats of a record are sent in address order and records follow each
+other on the W channel without interleaving. The beats of a burst are never
+presented before the cycle after its AW handshake, and AW can run ahead of
+W by several bursts. At most eight bursts are outstanding, counted from
+their AW handshake to their B response. The writer uses one ID, so the
+responses return in order. ``wlast`` is set on the last beat of every
+burst and only there.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A B response other than OKAY (SLVERR, DECERR, and EXOKAY as well) stops the
+ring of its record. ``RINGn_CTRL.enable`` clears, ``RINGn_STATUS.error``
+sets and ``RING_ERROR`` is raised, all within two core cycles of the
+response.
+Neither the record that contains the failing burst nor any later record of
+that ring moves ``WRITE``, and new records for the ring are dropped and
+counted. Bursts that are already reserved still go out and complete, as AXI
+requires. The other ring carries on.
+
+The units of a failed record may hold part of its data. Because ``WRITE``
+has not passed them, you never read them as a record. To restart the ring
+you wait until ``RINGn_STATUS.busy`` reads 0 and write 1 to
+``RINGn_CTRL.enable``, which clears the error. Writing then resumes at
+``WRITE``.
+
+Record order
+~~~~~~~~~~~~
+
+Records of one source are written in the order the source produced them:
+measurement records in epoch order, dump records in the order of the dump
+stream and event records of one input in mark order. The order between
+sources, and between the two rings, is free, and software must not rely on
+it.
+
+Measurement records
+~~~~~~~~~~~~~~~~~~~
+
+While ``REC_CTRL.meas`` is set, the writer owns the measurement banks. When
+a bank becomes readable (``MEAS_STATUS`` shows it full, 32 core cycles after
+its epoch), the writer offers one measurement record for the epoch to ring
+0, and when the record is reserved it reads the 40 latches of the bank into
+it. It then frees the bank itself, as ``MEAS_RELEASE`` would, after the last
+latch has been read, or at once when the record is dropped. The bank is
+therefore free before the record's B responses return, and a record is
+never mixed from two epochs. Banks are taken oldest first, so the records
+follow the epochs. Which epochs find both banks full, and are dropped and
+counted in ``EPOCH_DROPS``, depends on the speed of the memory. Every record
+names its epoch sample, so you can tell which epochs are missing.
+
+While the writer owns the banks, a ``MEAS_RELEASE`` write answers SLVERR
+and changes nothing. The writer owns them while ``REC_CTRL.meas`` is set and
+until it has freed the bank it started, which ``REC_STATUS.meas_busy``
+shows. You can still read the ``MEAS_*`` registers, which show the oldest
+readable bank, but the writer can free that bank between two of your reads.
+A host read of a ``MEAS_*`` channel register that meets a read of the
+writer in the same engine waits one cycle, and both see the same bank.
+
+Setting ``REC_CTRL.meas`` while a bank is readable hands that bank to the
+writer. Clearing it lets the writer finish the bank it has started, and
+later banks wait for ``MEAS_RELEASE`` as without records.
+
+Dump records
+~~~~~~~~~~~~
+
+Every dump that passes the dump stream observation point (valid and ready
+high in one cycle) for a channel whose bit is set in ``DUMP_REC`` is copied
+into the writer's dump FIFO, which holds four records. The copy never
+stalls the dump stream. A dump that finds the FIFO full is lost, increments
+the dump count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``. Records leave
+the FIFO in order and are offered to ring 1. A ``DUMP_REC`` write applies to
+every dump that passes after its B response.
+
+Event records
+~~~~~~~~~~~~~
+
+While ``REC_CTRL.event`` is set, every mark gives an event record for ring
+0. The writer holds one waiting mark per input. A mark that arrives while
+the previous mark of its input is still waiting is lost as a record: it
+increments the event count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``,
+and its ``EVENTk_*`` registers and ``EVENT_MARK`` are still updated. A
+waiting mark, and a dump in the FIFO, are written even if their enable is
+cleared in the meantime.
+
+Record formats
+~~~~~~~~~~~~~~
+
+Byte ``k`` of a beat is ``wdata[8k+7:8k]`` and lies at the beat address plus
+``k``. Multi-byte fields are little-endian and reserved bytes are 0. Every
+record starts with the same eight bytes.
+
+.. list-table:: Header
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0
+     - kind: 1 measurement, 2 dump, 3 event, 4 acquisition
+   * - 1
+     - length in units
+   * - 2 to 3
+     - sequence number in the ring
+   * - 4 to 7
+     - given by the kind
+
+The acquisition record (kind 4) goes to ring 0 and is reserved for the
+acquisition engine, which gives its layout.
+
+.. list-table:: Measurement record, kind 1, 16 units
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - number of channels, 40
+   * - 8 to 15
+     - epoch sample
+   * - ``16 + 24 c``
+     - channel ``c`` (0 to 39), 24 bytes, as below
+   * - 976 to 1,023
+     - reserved
+
+.. list-table:: Channel entry of a measurement record
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0 to 3
+     - ``code_frac``
+   * - 4 to 7
+     - ``period_count``
+   * - 8 to 11
+     - ``carr_phase``
+   * - 12 to 15
+     - ``carr_cycles``
+   * - 16 to 17
+     - [13:0] ``chip``
+   * - 18
+     - ``cn0``
+   * - 19
+     - [3:0] ``state``, [5:4] ``lock``, [7] ``active``
+   * - 20 to 23
+     - reserved
+
+.. list-table:: Dump record, kind 2, 2 units
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - ``channel``
+   * - 5
+     - [4:0] ``dump_ms``, [5] ``overlay_wipe``, [6] ``saturated``,
+       [7] ``restart``
+   * - 6
+     - [3:0] ``cmd_seq``, [7:4] ``ms_in_code``
+   * - 7
+     - [3:0] ``state``, [4] ``overlay_bit``
+   * - 8 to 15
+     - ``sample``
+   * - 16 to 19
+     - ``period_count``
+   * - 20 to 21
+     - [10:0] ``overlay_index``
+   * - 24 to 27
+     - ``carr_freq``
+   * - 28 to 31
+     - ``code_freq``
+   * - 32
+     - [1:0] ``pilot_sel``, [2] ``b6_blank``, [3] ``b6_invert``,
+       [7:4] ``code_ms``
+   * - 33
+     - ``tlp_mode``
+   * - 34
+     - [0] ``coef_bank``
+   * - 36 to 39
+     - ``rho``, then ``beta``, 16 bits each
+   * - ``40 + 8 t``
+     - tap ``t`` in dump-record order (VE to data prompt): ``i`` then
+       ``q``, each sign-extended to 32 bits
+   * - 112 to 127
+     - reserved
+
+All fields come from the dump record of the dump stream.
+
+.. list-table:: Event record, kind 3, 1 unit
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - input ``k``
+   * - 5
+     - cycle ``p``
+   * - 6 to 7
+     - mark count of the input, this mark included
+   * - 8 to 15
+     - sample ``n``
+   * - 16 to 63
+     - reserved
+
+Reset of the memory port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_core_n`` is the ARESETn of the memory port. A core reset abandons any
+burst in flight. While the core is in reset ``awvalid``, ``wvalid`` and
+``bready`` are low, and the writer forgets its outstanding bursts. Every
+ring register returns to its reset value, so both rings are disabled with
+their pointers at 0, the dump FIFO is empty and waiting marks are lost. The
+interconnect and the memory on the port must be reset with the core, so
+that no beat or response is owed after the reset, because AXI has no way to
+abandon a burst. Units written in part before the reset are not covered by
+a record. After the reset the writer issues nothing until you enable a
+ring, and it takes a response in the first cycle after reset only for a
+burst it has issued since.
+
 Register map
 ------------
 
@@ -1081,6 +1403,7 @@ Timebase and measurements
      - ``MEAS_RELEASE``
      - WO
      - any write frees the oldest full bank; SLVERR when no bank is full
+       or while the record writer owns the banks
    * - ``0x120``
      - ``MEAS_SAMPLE_LO``
      - RO
@@ -1093,6 +1416,44 @@ Timebase and measurements
      - ``EPOCH_DROPS``
      - RO
      - dropped epochs, saturating
+   * - ``0x12C``
+     - ``PPS_CTRL``
+     - RW
+     - [0] enable, [7:4] phase in core cycles
+   * - ``0x130``
+     - ``PPS_NEXT_LO``
+     - RW
+     - sample index of the next pulse [31:0]
+   * - ``0x134``
+     - ``PPS_NEXT_HI``
+     - RW
+     - sample index of the next pulse [63:32]
+   * - ``0x138``
+     - ``PPS_PERIOD``
+     - RW
+     - samples between pulses; 0 gives a single pulse
+   * - ``0x13C``
+     - ``PPS_WIDTH``
+     - RW
+     - pulse width in core cycles; 0 acts as 1
+   * - ``0x140``
+     - ``EVENT_CTRL``
+     - RW
+     - [0] input 0 enable, [1] input 1 enable
+   * - ``0x144``, ``0x150``
+     - ``EVENT0_SAMPLE_LO``, ``EVENT1_SAMPLE_LO``
+     - RO
+     - sample ``n`` of the latest mark of the input [31:0]; the read also
+       captures the mark's ``SAMPLE_HI`` and ``INFO``
+   * - ``0x148``, ``0x154``
+     - ``EVENT0_SAMPLE_HI``, ``EVENT1_SAMPLE_HI``
+     - RO
+     - sample ``n`` [63:32] as captured by the last ``SAMPLE_LO`` read
+   * - ``0x14C``, ``0x158``
+     - ``EVENT0_INFO``, ``EVENT1_INFO``
+     - RO
+     - as captured by the last ``SAMPLE_LO`` read: [3:0] cycle ``p``,
+       [31:16] mark count of the input
 
 While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
 ``EPOCH_NEXT`` carries the epoch flag, and ``EPOCH_NEXT`` then advances by
@@ -1105,6 +1466,11 @@ full, although it already counts as full for the next epoch. A dropped epoch rai
 on its strobe, and ``EPOCH_NEXT`` still advances.
 ``MEAS_SAMPLE_*`` read 0 and ``MEAS_*`` channel registers answer SLVERR when
 no bank is full.
+
+The PPS and event-mark registers and their reset values of 0 are described
+in `PPS output`_ and `Event marks`_. Like the epoch registers, they are
+written between two strobes, so a ``PPS_NEXT`` write is compared with every
+strobe after its response.
 
 Front end
 ~~~~~~~~~
@@ -1131,6 +1497,107 @@ Front end
 
 A ``FE_GAIN`` write reaches ``agc_gain`` within eight ``clk_adc`` cycles.
 A write made while the previous value is still crossing is sent after it.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring ``n`` (0 or 1) has the registers below at offset ``0x300 + 0x40 n``
+plus the offset in the table. Pointers, sizes and thresholds count 64-byte
+units. All of them reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``RINGn_BASE_LO``
+     - RW
+     - [31:6] base address [31:6]; [5:0] read 0
+   * - ``0x04``
+     - ``RINGn_BASE_HI``
+     - RW
+     - [7:0] base address [39:32]
+   * - ``0x08``
+     - ``RINGn_SIZE``
+     - RW
+     - [19:0] ring size, 2 to 1,048,575
+   * - ``0x0C``
+     - ``RINGn_WRITE``
+     - RO
+     - [19:0] write pointer
+   * - ``0x10``
+     - ``RINGn_READ``
+     - RW
+     - [19:0] read pointer
+   * - ``0x14``
+     - ``RINGn_THRESHOLD``
+     - RW
+     - [19:0] fill that raises ``RINGn_THRESHOLD``; 0 disables it
+   * - ``0x18``
+     - ``RINGn_CTRL``
+     - RW
+     - [0] enable
+   * - ``0x1C``
+     - ``RINGn_STATUS``
+     - RO
+     - [0] error, [1] busy
+   * - ``0x20``
+     - ``RINGn_DROPS``
+     - RW
+     - records dropped by the ring, saturating; any write clears it
+
+A ring is busy while it has a reserved record whose last B response has not
+returned. A write to ``BASE_LO``, ``BASE_HI`` or ``SIZE`` answers SLVERR and
+changes nothing while the ring is enabled or busy, and an accepted one also
+sets ``WRITE`` and ``READ`` to 0. A ``SIZE`` outside 2 to 1,048,575 and a
+``READ`` not below ``SIZE`` answer SLVERR and change nothing. A ring whose
+size is smaller than a record's length plus one drops every such record.
+
+Writing 1 to ``CTRL.enable`` of a disabled ring answers SLVERR while the
+ring is busy or its ``SIZE`` is 0. Otherwise it enables the ring, clears
+``STATUS.error`` and resumes at ``WRITE``. Writing 1 to an enabled ring
+changes nothing. Writing 0 disables the ring, records already reserved still
+complete and move ``WRITE``, and later records are dropped. An error
+response in the same cycle as a ``CTRL`` write wins, so the ring ends
+disabled.
+
+The common registers of the block follow the rings. They also reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x380``
+     - ``REC_CTRL``
+     - RW
+     - [0] ``meas`` measurement records, [1] ``event`` event records
+   * - ``0x384``
+     - ``DUMP_REC_LO``
+     - RW
+     - bit ``c`` enables dump records of channel ``c``, channels 0 to 31
+   * - ``0x388``
+     - ``DUMP_REC_HI``
+     - RW
+     - bit ``c - 32`` for channels 32 to 39, [7:0]
+   * - ``0x38C``
+     - ``SOURCE_DROPS``
+     - RW
+     - [15:0] dumps lost at the full dump FIFO, [31:16] marks lost while
+       the previous mark of the input waited, each saturating; any write
+       clears both
+   * - ``0x390``
+     - ``REC_STATUS``
+     - RO
+     - [0] ``meas_busy``: the writer owns a measurement bank
+
+A drop counted in the same cycle as the write that clears its counter is
+counted after the clear, so the counter then reads 1.
 
 Channel
 ~~~~~~~
