@@ -21,9 +21,11 @@ build_jobs=$(( jobs > 3 ? jobs / 3 : 1 ))
   > "$logs/build_tb.txt" 2>&1; echo $? > "$logs/build_tb.rc") &
 (make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb "$root/$build/tlp_tb/tlp_model_selftest" \
   > "$logs/build_tlp_tb.txt" 2>&1; echo $? > "$logs/build_tlp_tb.rc") &
+(make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb \
+  > "$logs/build_ctrl_tb.txt" 2>&1; echo $? > "$logs/build_ctrl_tb.rc") &
 wait
 status=0
-for suite in model engine_tb tb tlp_tb; do
+for suite in model engine_tb tb tlp_tb ctrl_tb; do
   if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
     echo "test: FAIL build of $suite"
     tail -30 "$logs/build_$suite.txt"
@@ -42,6 +44,7 @@ echo "tlp_model selftest" >> "$logs/tests.txt"
 "$build/tlp_tb/Vtb_tlp" --list | awk '{print "tlp_tb " $1}' >> "$logs/tests.txt"
 "$build/engine_tb/Vtb_engine" --list | awk '{print "engine_tb " $1}' >> "$logs/tests.txt"
 "$build/tb/cg_tb" --list | awk '{print "tb " $1}' >> "$logs/tests.txt"
+echo "ctrl_tb smoke" >> "$logs/tests.txt"
 total=$(wc -l < "$logs/tests.txt")
 echo "test: running $total tests on $jobs jobs"
 
@@ -54,6 +57,7 @@ run_one() {
     tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 > "$log" 2>&1 ;;
   esac
   local rc=$?
   if [ $rc -eq 0 ] && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then

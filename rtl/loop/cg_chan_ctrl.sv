@@ -163,6 +163,11 @@ module cg_chan_ctrl
     end
   end
 
+  // Count up to the largest value
+  function automatic logic [CountWidth-1:0] count_up(input logic [CountWidth-1:0] value);
+    return value + CountWidth'(value != '1);
+  endfunction
+
   // Prepare the counters, the overlay collection and the words
   always_comb begin
     logic [StateWidth-1:0] state;
@@ -194,12 +199,11 @@ module cg_chan_ctrl
     prep.base.lock_status.pli = in_q.pli;
 
     // Step the counters
-    prep.pull_next = prep.base.counters.pull_count + PullWidth'(prep.base.counters.pull_count != '1);
-    prep.qual_next = both_locks ?
-        prep.base.counters.qual + CountWidth'(prep.base.counters.qual != '1) : '0;
-    prep.loss_next = both_locks ?
-        '0 : prep.base.counters.loss + CountWidth'(prep.base.counters.loss != '1);
-    prep.dwell_next = prep.base.progress.dwell + CountWidth'(prep.base.progress.dwell != '1);
+    prep.pull_next = prep.base.counters.pull_count +
+        PullWidth'(prep.base.counters.pull_count != '1);
+    prep.qual_next = both_locks ? count_up(prep.base.counters.qual) : '0;
+    prep.loss_next = both_locks ? '0 : count_up(prep.base.counters.loss);
+    prep.dwell_next = count_up(prep.base.progress.dwell);
 
     prep.pull_ready = prep.qual_next >= ctrl_cfg.pull_qual &&
         in_q.tlp.info.ms_in_code == in_q.tlp.info.code_ms - 1'b1;
@@ -289,10 +293,10 @@ module cg_chan_ctrl
     bump.early = early == '0 ? '0 : early - 1'b1;
     bump.late = late == '0 ? '0 : late - 1'b1;
     if (early_wins_q) begin
-      bump.early = early + CountWidth'(early != '1);
+      bump.early = count_up(early);
     end
     if (late_wins_q) begin
-      bump.late = late + CountWidth'(late != '1);
+      bump.late = count_up(late);
     end
     bump.jump_early = prep_q.bump_thresh != '0 && bump.early >= prep_q.bump_thresh;
     bump.jump_late = prep_q.bump_thresh != '0 && bump.late >= prep_q.bump_thresh &&
@@ -320,9 +324,6 @@ module cg_chan_ctrl
   );
 
   // Apply the rules of the channel's state
-  function automatic logic [CountWidth-1:0] bump_count(input logic [CountWidth-1:0] value);
-    return value + CountWidth'(value != '1);
-  endfunction
 
   always_comb begin
     logic enter_reacq;
@@ -359,7 +360,7 @@ module cg_chan_ctrl
             if (winner.errors <= CountWidth'(prep_q.ovl_errors)) begin
               next_state = CH_LOCK;
               next_record.progress.decision.outcome = OUTCOME_SUCCESS;
-              next_record.progress.lock_entries = bump_count(prep_q.base.progress.lock_entries);
+              next_record.progress.lock_entries = count_up(prep_q.base.progress.lock_entries);
               next_update.overlay_step = OverlayIndexWidth'(winner.rotation);
               if (winner.inverted) begin
                 next_update.carr_step = prep_q.base_update.carr_step ^ HalfCycle;
@@ -367,7 +368,7 @@ module cg_chan_ctrl
             end else begin
               next_state = CH_PULL_IN;
               next_record.progress.decision.outcome = OUTCOME_FAILURE;
-              next_record.progress.ovl_fails = bump_count(prep_q.base.progress.ovl_fails);
+              next_record.progress.ovl_fails = count_up(prep_q.base.progress.ovl_fails);
             end
           end
         end
@@ -384,12 +385,12 @@ module cg_chan_ctrl
             next_update.code_step = in_q.tlp.info.off_ve;
             next_record.counters.early = '0;
             next_record.counters.late = '0;
-            next_record.progress.early_jumps = bump_count(prep_q.base.progress.early_jumps);
+            next_record.progress.early_jumps = count_up(prep_q.base.progress.early_jumps);
           end else if (bump_q.jump_late) begin
             next_update.code_step = in_q.tlp.info.off_vl;
             next_record.counters.early = '0;
             next_record.counters.late = '0;
-            next_record.progress.late_jumps = bump_count(prep_q.base.progress.late_jumps);
+            next_record.progress.late_jumps = count_up(prep_q.base.progress.late_jumps);
           end
         end
       end
@@ -397,7 +398,7 @@ module cg_chan_ctrl
       CH_REACQ: begin
         if (prep_q.recovered) begin
           next_state = CH_PULL_IN;
-          next_record.progress.recoveries = bump_count(prep_q.base.progress.recoveries);
+          next_record.progress.recoveries = count_up(prep_q.base.progress.recoveries);
         end else begin
           next_record.progress.dwell = prep_q.dwell_next;
           if (prep_q.entry_due) begin
@@ -415,7 +416,7 @@ module cg_chan_ctrl
 
     // Enter reacquisition and start a pattern entry
     if (enter_reacq) begin
-      next_record.progress.reacq_entries = bump_count(prep_q.base.progress.reacq_entries);
+      next_record.progress.reacq_entries = count_up(prep_q.base.progress.reacq_entries);
       start_entry = 1'b1;
     end
     if (start_entry) begin
