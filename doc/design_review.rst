@@ -70,7 +70,9 @@ the known issues of the README.
      - high
      - The dump carries the frequency words in force, which seed the loop
        integrators, and a restart flag clears the rest of the loop state.
-     - the dump fields: every top-level test; the loop side is planned
+     - the dump fields: every top-level test; the loop side is planned;
+       the controller's restart clear and its capture of the seeded words
+       as the reacquisition words: smoke bench ``ctrl_tb/smoke``
    * - R7
      - Acquisition summed coherently across a code epoch cancels the peak.
      - high
@@ -82,8 +84,10 @@ the known issues of the README.
      - high
      - Overlay match against inverted rotations and a half-cycle carrier
        step in the update.
-     - the carrier step path: engine test ``update_basic``; the controller
-       side is planned
+     - the carrier step path: engine test ``update_basic``; the inverted
+       rotation match, the overlay step and the half-cycle step in the
+       update: smoke bench ``ctrl_tb/smoke``; the pull-in run seeded at half
+       a cycle is planned for the top level
    * - R9
      - A data prompt after a two-chip back step needs a dropped word, and an
        edge tap at an overlay word boundary or at the overlay wrap needs a

@@ -92,6 +92,17 @@ Dump arbiter
 ``cg_dump_arb``: four input streams of ``cg_dump_t`` with valid and ready,
 one output stream. It grants round-robin and keeps the order of each input.
 
+Channel controller
+~~~~~~~~~~~~~~~~~~
+
+``cg_chan_ctrl``: ``lock_i``, ``lock_valid_i``, ``lock_ready_o``
+(``cg_lock_result_t`` from the lock estimators); ``update_o``,
+``update_valid_o``, ``update_ready_i`` (``cg_update_t``, routed to engine
+``channel / 10``); ``reg_req_i``, ``reg_rsp_o`` (blocks ``0x00400`` and
+``0x40000``); ``lock_cfg_o`` (``cg_lock_cfg_t`` to the lock estimators);
+``state_change_evt_o`` and ``lost_evt_o`` (event pulses). The unit
+document of the channel controller gives its pass and storage.
+
 Host interface
 ~~~~~~~~~~~~~~
 

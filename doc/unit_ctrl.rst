@@ -1,0 +1,161 @@
+Channel controller
+==================
+
+``cg_chan_ctrl`` applies the state rules of the interface specification to
+every lock estimator result and turns it into at most one loop update. It
+handles one result at a time in a fixed pass of five stages. The channel's
+record is read from flop arrays when the result is taken and written back
+in the last stage, so the next result, which can belong to the same
+channel, always sees the record that the previous one wrote and no
+forwarding is needed. A pass takes six cycles from the take to a valid
+update, and the next result can be taken one cycle after the update is
+handed on, so the controller accepts a result every seven cycles against
+the 64 of the budget. Results without an update are taken every six cycles.
+The stream is stalled only by backpressure on the update output.
+
+The unit has three modules: ``cg_chan_ctrl`` (pass, records and update),
+``cg_ctrl_overlay`` (rotation matcher) and ``cg_ctrl_regs`` (register
+blocks ``0x00400`` and ``0x40000``). Their types are in ``cg_ctrl_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - core clock and active-low asynchronous reset
+   * - ``lock_i``, ``lock_valid_i``, ``lock_ready_o``
+     - in, in, out
+     - ``lock_t`` (``cg_lock_result_t``)
+     - results from the lock estimators in dump order
+   * - ``update_o``, ``update_valid_o``, ``update_ready_i``
+     - out, out, in
+     - ``update_t`` (``cg_update_t``)
+     - loop updates in the order of the results, held stable until ready
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register bus of blocks ``0x00400`` and ``0x40000``
+   * - ``lock_cfg_o``
+     - out
+     - ``cg_lock_cfg_t``
+     - lock estimator settings, straight from their registers
+   * - ``state_change_evt_o``, ``lost_evt_o``
+     - out
+     - ``logic``
+     - one-cycle pulses for ``IRQ_STATUS`` bits 7 and 8, raised in the
+       cycle an update is handed on
+
+``lock_ready_o`` is low while ``rst_n`` is low and in the first cycle after
+it rises. It is high when no pass is running and the update register is
+empty, and it does not depend on ``lock_valid_i`` or ``update_ready_i`` in
+the same cycle.
+
+Pass
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - take
+     - ``lock_i`` into ``in_q``, the channel's record and ``CTRL_CFG``
+       into registers
+   * - 1
+     - restart clear and good-word capture, saturating counter steps, the
+       threshold comparisons, overlay sign and bit insertion, the pattern
+       look-up with ``good_carr + offset``, the apply sample, six 16 x 16
+       squares of the edge and prompt rails
+   * - 2
+     - tap powers (three 32-bit adds); the overlay matcher takes its inputs
+       and doubles the collected bits
+   * - 3
+     - power comparisons; the matcher counts the agreements of the 32
+       rotations
+   * - 4
+     - bump-jump counters and jump decision; the matcher ranks the
+       candidates
+   * - 5
+     - the matcher's winner, the state rules, the update and the record
+       write-back
+
+Every common setting is read in stage 1 only, and ``CTRL_CFG`` at the take,
+so a settings write lands wholly before or wholly after a result. The
+longest stages are the multiply in stage 1 (about 1.5 ns) and the
+matcher's ranking in stage 4, a subtract and a five-level tree of 9-bit
+comparisons.
+
+Overlay matcher
+---------------
+
+The matcher masks the collected bits to the overlay length ``n`` and ORs
+them with a copy shifted up by ``n``, so rotation ``d`` of the bits is the
+fixed window ``[d + n - 1 : d]`` of one 64-bit vector and needs no shifter
+of its own. Each of the 32 windows is compared with the signs, and the
+agreements are counted in adder trees. A key of the error count with the
+inverted flag below it is formed for every rotation, rotations at or above
+``n`` get the largest key, and a tree of comparisons that keeps the lower
+rotation on a tie picks the winner. Confirmation uses the same tree with
+the agreement count of rotation 0 and every other rotation out of range.
+The latency is three cycles.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Content
+   * - counters
+     - 40 x 64 bits
+     - ``pull_count``, ``qual``, ``loss``, ``early``, ``late``,
+       ``ovl_count``, ``ovl_agree``
+   * - collection
+     - 40 x 64 bits
+     - ``ovl_signs``, ``ovl_bits``
+   * - good words
+     - 40 x 64 bits
+     - ``good_carr``, ``good_code``
+   * - progress
+     - 40 x 88 bits
+     - ``next_entry``, ``dwell``, ``last_state``, the last overlay decision
+       and the six statistics
+   * - lock status
+     - 40 x 26 bits
+     - ``lock``, ``cn0`` and ``pli`` of the last result
+
+Every array is a flop array under 4,096 bits with an asynchronous reset.
+The register block reads them through a second read port.
+
+Checks
+------
+
+The concurrent assertions at the end of the modules check that both streams
+hold their payload until ready, that no result is taken during a pass, that
+every processed result gives exactly one update and nothing else does,
+that the matcher's winner is ready at the decision, that the update's state
+and dump period are in range and that a non-zero overlay step only comes
+with the entry to lock and overlay wipe. The register block checks one
+``ready`` per request and that a lost event always comes with a state
+change.
+
+The smoke bench in ``dv/ctrl_tb`` drives hand-worked results and checks
+the updates and registers with random backpressure: register reset values
+and refused writes, pull-in with a lock drop and the wait for the code
+epoch, an overlay search with the index off by 7 and inverted,
+confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
+time-out through two pattern entries to lost and a recovery, results that
+give no update, and a core reset during a pass with a read in its first
+cycle. It runs in ``make test`` as ``ctrl_tb/smoke``. The reference model
+and the top-level tests of the controller are written separately from the
+interface specification.
