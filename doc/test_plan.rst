@@ -41,6 +41,10 @@ Suites
        in the top yet
      - dumps with random accumulators, modes and coefficients, result sink
        with random backpressure
+   * - ``ctrl_tb``
+     - the channel controller, which is not connected in the top yet
+     - hand-worked lock estimator results, register bus, update sink with
+       random backpressure
 
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
@@ -159,6 +163,13 @@ Tests
        dumps of one channel with no gap
    * - ``tlp_tb/random_mix``, ``tlp_tb/reset_traffic``
      - random modes, coefficients and backpressure, and a reset under traffic
+   * - ``ctrl_tb/smoke``
+     - controller register reset values and refused writes, pull-in and its
+       alignment to the code epoch, overlay search and confirmation,
+       bump-jump, loss of lock, reacquisition to lost and a recovery,
+       results without an update, and a reset during a pass. Its expected
+       values are worked by hand, and the controller's model tests are
+       written separately.
 
 A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
 wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
