@@ -274,4 +274,74 @@
 #define CG_CODE_DATA_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_DATA + 4u * (unsigned)(k))
 #define CG_CODE_OVERLAY_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_OVERLAY + 4u * (unsigned)(k))
 
+/* Lock estimators and channel controller, common registers */
+#define CG_LOOP_BASE 0x00400u
+#define CG_LOCK_CFG 0x400u
+#define CG_PLI_THRESH 0x404u
+#define CG_PULL_CFG 0x408u
+#define CG_OVERLAY_CFG 0x40Cu
+#define CG_TRACK_CFG 0x410u
+#define CG_REACQ_CFG 0x414u
+#define CG_STATE_CHANGE_LO 0x420u
+#define CG_STATE_CHANGE_HI 0x424u
+#define CG_CHANNEL_LOST_LO 0x428u
+#define CG_CHANNEL_LOST_HI 0x42Cu
+#define CG_REACQ_PAT(p) (0x440u + 4u * (unsigned)(p))
+#define CG_REACQ_ENTRIES 8u
+
+/* LOCK_CFG fields */
+#define CG_LOCK_CN0_DUMPS_SHIFT 0
+#define CG_LOCK_CN0_DUMPS_MASK 0x000000FFu
+#define CG_LOCK_PLI_SHIFT_SHIFT 8
+#define CG_LOCK_PLI_SHIFT_MASK 0x00000F00u
+#define CG_LOCK_CN0_THRESH_SHIFT 16
+#define CG_LOCK_CN0_THRESH_MASK 0x00FF0000u
+
+/* Controller settings fields */
+#define CG_PULL_QUAL_MASK 0x000000FFu
+#define CG_PULL_TIMEOUT_SHIFT 16
+#define CG_OVL_CONFIRM_MASK 0x000000FFu
+#define CG_OVL_ERRORS_SHIFT 8
+#define CG_OVL_ERRORS_MASK 0x00001F00u
+#define CG_LOSS_COUNT_MASK 0x000000FFu
+#define CG_BUMP_THRESH_SHIFT 8
+#define CG_BUMP_THRESH_MASK 0x0000FF00u
+#define CG_REACQ_LEN_MASK 0x0000000Fu
+#define CG_REACQ_DWELL_SHIFT 8
+#define CG_REACQ_DWELL_MASK 0x0000FF00u
+#define CG_REACQ_PAT_WORD(step, offset) \
+  (((unsigned)(step) & 0xFFu) | (((unsigned)(offset) & 0xFFFFFFu) << 8))
+
+/* Channel loop registers, offsets from CG_LOOP_ADDR(c) */
+#define CG_LOOP_CHAN_BASE 0x40000u
+#define CG_LOOP_ADDR(c) \
+  (CG_LOOP_CHAN_BASE + CG_CHAN_ENGINE_STRIDE * CG_ENGINE(c) + CG_CHAN_SLOT_STRIDE * CG_SLOT(c))
+#define CG_CTRL_CFG 0x00u
+#define CG_CTRL_STATE 0x10u
+#define CG_LOCK_STATUS 0x14u
+#define CG_CTRL_COUNTS 0x18u
+#define CG_BUMP_STATUS 0x1Cu
+#define CG_OVERLAY_STATUS 0x20u
+#define CG_OVERLAY_COLLECT 0x24u
+#define CG_OVERLAY_SIGNS 0x28u
+#define CG_OVERLAY_BITS 0x2Cu
+#define CG_REACQ_STATUS 0x30u
+#define CG_STATE_ENTRIES 0x34u
+#define CG_GOOD_CARR 0x38u
+#define CG_GOOD_CODE 0x3Cu
+
+/* CTRL_CFG fields */
+#define CG_CTRL_TRACK_MS_MASK 0x0000001Fu
+#define CG_CTRL_OVERLAY_SEARCH (1u << 8)
+
+/* OVERLAY_STATUS fields */
+#define CG_OVL_ROTATION_MASK 0x0000001Fu
+#define CG_OVL_INVERTED (1u << 5)
+#define CG_OVL_OUTCOME_SHIFT 6
+#define CG_OVL_OUTCOME_MASK 0x000000C0u
+#define CG_OVL_OUTCOME_SUCCESS 1u
+#define CG_OVL_OUTCOME_FAILURE 2u
+#define CG_OVL_STATUS_ERRORS_SHIFT 8
+#define CG_OVL_PERIODS_SHIFT 16
+
 #endif /* CG_REGS_H */
