@@ -154,23 +154,28 @@ an operation can read the result.
        the normalization, the pair shifted, the rotation into the right
        half-plane, then 24 iterations with the angle table.
    * - Divider
-     - 22
-     - Operand registers, the magnitude of ``N``, the alignment and overflow
-       test, 18 quotient stages, then saturation and sign.
+     - 23
+     - Operand registers, the magnitude of ``N`` and the length of ``D``,
+       the normalization of both, 18 quotient stages, then the shift back,
+       saturation and sign into an output register.
 
 The CORDIC normalizes every pair it gets. A 16-bit pair such as ``y_P``
 has a shift of 0 and passes unchanged, and the FLL pair of up to 33 bits
 is shifted as the specification prescribes. The angle table
 ``cg_tlp_atan_pkg`` is written by ``gen_cg_tlp_atan_pkg.py``, next to it.
 
-The divider forms ``trunc(N * 2^16 / D)`` for ``|N| < 2^34`` and
-``0 <= D < 2^33``. The quotient of ``|N| * 2^16`` is developed from bit 17
-down to bit 0, so the partial remainder starts at ``|N| >> 2``, and a start
-at or above ``D`` means a quotient of at least 2^18, which saturates. The
-bits 17 and 16 bring in the two low bits of ``|N|``. Each stage is one
-34-bit compare and subtract. Because the quotient saturates at 2^17, this
-fixed alignment yields exactly the 18 bits that matter, and the divider
-needs no leading-zero count or shift back. The result is 0 when ``D`` is 0.
+The divider forms ``trunc(N * 2^16 / D)`` for ``|N| <= 2^34`` and
+``0 <= D < 2^33``, clamped to 18 bits, and 0 when ``D`` is 0. Both
+operands are normalized by their bit lengths ``n`` of ``|N|`` and ``d`` of
+``D``, so that each becomes a 35-bit mantissa with bit 34 set, and no bit
+is lost. Eighteen restoring stages, one 36-bit compare and subtract each,
+then develop the mantissa quotient ``q = trunc(|N'| * 2^17 / D')``, which
+lies below 2^18. The result is ``q >> (d - n + 1)``. This equals the
+exact quotient because truncating twice by powers of two truncates once.
+A numerator two or more bits longer than the denominator gives a quotient
+above 2^17 and saturates without a shift, and a shift of 18 or more gives
+0. The sign is applied after the saturation, so ``-2^17`` is reached
+exactly.
 
 Register file
 -------------
@@ -520,14 +525,14 @@ two-quadrant otherwise, and ``cordic2q`` is always two-quadrant. In cycle
      - ``fsum = add(Fd, t_f, t_ff)``
      -
    * - 63
-     - ``p0.1 = e_c * k_ci.m``
-     - ``p1.1 = e_c * k_cp.m``
+     -
+     -
      - ``F' = shiftadd(fsum, R'), s32``
      -
-   * - 66
+   * - 65
+     - ``p0.1 = e_c * k_ci.m``
+     - ``p1.1 = e_c * k_cp.m``
      -
-     -
-     - ``t_ci = term(0, p0.1, k_ci)``
      -
    * - 67
      -
@@ -535,6 +540,11 @@ two-quadrant otherwise, and ``cordic2q`` is always two-quadrant. In cycle
      - ``dF = sub(F', Fd)``
      -
    * - 68
+     -
+     -
+     - ``t_ci = term(0, p0.1, k_ci)``
+     -
+   * - 69
      -
      -
      - ``t_cp = term(0, p1.1, k_cp)``

@@ -36,7 +36,7 @@ package cg_tlp_pkg;
   localparam int MulLatency = 3;
   localparam int AluLatency = 4;
   localparam int CordicLatency = 28;
-  localparam int DivLatency = 22;
+  localparam int DivLatency = 23;
 
   // First cycle after the dump is taken that the loaded registers can be read
   localparam int ScalarsReady = 1;
@@ -510,11 +510,11 @@ package cg_tlp_pkg;
       op_alu(63, AluShiftAdd, CarrFreqNew, CarrSum, RateNew, RegZero, CondAlways, ClampS32),
 
       // Code filter with carrier aiding
-      op_mul(63, UnitMul0, p0(1), CodeError, PartFull, KCi, PartMantissa),
-      op_mul(63, UnitMul1, p1(1), CodeError, PartFull, KCp, PartMantissa),
-      op_alu(66, AluTerm, TermCi, RegZero, p0(1), KCi, CondAlways, ClampNone),
+      op_mul(65, UnitMul0, p0(1), CodeError, PartFull, KCi, PartMantissa),
+      op_mul(65, UnitMul1, p1(1), CodeError, PartFull, KCp, PartMantissa),
+      op_alu(68, AluTerm, TermCi, RegZero, p0(1), KCi, CondAlways, ClampNone),
       op_alu(67, AluSub, CarrDelta, CarrFreqNew, RegCarrFreq, RegZero, CondAlways, ClampNone),
-      op_alu(68, AluTerm, TermCp, RegZero, p1(1), KCp, CondAlways, ClampNone),
+      op_alu(69, AluTerm, TermCp, RegZero, p1(1), KCp, CondAlways, ClampNone),
       op_mul(73, UnitMul0, p0(2), CarrDelta, PartHigh, RegAidLow, PartFull),
       op_mul(73, UnitMul1, p1(2), CarrDelta, PartLow, RegAidHigh, PartFull),
       op_mul(74, UnitMul0, p0(3), CarrDelta, PartHigh, RegAidHigh, PartFull),
