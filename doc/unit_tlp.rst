@@ -95,6 +95,13 @@ started that many frames ago. A slot whose context was not started
 (because no dump was taken in that frame) writes nothing. Phase 0 carries
 no slot, because the stage history moves at the end of that cycle.
 
+The program is folded at elaboration into a table of 64 micro-instructions
+of 121 bits, one per phase. The table is not stored as a memory. Each
+instruction bit is decoded from a one-hot decode of the next phase and a
+64-bit constant column, and the instruction register takes the result one
+cycle ahead. Indexing the table directly would make synthesis infer a
+7,744-bit ROM, which the flow refuses above 4,096 bits.
+
 Loading a dump
 --------------
 

@@ -75,6 +75,9 @@ module cg_tlp #(
   } start_t;
 
   logic [PhaseWidth-1:0] phase_q;
+  logic [PhaseWidth-1:0] next_phase;
+  logic [FrameCycles-1:0] phase_select;
+  instr_t next_instr;
   instr_t instr_q;
   start_t [NumStages-1:0] start_q;
 
@@ -184,15 +187,33 @@ module cg_tlp #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Count the frame phase and fetch the next micro-instruction
+  // Count the frame phase
   // The counter leaves reset at the last phase, so no dump is taken in reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= PhaseWidth'(FrameCycles - 1);
-      instr_q <= '0;
     end else begin
       phase_q <= phase_q + 1'b1;
-      instr_q <= Rom[phase_q+1'b1];
+    end
+  end
+
+  // Decode the next micro-instruction from the program columns
+  // Each instruction bit is the OR of the phase decode over the phases where the bit is set.
+  // Indexing the table directly makes synthesis infer a 7,744-bit ROM, which the flow refuses.
+  assign next_phase   = phase_q + 1'b1;
+  assign phase_select = FrameCycles'(1) << next_phase;
+
+  always_comb begin
+    for (int i = 0; i < InstrWidth; i++) begin
+      next_instr[i] = |(phase_select & RomColumns[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      instr_q <= '0;
+    end else begin
+      instr_q <= next_instr;
     end
   end
 

@@ -678,7 +678,22 @@ package cg_tlp_pkg;
     return faults;
   endfunction
 
+  // Turn the folded program into one column of phase bits per instruction bit
+  localparam int InstrWidth = $bits(instr_t);
+
+  function automatic logic [InstrWidth-1:0][FrameCycles-1:0] rom_columns(
+      input instr_t [FrameCycles-1:0] rom);
+    logic [InstrWidth-1:0][FrameCycles-1:0] columns;
+    for (int phase = 0; phase < FrameCycles; phase++) begin
+      for (int i = 0; i < InstrWidth; i++) begin
+        columns[i][phase] = rom[phase][i];
+      end
+    end
+    return columns;
+  endfunction
+
   localparam instr_t [FrameCycles-1:0] Rom = fold_program();
+  localparam logic [InstrWidth-1:0][FrameCycles-1:0] RomColumns = rom_columns(Rom);
   localparam int SlotFaults = slot_faults();
 
 endpackage
