@@ -1302,10 +1302,19 @@ Every channel keeps the state below. A core reset clears it.
      - Meaning
    * - ``sum_i``, ``sum_q``
      - 34 each
-     - sums of the prompt rails over the window
-   * - ``wbp``
+     - sums of the prompt rails over the open block
+   * - ``block_wbp``
      - 59, unsigned
-     - wideband power, the sum of the prompt powers over the window
+     - wideband power of the open block, the sum of its prompt powers
+   * - ``block_count``
+     - 8, unsigned
+     - dumps in the open block
+   * - ``acc_n``
+     - 68
+     - sum of ``NBP - WBP`` over the closed blocks of the window
+   * - ``acc_d``
+     - 67, unsigned
+     - sum of ``count * WBP - NBP`` over the closed blocks of the window
    * - ``count``
      - 8, unsigned
      - dumps in the window
@@ -1322,24 +1331,35 @@ Every channel keeps the state below. A core reset clears it.
 Processing of one result
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+The C/N0 is measured over a window of ``cn0_dumps`` dumps. While the
+overlay wipe is off, the prompt changes sign with the overlay bit at the
+code epochs, so the rails are summed coherently only within a block of one
+code period, and the blocks of a window are combined in power. While the
+wipe is on, one block spans the whole window, and the ratio is the plain
+``(NBP - WBP) / (K * WBP - NBP)`` over ``K`` dumps. Each block adds its own
+``NBP - WBP`` and ``count * WBP - NBP``, so a block of one dump adds
+nothing, and blocks of unequal length are weighted correctly.
+
 The prompt is taken from the result's ``prompt_i`` and ``prompt_q``
 (``y_i``, ``y_q``) and ``exponent`` (``e``). The exponent never exceeds 10,
 because the accumulators have 26 bits, so the denormalized prompt
 ``I = y_i << e``, ``Q = y_q << e`` fits 26 bits. With ``restart``,
-``dump_ms`` and ``channel`` from the result, the channel's state changes as
-follows:
+``dump_ms``, ``overlay_wipe``, ``channel`` and ``info.ms_in_code`` from the
+result, the channel's state changes as follows:
 
 .. code-block:: text
 
    if restart:
-       sum_i = sum_q = wbp = count = 0, pli = 0, cn0 = 0
+       clear the window, pli = 0, cn0 = 0
    else if count != 0 and dump_ms != window_ms:
-       sum_i = sum_q = wbp = count = 0
+       clear the window
+   (clearing the window sets sum_i, sum_q, block_wbp, block_count,
+    acc_n, acc_d and count to 0)
 
    p_i = y_i * y_i, p_q = y_q * y_q                  (31 bits, unsigned)
    sum_i += y_i << e, sum_q += y_q << e
-   wbp   += (p_i + p_q) << 2e
-   count += 1, window_ms = dump_ms
+   block_wbp += (p_i + p_q) << 2e
+   block_count += 1, count += 1, window_ms = dump_ms
 
    a = p_i - p_q, b = p_i + p_q                      (32 bits)
    inst = 0 if b == 0
@@ -1347,27 +1367,39 @@ follows:
           min(floor(a * 2^15 / b), 32767) otherwise
    pli  = pli + ((inst - pli) >>> pli_shift)         (17-bit difference)
 
-   cn0_valid = (count >= cn0_dumps)
+   window_end = (count >= cn0_dumps)
+   block_end  = window_end or (overlay_wipe == 0 and ms_in_code == 0)
+   if block_end:
+       NBP    = sum_i^2 + sum_q^2                    (67 bits, unsigned)
+       acc_n += NBP - block_wbp                      (68 bits)
+       acc_d += block_count * block_wbp - NBP        (67 bits, never negative)
+       sum_i = sum_q = block_wbp = block_count = 0
+
+   cn0_valid = window_end and (acc_n != 0 or acc_d != 0)
    if cn0_valid:
-       NBP = sum_i^2 + sum_q^2                       (67 bits, unsigned)
-       N   = NBP - wbp                               (68 bits)
-       D   = count * wbp - NBP                       (67 bits, never negative)
-       cn0 = 0 if N <= 0, else 255 if D == 0, else ratio_db(N, D, window_ms)
-       sum_i = sum_q = wbp = count = 0
+       cn0 = 0 if acc_n <= 0, else 255 if acc_d == 0,
+             else ratio_db(acc_n, acc_d, window_ms)
+   if window_end:
+       acc_n = acc_d = count = 0
 
    lock[0] = (pli > pli_thresh)
    lock[1] = (cn0 >= cn0_thresh)
 
-``>>>`` is an arithmetic shift, so it rounds toward minus infinity, and the
-filtered ``pli`` always lies between its old value and ``inst``. A window
-therefore holds up to ``cn0_dumps`` dumps of one dump period. A change of
-the dump period starts a new window without a C/N0 value and keeps ``pli``
-and ``cn0``. A ``cn0_dumps`` of 0 or 1 gives a C/N0 value on every dump,
-and that value is 0 because ``N`` is 0. A ``cn0_dumps`` lowered below
-``count`` gives a value on the next dump.
+A dump with ``ms_in_code`` 0 ends on a code epoch. ``>>>`` is an
+arithmetic shift, so it rounds toward minus infinity, and the filtered
+``pli`` always lies between its old value and ``inst``. ``acc_n`` and
+``acc_d`` never leave their widths, because the sum of the block powers
+``NBP`` never exceeds ``count`` times the window's wideband power. A change
+of the dump period starts a new window without a C/N0 value and keeps
+``pli`` and ``cn0``. A ``cn0_dumps`` lowered below ``count`` ends the
+window on the next dump.
 
-The ratio ``N / D`` is converted to dB with a leading-zero normalization,
-one division and a logarithm table:
+A window whose blocks each hold one dump gives no C/N0 value, and ``cn0``
+is held. This is the case for dumps of one code period with the overlay
+wipe off, as in overlay sync, and for a ``cn0_dumps`` of 0 or 1.
+
+With ``N = acc_n`` and ``D = acc_d``, the ratio ``N / D`` is converted to
+dB with a leading-zero normalization, one division and a logarithm table:
 
 .. code-block:: text
 
