@@ -53,9 +53,11 @@ module cg_lock_est #(
 
   // Pipeline stages
   localparam int StageRead = 1;
+  localparam int StageSum = 2;
   localparam int StageWrite = 4;
-  localparam int StageNorm = 13;
-  localparam int StageDivide = 14;
+  localparam int StageAccum = 13;
+  localparam int StageNorm = 15;
+  localparam int StageDivide = 16;
   localparam int StageLog = StageDivide + QuotBits;
   localparam int StageFilter = StageLog + 1;
   localparam int StageRound = StageFilter + 1;
@@ -70,7 +72,12 @@ module cg_lock_est #(
     logic [ChannelWidth-1:0] channel;
     logic restart;
     logic [DumpMsWidth-1:0] dump_ms;
-    logic compute;
+    logic overlay_wipe;
+    logic epoch;
+    logic window_clear;
+    logic block_end;
+    logic window_end;
+    logic no_value;
     logic pli_zero;
     logic pli_negative;
     logic ratio_zero;
@@ -86,6 +93,7 @@ module cg_lock_est #(
 
   typedef struct packed {
     logic [WbpWidth-1:0] wbp;
+    logic [CountWidth-1:0] block_count;
     logic [CountWidth-1:0] count;
     logic [DumpMsWidth-1:0] window_ms;
   } window_t;
@@ -120,12 +128,14 @@ module cg_lock_est #(
     logic [SquareWidth-1:0] power;
     logic signed [SquareWidth-1:0] diff;
     sums_t sums;
+    logic [CountWidth-1:0] block_count;
     logic [CountWidth-1:0] count;
     logic [WbpWidth-1:0] wbp;
   } s3_t;
 
   typedef struct packed {
     sums_t sums;
+    logic [CountWidth-1:0] block_count;
     logic [CountWidth-1:0] count;
     logic [WbpWidth-WbpSplit-1:0] wbp_high;
     logic [WbpWidth-WbpSplit-1:0] wide_high;
@@ -138,7 +148,7 @@ module cg_lock_est #(
 
   typedef struct packed {
     sums_t sums;
-    logic [CountWidth-1:0] count;
+    logic [CountWidth-1:0] block_count;
     logic [WbpWidth-1:0] wbp;
   } s5_t;
 
@@ -211,7 +221,18 @@ module cg_lock_est #(
   typedef struct packed {
     logic signed [PowerWidth:0] n;
     logic [PowerWidth-1:0] d;
-  } s13_t;
+  } ratio_t;
+
+  typedef struct packed {
+    logic [PowerSplit-1:0] n_low;
+    logic n_carry;
+    logic [PowerWidth-PowerSplit:0] n_high;
+    logic [PowerWidth-PowerSplit:0] acc_n_high;
+    logic [PowerSplit-1:0] d_low;
+    logic d_carry;
+    logic [PowerHigh-1:0] d_high;
+    logic [PowerHigh-1:0] acc_d_high;
+  } s14_t;
 
   typedef struct packed {
     logic [MantWidth-1:0] num;
@@ -254,6 +275,8 @@ module cg_lock_est #(
   // Channel state arrays
   sums_t [NumChannels-1:0] sums_q;
   window_t [NumChannels-1:0] window_q;
+  logic signed [NumChannels-1:0][PowerWidth:0] acc_n_q;
+  logic [NumChannels-1:0][PowerWidth-1:0] acc_d_q;
   logic signed [NumChannels-1:0][Q15Width-1:0] pli_q;
   logic [NumChannels-1:0][Cn0Width-1:0] cn0_q;
 
@@ -283,8 +306,12 @@ module cg_lock_est #(
   s11_t s11_d;
   s12_t s12_q;
   s12_t s12_d;
-  s13_t s13_q;
-  s13_t s13_d;
+  ratio_t s13_q;
+  ratio_t s13_d;
+  s14_t s14_q;
+  s14_t s14_d;
+  ratio_t s15_q;
+  ratio_t s15_d;
   div_in_t ratio_q;
   div_in_t ratio_d;
   div_in_t [StageDivide:StageWrite+1] pli_div_q;
@@ -313,12 +340,16 @@ module cg_lock_est #(
   logic [SquareWidth-1:0] pli_den;
   logic [$clog2(SquareWidth)-1:0] pli_zeros;
   logic [ExpDiffWidth-1:0] d_high_borrow;
-  logic compute;
+  logic window_end;
+  logic block_end;
+  ratio_t acc_old;
+  logic accum_keep;
   logic signed [ExpDiffWidth-1:0] exp_final;
   logic [IndexWidth-1:0] log_index;
   logic [Q15Width-1:0] pli_mag;
   logic signed [Q15Width:0] pli_diff;
   logic signed [DbWidth-DbFracBits:0] rounded;
+  logic cn0_valid;
   logic [Cn0Width-1:0] cn0_new;
   fields_t fields;
 
@@ -372,6 +403,8 @@ module cg_lock_est #(
       meta_q[StageRead].channel <= result_i.channel;
       meta_q[StageRead].restart <= result_i.restart;
       meta_q[StageRead].dump_ms <= result_i.dump_ms;
+      meta_q[StageRead].overlay_wipe <= result_i.overlay_wipe;
+      meta_q[StageRead].epoch <= result_i.info.ms_in_code == '0;
       s1_q.y_i <= result_i.prompt_i;
       s1_q.y_q <= result_i.prompt_q;
       s1_q.exponent <= result_i.exponent;
@@ -390,8 +423,8 @@ module cg_lock_est #(
   end
 
   // Restart the window and add the prompt to the sums
-  assign clear = meta_q[2].restart
-      || (s2_q.window.count != '0 && s2_q.window.window_ms != meta_q[2].dump_ms);
+  assign clear = meta_q[StageSum].restart
+      || (s2_q.window.count != '0 && s2_q.window.window_ms != meta_q[StageSum].dump_ms);
 
   always_comb begin
     logic signed [PromptWidth-1:0] prompt_i;
@@ -404,6 +437,7 @@ module cg_lock_est #(
     s3_d.diff = s2_q.p_i - s2_q.p_q;
     s3_d.sums.sum_i = (clear ? '0 : s2_q.sums.sum_i) + SumWidth'(prompt_i);
     s3_d.sums.sum_q = (clear ? '0 : s2_q.sums.sum_q) + SumWidth'(prompt_q);
+    s3_d.block_count = (clear ? '0 : s2_q.window.block_count) + CountWidth'(1);
     s3_d.count = (clear ? '0 : s2_q.window.count) + CountWidth'(1);
     s3_d.wbp = clear ? '0 : s2_q.window.wbp;
   end
@@ -421,6 +455,7 @@ module cg_lock_est #(
 
   always_comb begin
     s4_d.sums = s3_q.sums;
+    s4_d.block_count = s3_q.block_count;
     s4_d.count = s3_q.count;
     s4_d.wbp_high = s3_q.wbp[WbpWidth-1:WbpSplit];
     s4_d.wide_high = wide[WbpWidth-1:WbpSplit];
@@ -430,12 +465,13 @@ module cg_lock_est #(
     s4_d.pli_zeros = pli_zeros;
   end
 
-  // Finish the wideband power and decide on a C/N0 value
-  assign compute = s5_d.count >= cfg_q[meta_q[StageWrite].tag].cn0_dumps;
+  // Finish the wideband power and find the end of the block and the window
+  assign window_end = s4_q.count >= cfg_q[meta_q[StageWrite].tag].cn0_dumps;
+  assign block_end  = window_end || (!meta_q[StageWrite].overlay_wipe && meta_q[StageWrite].epoch);
 
   always_comb begin
     s5_d.sums = s4_q.sums;
-    s5_d.count = s4_q.count;
+    s5_d.block_count = s4_q.block_count;
     s5_d.wbp = {s4_q.wbp_high + s4_q.wide_high + (WbpWidth - WbpSplit)'(s4_q.carry), s4_q.wbp_low};
   end
 
@@ -445,19 +481,20 @@ module cg_lock_est #(
       sums_q   <= '0;
       window_q <= '0;
     end else if (meta_q[StageWrite].valid) begin
-      sums_q[meta_q[StageWrite].channel] <= compute ? '0 : s5_d.sums;
-      window_q[meta_q[StageWrite].channel].wbp <= compute ? '0 : s5_d.wbp;
-      window_q[meta_q[StageWrite].channel].count <= compute ? '0 : s5_d.count;
+      sums_q[meta_q[StageWrite].channel] <= block_end ? '0 : s5_d.sums;
+      window_q[meta_q[StageWrite].channel].wbp <= block_end ? '0 : s5_d.wbp;
+      window_q[meta_q[StageWrite].channel].block_count <= block_end ? '0 : s5_d.block_count;
+      window_q[meta_q[StageWrite].channel].count <= window_end ? '0 : s4_q.count;
       window_q[meta_q[StageWrite].channel].window_ms <= meta_q[StageWrite].dump_ms;
     end
   end
 
-  // Take the magnitudes and the partial products of count times power
+  // Take the magnitudes and the partial products of the block's count times power
   always_comb begin
     s6_d.mag_i = MagWidth'(s5_q.sums.sum_i < 0 ? -s5_q.sums.sum_i : s5_q.sums.sum_i);
     s6_d.mag_q = MagWidth'(s5_q.sums.sum_q < 0 ? -s5_q.sums.sum_q : s5_q.sums.sum_q);
-    s6_d.kw_low = KwLowWidth'(s5_q.wbp[WbpSplit-1:0]) * KwLowWidth'(s5_q.count);
-    s6_d.kw_high = KwHighWidth'(s5_q.wbp[WbpWidth-1:WbpSplit]) * KwHighWidth'(s5_q.count);
+    s6_d.kw_low = KwLowWidth'(s5_q.wbp[WbpSplit-1:0]) * KwLowWidth'(s5_q.block_count);
+    s6_d.kw_high = KwHighWidth'(s5_q.wbp[WbpWidth-1:WbpSplit]) * KwHighWidth'(s5_q.block_count);
     s6_d.wbp = s5_q.wbp;
   end
 
@@ -557,11 +594,48 @@ module cg_lock_est #(
     d_high_borrow = ExpDiffWidth'(d_high[PowerHigh]);
   end
 
+  // Add the block to the window, low half first
+  always_comb begin
+    acc_old.n = meta_q[StageAccum].window_clear ? '0 : acc_n_q[meta_q[StageAccum].channel];
+    acc_old.d = meta_q[StageAccum].window_clear ? '0 : acc_d_q[meta_q[StageAccum].channel];
+    {s14_d.n_carry, s14_d.n_low} = {1'b0, s13_q.n[PowerSplit-1:0]}
+        + {1'b0, acc_old.n[PowerSplit-1:0]};
+    {s14_d.d_carry, s14_d.d_low} = {1'b0, s13_q.d[PowerSplit-1:0]}
+        + {1'b0, acc_old.d[PowerSplit-1:0]};
+    s14_d.n_high = s13_q.n[PowerWidth:PowerSplit];
+    s14_d.acc_n_high = acc_old.n[PowerWidth:PowerSplit];
+    s14_d.d_high = s13_q.d[PowerWidth-1:PowerSplit];
+    s14_d.acc_d_high = acc_old.d[PowerWidth-1:PowerSplit];
+  end
+
+  always_comb begin
+    s15_d.n = {
+      s14_q.n_high + s14_q.acc_n_high + (PowerWidth - PowerSplit + 1)'(s14_q.n_carry), s14_q.n_low
+    };
+    s15_d.d = {s14_q.d_high + s14_q.acc_d_high + PowerHigh'(s14_q.d_carry), s14_q.d_low};
+  end
+
+  // Write the window totals back
+  // A window cleared by a dump inside a block is written back as empty at once, because the
+  // next block end reads the totals without the clear.
+  assign accum_keep = meta_q[StageAccum+1].block_end && !meta_q[StageAccum+1].window_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_n_q <= '0;
+      acc_d_q <= '0;
+    end else if (meta_q[StageAccum+1].valid
+                 && (meta_q[StageAccum+1].block_end || meta_q[StageAccum+1].window_clear)) begin
+      acc_n_q[meta_q[StageAccum+1].channel] <= accum_keep ? s15_d.n : '0;
+      acc_d_q[meta_q[StageAccum+1].channel] <= accum_keep ? s15_d.d : '0;
+    end
+  end
+
   // Normalize the ratio to two 32-bit mantissas
   cg_lock_norm #(
       .Width(PowerWidth)
   ) u_num_norm (
-      .value_i(s13_q.n[PowerWidth-1:0]),
+      .value_i(s15_q.n[PowerWidth-1:0]),
       .value_o(n_norm),
       .zeros_o(n_zeros)
   );
@@ -569,7 +643,7 @@ module cg_lock_est #(
   cg_lock_norm #(
       .Width(PowerWidth)
   ) u_den_norm (
-      .value_i(s13_q.d),
+      .value_i(s15_q.d),
       .value_o(d_norm),
       .zeros_o(d_zeros)
   );
@@ -673,12 +747,13 @@ module cg_lock_est #(
   end
 
   // Hold the C/N0 and set the lock flags
-  assign cn0_new = meta_q[LastStage].compute ? s34_q.cn0_calc : s34_q.cn0_old;
+  assign cn0_valid = meta_q[LastStage].window_end && !meta_q[LastStage].no_value;
+  assign cn0_new   = cn0_valid ? s34_q.cn0_calc : s34_q.cn0_old;
 
   always_comb begin
     fields.lock[0] = s34_q.phase_lock;
     fields.lock[1] = cn0_new >= cfg_q[meta_q[LastStage].tag].cn0_thresh;
-    fields.cn0_valid = meta_q[LastStage].compute;
+    fields.cn0_valid = cn0_valid;
     fields.cn0 = cn0_new;
     fields.pli = s34_q.pli;
   end
@@ -724,9 +799,12 @@ module cg_lock_est #(
     end
     meta_d[StageWrite].pli_zero = s3_q.power == '0;
     meta_d[StageWrite].pli_negative = s3_q.diff < 0;
-    meta_d[StageWrite+1].compute = compute;
-    meta_d[StageNorm+1].ratio_zero = s13_q.n[PowerWidth] || s13_q.n == '0;
-    meta_d[StageNorm+1].ratio_full = s13_q.d == '0;
+    meta_d[StageSum+1].window_clear = clear;
+    meta_d[StageWrite+1].window_end = window_end;
+    meta_d[StageWrite+1].block_end = block_end;
+    meta_d[StageNorm+1].ratio_zero = s15_q.n[PowerWidth] || s15_q.n == '0;
+    meta_d[StageNorm+1].ratio_full = s15_q.d == '0;
+    meta_d[StageNorm+1].no_value = s15_q.n == '0 && s15_q.d == '0;
     meta_d[StageNorm+1].exp_diff = ExpDiffWidth'(d_zeros) - ExpDiffWidth'(n_zeros);
   end
 
@@ -745,6 +823,8 @@ module cg_lock_est #(
       s11_q <= '0;
       s12_q <= '0;
       s13_q <= '0;
+      s14_q <= '0;
+      s15_q <= '0;
       ratio_q <= '0;
       s32_q <= '0;
       s33_q <= '0;
@@ -763,6 +843,8 @@ module cg_lock_est #(
       s11_q <= s11_d;
       s12_q <= s12_d;
       s13_q <= s13_d;
+      s14_q <= s14_d;
+      s15_q <= s15_d;
       ratio_q <= ratio_d;
       s32_q <= s32_d;
       s33_q <= s33_d;
@@ -803,8 +885,9 @@ module cg_lock_est #(
 
   // Never see a wideband power below the narrowband power
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageNorm-1].valid && meta_q[StageNorm-1].compute |-> d_high_borrow == '0)
-  else $error("negative ratio denominator on channel %0d", meta_q[StageNorm-1].channel);
+                   meta_q[StageAccum-1].valid && meta_q[StageAccum-1].block_end
+                   |-> d_high_borrow == '0)
+  else $error("negative ratio denominator on channel %0d", meta_q[StageAccum-1].channel);
 
   // Divide only normalized mantissas
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -814,13 +897,13 @@ module cg_lock_est #(
   else $error("PLI division out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageDivide].valid && meta_q[StageDivide].compute
+                   meta_q[StageDivide].valid && meta_q[StageDivide].window_end
                    && !meta_q[StageDivide].ratio_zero && !meta_q[StageDivide].ratio_full
                    |-> ratio_q.num[MantWidth-1] && ratio_q.den[MantWidth-1])
   else $error("C/N0 division of unnormalized mantissas");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageLog].valid && meta_q[StageLog].compute
+                   meta_q[StageLog].valid && meta_q[StageLog].window_end
                    && !meta_q[StageLog].ratio_zero && !meta_q[StageLog].ratio_full
                    |-> ratio_quot >= QuotBits'(1 << (QuotBits - 2)))
   else $error("C/N0 quotient %0h below range", ratio_quot);
