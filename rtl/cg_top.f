@@ -7,5 +7,7 @@ rtl/common/cg_ram_sp.sv
 -f rtl/engine/engine.f
 -f rtl/code_mem/code_mem.f
 -f rtl/host/host.f
+-f rtl/tlp/tlp.f
+-f rtl/loop/loop.f
 rtl/top/cg_dump_arb.sv
 rtl/top/cg_top.sv

@@ -26,6 +26,8 @@ module cg_top #(
 );
 
   localparam int NumEngines = cg_pkg::NumEngines;
+  localparam int NumSlots = cg_pkg::NumSlots;
+  localparam int ChannelWidth = cg_pkg::ChannelWidth;
 
   import cg_pkg::IrqSampleGap;
   import cg_pkg::IrqFifoOverflow;
@@ -34,11 +36,15 @@ module cg_top #(
   import cg_pkg::IrqUpdateOverrun;
   import cg_pkg::IrqMeasReady;
   import cg_pkg::IrqEpochDrop;
+  import cg_pkg::IrqStateChange;
+  import cg_pkg::IrqChannelLost;
 
   typedef cg_pkg::cg_reg_req_t reg_req_t;
   typedef cg_pkg::cg_reg_rsp_t reg_rsp_t;
   typedef cg_pkg::cg_dump_t dump_t;
   typedef cg_pkg::cg_update_t update_t;
+  typedef cg_pkg::cg_tlp_result_t tlp_result_t;
+  typedef cg_pkg::cg_lock_result_t lock_result_t;
   typedef cg_pkg::cg_refill_req_t refill_req_t;
   typedef cg_pkg::cg_refill_rsp_t refill_rsp_t;
   typedef cg_pkg::cg_acq_rd_req_t acq_req_t;
@@ -83,14 +89,29 @@ module cg_top #(
   refill_req_t [NumEngines-1:0] refill_req;
   refill_rsp_t [NumEngines-1:0] refill_rsp;
 
-  // Waive the streams that the tracking loops and acquisition will use, as they have no reader yet.
-  // verilator lint_off UNUSEDSIGNAL
+  logic [NumEngines-1:0] update_valid;
   logic [NumEngines-1:0] update_ready;
-  acq_rsp_t [NumEngines-1:0] acq_rsp;
+  logic [NumEngines-1:0] update_select;
   dump_t dump_out;
   logic dump_out_valid;
-  // verilator lint_on UNUSEDSIGNAL
   logic dump_out_ready;
+
+  // Waive the acquisition read port, which has no reader yet.
+  // verilator lint_off UNUSEDSIGNAL
+  acq_rsp_t [NumEngines-1:0] acq_rsp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Loop chain
+  tlp_result_t tlp_result;
+  logic tlp_result_valid;
+  logic tlp_result_ready;
+  lock_result_t lock_result;
+  logic lock_result_valid;
+  logic lock_result_ready;
+  update_t loop_update;
+  logic loop_update_valid;
+  logic loop_update_ready;
+  cg_pkg::cg_lock_cfg_t lock_cfg;
 
   // Events
   logic gap_evt;
@@ -100,6 +121,8 @@ module cg_top #(
   logic [NumEngines-1:0] dump_overrun;
   logic [NumEngines-1:0] late_update;
   logic [NumEngines-1:0] update_overrun;
+  logic state_change_evt;
+  logic lost_evt;
   logic [cg_pkg::IrqBits-1:0] irq_evt;
 
   // Release the resets
@@ -179,8 +202,8 @@ module cg_top #(
         .strobe_i        (strobe),
         .reg_req_i       (eng_req[e]),
         .reg_rsp_o       (eng_rsp[e]),
-        .update_i        ('0),
-        .update_valid_i  (1'b0),
+        .update_i        (loop_update),
+        .update_valid_i  (update_valid[e]),
         .update_ready_o  (update_ready[e]),
         .dump_o          (engine_dump[e]),
         .dump_valid_o    (engine_dump_valid[e]),
@@ -227,8 +250,73 @@ module cg_top #(
       .out_ready_i(dump_out_ready)
   );
 
-  // The tracking-loop processor will drain the dump stream. Until then every dump is taken.
-  assign dump_out_ready = 1'b1;
+  // Run the tracking loops
+  cg_tlp #(
+      .dump_t   (dump_t),
+      .result_t (tlp_result_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_tlp (
+      .clk           (clk_core),
+      .rst_n         (rst_core_sync_n),
+      .dump_i        (dump_out),
+      .dump_valid_i  (dump_out_valid),
+      .dump_ready_o  (dump_out_ready),
+      .result_o      (tlp_result),
+      .result_valid_o(tlp_result_valid),
+      .result_ready_i(tlp_result_ready),
+      .reg_req_i     (coef_req),
+      .reg_rsp_o     (coef_rsp)
+  );
+
+  // Estimate the lock indicators and C/N0
+  cg_lock_est #(
+      .result_t(tlp_result_t),
+      .lock_t  (lock_result_t)
+  ) u_lock_est (
+      .clk           (clk_core),
+      .rst_n         (rst_core_sync_n),
+      .result_i      (tlp_result),
+      .result_valid_i(tlp_result_valid),
+      .result_ready_o(tlp_result_ready),
+      .lock_o        (lock_result),
+      .lock_valid_o  (lock_result_valid),
+      .lock_ready_i  (lock_result_ready),
+      .cfg_i         (lock_cfg)
+  );
+
+  // Step the channel states and merge the update
+  cg_chan_ctrl #(
+      .lock_t   (lock_result_t),
+      .update_t (update_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_chan_ctrl (
+      .clk               (clk_core),
+      .rst_n             (rst_core_sync_n),
+      .lock_i            (lock_result),
+      .lock_valid_i      (lock_result_valid),
+      .lock_ready_o      (lock_result_ready),
+      .update_o          (loop_update),
+      .update_valid_o    (loop_update_valid),
+      .update_ready_i    (loop_update_ready),
+      .reg_req_i         (loop_req),
+      .reg_rsp_o         (loop_rsp),
+      .lock_cfg_o        (lock_cfg),
+      .state_change_evt_o(state_change_evt),
+      .lost_evt_o        (lost_evt)
+  );
+
+  // Route each update to the engine of its channel
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      update_select[e] = loop_update.channel >= ChannelWidth'(NumSlots * e)
+          && loop_update.channel < ChannelWidth'(NumSlots * (e + 1));
+      update_valid[e] = loop_update_valid && update_select[e];
+    end
+  end
+
+  assign loop_update_ready = |(update_select & update_ready);
 
   // Collect the interrupt events
   always_comb begin
@@ -240,6 +328,8 @@ module cg_top #(
     irq_evt[IrqUpdateOverrun] = |update_overrun;
     irq_evt[IrqMeasReady]     = meas_ready_evt;
     irq_evt[IrqEpochDrop]     = epoch_drop_evt;
+    irq_evt[IrqStateChange]   = state_change_evt;
+    irq_evt[IrqChannelLost]   = lost_evt;
   end
 
   // Host interface
@@ -287,26 +377,6 @@ module cg_top #(
   cg_reg_reserved #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
-  ) u_loop_reserved (
-      .clk      (clk_core),
-      .rst_n    (rst_core_sync_n),
-      .reg_req_i(loop_req),
-      .reg_rsp_o(loop_rsp)
-  );
-
-  cg_reg_reserved #(
-      .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
-  ) u_coef_reserved (
-      .clk      (clk_core),
-      .rst_n    (rst_core_sync_n),
-      .reg_req_i(coef_req),
-      .reg_rsp_o(coef_rsp)
-  );
-
-  cg_reg_reserved #(
-      .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
   ) u_acq_reserved (
       .clk      (clk_core),
       .rst_n    (rst_core_sync_n),
@@ -331,6 +401,11 @@ module cg_top #(
   end
 
 `ifndef SYNTHESIS
+  // Send every update to an existing channel
+  assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
+                   loop_update_valid |-> loop_update.channel < ChannelWidth'(cg_pkg::NumChannels))
+  else $error("update for channel %0d", loop_update.channel);
+
   // Issue no memory write yet
   assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
                    !m_axi_req.awvalid && !m_axi_req.wvalid)

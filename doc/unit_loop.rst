@@ -1,0 +1,231 @@
+Loop chain and lock estimators
+==============================
+
+The tracking loops of the 40 channels run as one chain of units in
+``cg_top``. Each dump leaves the dump arbiter, passes the tracking-loop
+processor (TLP), the lock estimators and the channel controller, and comes
+back to its engine as one loop update. Every link is a valid and ready
+stream, no unit drops a record, and every unit passes its results on in the
+order of the dumps. This document describes the chain as it is wired in
+``cg_top`` and the lock estimator unit ``cg_lock_est``. The TLP and the
+controller have unit documents of their own, and the arithmetic of every
+unit is given in the interface specification.
+
+Loop chain
+----------
+
+.. list-table:: Streams of the chain
+   :header-rows: 1
+
+   * - Stream in ``cg_top``
+     - Type
+     - From
+     - To
+   * - ``dump_out``
+     - ``cg_dump_t``
+     - ``u_dump_arb``
+     - ``u_tlp``
+   * - ``tlp_result``
+     - ``cg_tlp_result_t``
+     - ``u_tlp``
+     - ``u_lock_est``
+   * - ``lock_result``
+     - ``cg_lock_result_t``
+     - ``u_lock_est``
+     - ``u_chan_ctrl``
+   * - ``loop_update``
+     - ``cg_update_t``
+     - ``u_chan_ctrl``
+     - the engine of the update's channel
+
+Each stream has the signals ``<name>``, ``<name>_valid`` and
+``<name>_ready``, and the testbench watches all four by hierarchical
+reference. The update record is presented to every engine, and only the
+engine whose channels include ``channel`` sees ``update_valid_i`` high.
+The engine is chosen by comparing the channel with the first channel of
+each engine, so no division is needed, and ``loop_update_ready`` is that
+engine's ``update_ready_o``.
+
+The chain also carries these side connections:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+   * - coefficient register block ``0x30000``
+     - ``u_host_if`` (``coef_req``, ``coef_rsp``)
+     - ``u_tlp``
+   * - common and per-channel register blocks ``0x00400`` and ``0x40000``
+     - ``u_host_if`` (``loop_req``, ``loop_rsp``)
+     - ``u_chan_ctrl``
+   * - lock estimator settings (``cg_lock_cfg_t``)
+     - ``u_chan_ctrl`` (``lock_cfg_o``)
+     - ``u_lock_est``
+   * - ``IRQ_STATUS`` bit ``STATE_CHANGE``
+     - ``u_chan_ctrl`` (``state_change_evt_o``)
+     - ``u_host_if``
+   * - ``IRQ_STATUS`` bit ``CHANNEL_LOST``
+     - ``u_chan_ctrl`` (``lost_evt_o``)
+     - ``u_host_if``
+
+Lock estimator ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - core clock and active-low asynchronous reset
+   * - ``result_i``, ``result_valid_i``, ``result_ready_o``
+     - in, in, out
+     - ``result_t`` (``cg_tlp_result_t``)
+     - TLP results, one per dump
+   * - ``lock_o``, ``lock_valid_o``, ``lock_ready_i``
+     - out, out, in
+     - ``lock_t`` (``cg_lock_result_t``)
+     - lock results in the order of the TLP results, held stable until
+       taken
+   * - ``cfg_i``
+     - in
+     - ``cg_lock_cfg_t``
+     - settings from the channel controller's common registers
+
+``result_ready_o`` and ``lock_valid_o`` depend on flops only, so neither
+handshake has a combinational path through the unit.
+
+Pipeline
+--------
+
+The unit is one fixed pipeline of 36 stages that never stalls. A taken
+result enters stage 1 in the next cycle, and its lock result is presented
+in the 37th cycle after it was taken. Every stage does the same work for
+every dump, and the block and C/N0 stages run on every dump and are used
+only when a block or a window ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - squares ``y_i^2`` and ``y_q^2``, reads the channel's block and window
+   * - 2
+     - clears the window, adds the denormalized prompt to the rail sums,
+       counts the dump, forms ``a`` and ``b`` of the PLI
+   * - 3
+     - scales the prompt power by ``2^2e`` and adds its low 30 bits to
+       ``block_wbp``, takes ``|a|`` and normalizes ``b``
+   * - 4
+     - adds the high bits of ``block_wbp``, finds the end of the block and
+       of the window, writes the channel's block and window back
+   * - 5
+     - rail sum magnitudes, ``block_count * block_wbp`` as two products
+   * - 6 to 8
+     - each 33-bit square as three products (16 by 16, 16 by 17 and 17 by
+       17 bits) folded into 67 bits
+   * - 9 and 10
+     - the block's ``NBP`` in two halves of 34 and 33 bits
+   * - 11 and 12
+     - the block's ``NBP - WBP`` and ``count * WBP - NBP`` in two halves
+   * - 13 and 14
+     - reads ``acc_n`` and ``acc_d``, adds the block in two halves and
+       writes them back at the end of a block
+   * - 15
+     - ``acc_n <= 0``, ``acc_d == 0`` and no-value flags, leading-zero
+       normalization of ``acc_n`` and ``acc_d`` to 32-bit mantissas
+   * - 16 to 32
+     - two restoring dividers, one quotient bit per stage, for the ratio and
+       for the PLI
+   * - 33
+     - exponent, logarithm and offset tables, instantaneous PLI, reads the
+       channel's ``pli``
+   * - 34
+     - sums the logarithm, filters and writes ``pli``, phase lock
+   * - 35
+     - rounds and clamps C/N0, reads the channel's ``cn0``
+   * - 36
+     - writes ``cn0``, code lock, finishes the buffer entry
+
+No adder in the pipeline is wider than 38 bits, and the widest multiplier
+is 17 by 17 bits.
+
+Both dividers take the quotient to 17 bits (``floor(n * 2^16 / d)`` for
+``n`` below ``2 d``). The PLI uses the top 16 bits, which equal
+``floor(|a| * 2^15 / b)``, so both dividers have the same latency and one
+module serves both. The logarithm and offset tables are the constant
+package ``cg_lock_log_pkg``, written by ``rtl/loop/gen_cg_lock_log_pkg.py``.
+Run the script from ``rtl/loop`` to rebuild it.
+
+Flow control
+------------
+
+A taken TLP result is stored whole in one of eight buffer entries together
+with the settings of that cycle, and only the channel, the prompt, the
+exponent, ``restart``, ``dump_ms``, ``overlay_wipe`` and whether
+``info.ms_in_code`` is 0 enter the pipeline. The last stage
+writes the lock fields into the entry, and the oldest finished entry is
+presented on ``lock_o``. The unit takes a result only when an entry is free
+and at least eight cycles have passed since the last one was taken.
+
+The channel state is read and written within stages 1 to 4, 13 and 14, 33
+and 34, and 35 and 36. Because results are taken at least eight cycles
+apart, two dumps of one channel never meet inside one of these windows, and
+no forwarding is needed. The unit therefore takes one result every eight
+cycles against the 64-cycle budget, and its latency of 37 cycles is inside
+the 128-cycle budget. When the controller holds ``lock_ready_i`` low, up to
+eight results wait in the buffer and the unit then stops taking results.
+
+Channel state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+   * - rail sums ``sum_i`` and ``sum_q``
+     - 40 x 68 bits
+   * - block and window: ``block_wbp``, ``block_count``, ``count`` and
+       ``window_ms``
+     - 40 x 80 bits
+   * - ``acc_n``
+     - 40 x 68 bits
+   * - ``acc_d``
+     - 40 x 67 bits
+   * - filtered PLI
+     - 40 x 16 bits
+   * - held C/N0
+     - 40 x 8 bits
+   * - buffer: TLP results
+     - 8 x 445 bits
+   * - buffer: settings and lock fields
+     - 8 x 36 bits and 8 x 27 bits
+
+Every array is a flop array below 4,096 bits, and a core reset clears all
+of them.
+
+Choices where the specification is open
+---------------------------------------
+
+* A result taken in the same cycle as a settings write uses the settings
+  as they stood before the write, because ``cfg_i`` is sampled with the
+  result.
+* The TLP exponent is not checked in hardware. An exponent above 10 would
+  overflow the 26-bit denormalized prompt, and an assertion reports it.
+
+Assertions
+----------
+
+The unit checks in simulation that both streams hold their records until
+taken, that every taken result has an exponent of at most 10 and a channel
+below 40, that the buffer never overflows and every entry is finished once,
+that a block's ``count * WBP - NBP`` is never negative, that both dividers see normalized mantissas
+in range, and that the ratio's quotient is at least 2^15.
