@@ -135,7 +135,8 @@ Storage
      - ``lock``, ``cn0`` and ``pli`` of the last result
 
 Every array is a flop array under 4,096 bits with an asynchronous reset.
-The register block reads them through a second read port.
+The pass and the register block share one read port. The pass has priority,
+so a register access that meets a take waits one cycle.
 
 Checks
 ------
@@ -156,6 +157,7 @@ epoch, an overlay search with the index off by 7 and inverted,
 confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
 time-out through two pattern entries to lost and a recovery, results that
 give no update, and a core reset during a pass with a read in its first
-cycle. It runs in ``make test`` as ``ctrl_tb/smoke``. The reference model
+cycle, and register reads that meet takes on the shared read port. It runs
+in ``make test`` as ``ctrl_tb/smoke``. The reference model
 and the top-level tests of the controller are written separately from the
 interface specification.

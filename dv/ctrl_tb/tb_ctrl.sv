@@ -46,6 +46,7 @@ module tb_ctrl;
 
   cg_update_t updates[$];
   int change_events = 0;
+  int read_meets_take = 0;
   int lost_events = 0;
   int stall_percent = 0;
   int passed = 0;
@@ -76,6 +77,7 @@ module tb_ctrl;
       if (update_valid && update_ready) updates.push_back(update);
       if (state_change_evt) change_events++;
       if (lost_evt) lost_events++;
+      if (lock_valid && lock_ready && reg_req.valid && !reg_rsp.ready) read_meets_take++;
     end
     update_ready <= $urandom_range(99) >= stall_percent;
   end
@@ -422,6 +424,33 @@ module tb_ctrl;
     finish_test("no_update");
   endtask
 
+  // Register reads that meet results on the shared read port
+  task automatic test_reads_in_traffic();
+    cg_update_t u;
+    $display("reads_in_traffic: register reads while results stream in");
+    fork
+      begin
+        for (int index = 0; index < 12; index++) begin
+          step(result(15, index, CH_LOCK, 2'd3), u);
+          check("traffic state", 64'(u.state), 64'(CH_LOCK));
+        end
+      end
+      begin
+        for (int index = 0; index < 40; index++) begin
+          reg_expect(channel_base(16) + 20'(CtrlCfg), 32'h0000_0004);
+          reg_expect(PliThresh, 32'h0000_6666);
+        end
+      end
+    join
+    reg_expect(channel_base(15) + 20'(CtrlState), 32'd4);
+    $display("  %0d register requests met a take", read_meets_take);
+    if (read_meets_take == 0) begin
+      $display("  FAIL no register request met a take");
+      errors++;
+    end
+    finish_test("reads_in_traffic");
+  endtask
+
   // Reset in the middle of a pass, then an access in the first cycle
   task automatic test_reset();
     cg_lock_result_t r;
@@ -463,6 +492,7 @@ module tb_ctrl;
     test_bump_jump();
     test_reacquisition();
     test_no_update();
+    test_reads_in_traffic();
     test_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -91,7 +91,8 @@ module cg_chan_ctrl
   ctrl_cfg_t ctrl_cfg;
   chan_cfg_t [NumChannels-1:0] chan_cfg;
   logic [ChannelWidth-1:0] read_channel;
-  record_t read_record;
+  logic [ChannelWidth-1:0] port_channel;
+  record_t port_record;
 
   prep_t prep;
   prep_t prep_q;
@@ -142,6 +143,7 @@ module cg_chan_ctrl
   assign take = lock_valid_i && lock_ready_o;
 
   // Capture the result and the channel's record
+  // One read port serves the pass and the registers, and the pass has priority.
   function automatic record_t read_channel_record(input logic [ChannelWidth-1:0] channel);
     record_t record;
     record = '0;
@@ -155,10 +157,13 @@ module cg_chan_ctrl
     return record;
   endfunction
 
+  assign port_channel = take ? lock_i.tlp.channel : read_channel;
+  assign port_record  = read_channel_record(port_channel);
+
   always_ff @(posedge clk) begin
     if (take) begin
       in_q       <= lock_i;
-      record_q   <= read_channel_record(lock_i.tlp.channel);
+      record_q   <= port_record;
       chan_cfg_q <= chan_cfg[lock_i.tlp.channel];
     end
   end
@@ -521,7 +526,6 @@ module cg_chan_ctrl
   assign lost_evt_o = handoff && out_lost_q;
 
   // Serve the registers
-  assign read_record = read_channel_record(read_channel);
 
   cg_ctrl_regs #(
       .reg_req_t(reg_req_t),
@@ -535,7 +539,8 @@ module cg_chan_ctrl
       .ctrl_cfg_o     (ctrl_cfg),
       .chan_cfg_o     (chan_cfg),
       .read_channel_o (read_channel),
-      .read_record_i  (read_record),
+      .read_grant_i   (!take),
+      .read_record_i  (port_record),
       .event_valid_i  (handoff),
       .event_channel_i(out_q.channel),
       .event_change_i (out_change_q),

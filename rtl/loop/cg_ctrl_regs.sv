@@ -15,6 +15,7 @@ module cg_ctrl_regs
     output ctrl_cfg_t                       ctrl_cfg_o,
     output chan_cfg_t    [ NumChannels-1:0] chan_cfg_o,
     output logic         [ChannelWidth-1:0] read_channel_o,
+    input  logic                            read_grant_i,
     input  record_t                         read_record_i,
     input  logic                            event_valid_i,
     input  logic         [ChannelWidth-1:0] event_channel_i,
@@ -110,7 +111,9 @@ module cg_ctrl_regs
   logic [NumChannels-1:0] set_lost;
 
   // Decode the access
-  assign access = reg_req_i.valid && !ready_q;
+  // The records share their read port with the pass, so an access waits for a cycle in which the
+  // pass takes no result.
+  assign access = reg_req_i.valid && !ready_q && read_grant_i;
   assign aligned = reg_req_i.addr[1:0] == 2'b00;
   assign common_hit = reg_req_i.addr[HostAddrWidth-1:8] == CommonBlock;
   assign channel_hit = reg_req_i.addr[HostAddrWidth-1:14] == ChannelBlock &&
