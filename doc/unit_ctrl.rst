@@ -138,6 +138,33 @@ Every array is a flop array under 4,096 bits with an asynchronous reset.
 The pass and the register block share one read port. The pass has priority,
 so a register access that meets a take waits one cycle.
 
+Synthesis
+---------
+
+The figures below come from ``make synth-cg_chan_ctrl
+CG_FILE_LIST=rtl/loop/ctrl_elab.f``, which synthesizes the unit alone and
+times it at the slow corner before placement, on data pins only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 100,264, of which 15,054 flops
+   * - area
+     - 13,834 um2
+   * - worst setup slack, WC
+     - +364 ps (``update_ready_i`` to the event outputs)
+   * - worst register-to-register slack, WC
+     - +409 ps (the matcher's ranking)
+
+The flop arrays and their read and write multiplexers make up most of the
+cells. The unit is past the 40,000 cells that one layout run takes, so it
+has not been placed and routed. Moving the records into a 64 x 256 SRAM
+macro would remove most of them, but the RAM wrapper maps only the
+2048 x 39 macro today.
+
 Checks
 ------
 
