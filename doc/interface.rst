@@ -1007,8 +1007,8 @@ are the register fields of `Lock estimators and channel controller`_ and
      - every processed dump
    * - 6
      - lost
-     - none
-     - none
+     - 1 ms, overlay wipe off
+     - only the update that enters it
 
 A handoff puts the channel in pull-in. You should issue it with a dump
 period of 1 ms and overlay wipe off in ``CMD_DUMP``, and with the overlay
