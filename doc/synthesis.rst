@@ -47,8 +47,11 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2
      - ``NUM_CORES`` passed to the flow
    * - ``SYN_UNITS``
-     - the units of ``PNR_UNITS`` and the correlator engine
+     - the units of ``PNR_UNITS``, the correlator engine and the TLP
      - units for ``synth-units``
+   * - ``SYN_FILE_LIST_UNIT``
+     - ``rtl/tlp/tlp_elab.f`` for ``cg_tlp``
+     - the file list of a unit that ``rtl/cg_top.f`` does not contain
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter and
        replica generator
@@ -60,9 +63,9 @@ reduced size. Until then its replica generator is laid out on its own. One
 engine will stand for all four, because they differ only in their
 ``EngineIndex`` parameter.
 Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
-land. A unit that is not in ``rtl/cg_top.f`` yet can be built from its own
-list with ``CG_FILE_LIST``, for example
-``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``.
+land. A unit that is not in ``rtl/cg_top.f`` is read from the list named by
+``SYN_FILE_LIST_UNIT``, so ``make synth-cg_tlp`` reads
+``rtl/tlp/tlp_elab.f``.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:
@@ -350,12 +353,12 @@ column gives the worst path between registers.
      - 1028.5
      - ``make synth``
    * - ``cg_tlp``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth-cg_tlp CG_FILE_LIST=rtl/tlp/tlp_elab.f``
+     - 106,008
+     - 1
+     - 17,572.5
+     - 122.7
+     - 884.9
+     - ``make synth-cg_tlp``
 
 No path fails at synthesis. In the run measured above, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
@@ -377,9 +380,16 @@ The engine is about four times the 50,000 cells that the architecture
 assumed. It holds about 34,000 flops, and its largest parts are the nine
 accumulator lanes (about 56,000 cells), the slot-select multiplexers
 (``cg_engine_pick``, about 42,000) and the replica code windows (about
-31,000). It is too large to lay out whole. ``cg_tlp`` stops in synthesis,
-because its micro-program table (64 × 121 bits) is inferred as a memory
-above the flow's 4,096-bit limit.
+31,000). It is too large to lay out whole.
+
+The TLP holds 14,776 flops, of which about 5,300 are the register files of
+its two contexts and 4,500 the loop state of the 40 channels. Its worst
+path is the port path from ``dump_i.channel`` through the channel check to
+``dump_ready_o``, a port budget effect like the dump arbiter's. Its worst
+register path (``u_alu``, 31 cells) is the rounding shift of the ALU. The
+micro-program is decoded from constant columns rather than read from a
+table, because a 64 × 121-bit table is inferred as a ROM above the flow's
+4,096-bit limit.
 
 The layout of every unit (``make pnr``) has not been run, so routing, hold
 and the BC corner are not measured yet.

@@ -89,6 +89,44 @@ the order the dumps came in, and a context whose result is held by
 ``result_ready_i`` low keeps it stable until it is taken. While every
 context is in use no dump is taken, and the datapath never stalls.
 
+The architecture asks for four contexts, which a latency of up to 256
+cycles would need at one dump per frame. The latency is 111 cycles, so two
+contexts cover the datapath, and the other two would only hold finished
+results. A context is needed again at cycle 128, two frames after it was
+taken, and its result is valid from cycle 111, so the result must be taken
+within its first 17 cycles. A result taken later delays the next dump by
+one frame. The lock estimators take a result
+within 8 cycles while their own buffer of 8 results has room, so this
+only happens when the chain after them backs up. Four contexts would
+raise that allowance to 145 cycles, at the cost in the table below, and
+the unit keeps two. ``NumContexts`` in ``cg_tlp_pkg`` can be set to 4
+without other changes, and the testbench passes with it.
+
+.. list-table:: Cost of the contexts (synthesis, WC corner)
+   :header-rows: 1
+
+   * - Contexts
+     - Cells
+     - Flops
+     - Area (µm²)
+     - Worst setup slack (ps)
+   * - 2 (built)
+     - 106,008
+     - 14,776
+     - 17,572.5
+     - 122.7
+   * - 4
+     - 142,769
+     - 20,105
+     - 22,306.1
+     - 77.4
+
+Both rows were measured with ``make synth-cg_tlp``, the second on a copy
+with ``NumContexts`` set to 4. The worst path of both is the port path
+from ``dump_i.channel`` through the channel check to ``dump_ready_o``,
+which keeps only 20 % of the period between the port budgets. Inside
+``cg_top`` it runs from the dump arbiter without those budgets.
+
 Each micro-instruction holds one slot for each unit. Every slot names the
 stage (0 or 1) it belongs to, and the stage selects the context that was
 started that many frames ago. A slot whose context was not started
