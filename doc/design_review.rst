@@ -35,10 +35,15 @@ the known issues of the README.
      - high
      - State, lock flags and C/N0 travel in the update and are latched by
        the slot on the epoch sample. Two measurement banks, and an epoch
-       that finds both full is dropped whole and counted.
+       that finds both full is dropped whole and counted. With measurement
+       records on, the record writer owns the banks, writes one record per
+       epoch that names its epoch sample, and frees a bank only after it
+       has read all 40 latches, while ``MEAS_RELEASE`` answers SLVERR.
      - the banks and epoch drops: top-level tests ``measurements`` and
-       ``epoch_drop``; the record test with a stalled memory is planned
-       (record writer not built)
+       ``epoch_drop``; planned on the verification side: a record test with
+       a state change inside the epoch window and a stalled memory, every
+       record compared with the model's latches of its epoch sample and the
+       missing epochs equal to ``EPOCH_DROPS``
    * - R3
      - A host overlay index or code step pending when the next loop update
        arrives is lost or applied one epoch off.
@@ -53,9 +58,14 @@ the known issues of the README.
        beats and a response, which corrupt the next record.
      - high
      - ``rst_core_n`` is the ARESETn of both AXI ports and the interconnect
-       is reset with it, as the interface specification states.
-     - top-level test ``reset_core_mid`` for the slave; the burst case is
-       planned (record writer not built)
+       is reset with it, as the interface specification states. The record
+       writer forgets its outstanding bursts in reset, keeps ``awvalid``,
+       ``wvalid`` and ``bready`` low, and returns every ring register to
+       its reset value.
+     - top-level test ``reset_core_mid`` for the slave; planned on the
+       verification side: a core reset in the middle of a 16-beat burst with
+       the testbench memory reset with it, then a record and a register
+       access in the first cycle after the reset
    * - R5
      - The dump integrated on the old replica is processed with the new
        TLP gains, or the reverse, depending on bus timing.

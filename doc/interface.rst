@@ -982,9 +982,10 @@ writer reserves the record's units and writes them with the bursts below.
 
 ``WRITE`` moves past a record, by its length modulo ``SIZE``, within two
 core cycles after the last B response of the record, and only if every B
-response of the record was OKAY. ``RINGn_WRITTEN`` is raised at the same
-time, and ``RINGn_THRESHOLD`` as well when ``THRESHOLD`` is not 0 and the
-fill after the move is at least ``THRESHOLD``. Records of one ring complete
+response of the record was OKAY. ``RINGn_WRITTEN`` is raised with the
+move. ``RINGn_THRESHOLD`` is raised within four further core cycles when
+``THRESHOLD`` is not 0 and the fill after the move is at least
+``THRESHOLD``. Records of one ring complete
 in the order they were reserved, so ``WRITE`` only ever passes whole,
 written records.
 

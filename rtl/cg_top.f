@@ -7,5 +7,6 @@ rtl/common/cg_ram_sp.sv
 -f rtl/engine/engine.f
 -f rtl/code_mem/code_mem.f
 -f rtl/host/host.f
+-f rtl/record/record.f
 rtl/top/cg_dump_arb.sv
 rtl/top/cg_top.sv

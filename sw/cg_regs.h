@@ -274,4 +274,71 @@
 #define CG_CODE_DATA_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_DATA + 4u * (unsigned)(k))
 #define CG_CODE_OVERLAY_ADDR(c, k) (CG_CODE_ADDR(c) + CG_CODE_OVERLAY + 4u * (unsigned)(k))
 
+/* PPS and event marks, in the timebase block */
+#define CG_PPS_CTRL 0x12Cu
+#define CG_PPS_NEXT_LO 0x130u
+#define CG_PPS_NEXT_HI 0x134u
+#define CG_PPS_PERIOD 0x138u
+#define CG_PPS_WIDTH 0x13Cu
+#define CG_EVENT_CTRL 0x140u
+#define CG_EVENT_SAMPLE_LO(k) (0x144u + 0xCu * (unsigned)(k))
+#define CG_EVENT_SAMPLE_HI(k) (0x148u + 0xCu * (unsigned)(k))
+#define CG_EVENT_INFO(k) (0x14Cu + 0xCu * (unsigned)(k))
+
+#define CG_PPS_CTRL_ENABLE (1u << 0)
+#define CG_PPS_CTRL_PHASE_SHIFT 4
+#define CG_PPS_CTRL_PHASE_MASK 0x000000F0u
+#define CG_EVENT_INFO_CYCLE_MASK 0x0000000Fu
+#define CG_EVENT_INFO_COUNT_SHIFT 16
+
+/* Record ring block, ring n */
+#define CG_RING_BASE 0x00300u
+#define CG_RING_STRIDE 0x40u
+#define CG_RING_REG(n, off) (CG_RING_BASE + CG_RING_STRIDE * (unsigned)(n) + (off))
+#define CG_RING_BASE_LO 0x00u
+#define CG_RING_BASE_HI 0x04u
+#define CG_RING_SIZE 0x08u
+#define CG_RING_WRITE 0x0Cu
+#define CG_RING_READ 0x10u
+#define CG_RING_THRESHOLD 0x14u
+#define CG_RING_CTRL 0x18u
+#define CG_RING_STATUS 0x1Cu
+#define CG_RING_DROPS 0x20u
+
+#define CG_RING_CTRL_ENABLE (1u << 0)
+#define CG_RING_STATUS_ERROR (1u << 0)
+#define CG_RING_STATUS_BUSY (1u << 1)
+#define CG_RING_UNIT_BYTES 64u
+#define CG_RING_SIZE_MAX 0x000FFFFFu
+
+/* Record ring block, common registers */
+#define CG_REC_CTRL 0x380u
+#define CG_DUMP_REC_LO 0x384u
+#define CG_DUMP_REC_HI 0x388u
+#define CG_SOURCE_DROPS 0x38Cu
+#define CG_REC_STATUS 0x390u
+
+#define CG_REC_CTRL_MEAS (1u << 0)
+#define CG_REC_CTRL_EVENT (1u << 1)
+#define CG_REC_STATUS_MEAS_BUSY (1u << 0)
+
+/* Record kinds and lengths in units */
+#define CG_REC_KIND_MEAS 1u
+#define CG_REC_KIND_DUMP 2u
+#define CG_REC_KIND_EVENT 3u
+#define CG_REC_KIND_ACQ 4u
+#define CG_REC_MEAS_UNITS 16u
+#define CG_REC_DUMP_UNITS 2u
+#define CG_REC_EVENT_UNITS 1u
+#define CG_REC_MEAS_CHANNEL_OFFSET(c) (16u + 24u * (unsigned)(c))
+
+/* IRQ_STATUS bits of the record writer and the event marks */
+#define CG_IRQ_RING0_WRITTEN (1u << 9)
+#define CG_IRQ_RING1_WRITTEN (1u << 10)
+#define CG_IRQ_RING0_THRESHOLD (1u << 11)
+#define CG_IRQ_RING1_THRESHOLD (1u << 12)
+#define CG_IRQ_RING_ERROR (1u << 13)
+#define CG_IRQ_RECORD_DROP (1u << 14)
+#define CG_IRQ_EVENT_MARK (1u << 15)
+
 #endif /* CG_REGS_H */

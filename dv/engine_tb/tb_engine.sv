@@ -145,6 +145,11 @@ module tb_engine
   assign reg_error = engine_rsp.ready ? engine_rsp.error : code_mem_rsp.error;
   assign reg_rdata = engine_rsp.ready ? engine_rsp.rdata : code_mem_rsp.rdata;
 
+  // The record writer's latch port is idle in this bench
+  // verilator lint_off UNUSEDSIGNAL
+  cg_meas_t meas_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Units under test
   cg_corr_engine #(
       .EngineIndex(EngineIndex)
@@ -164,6 +169,9 @@ module tb_engine
       .refill_rsp_i(refill_rsp),
       .meas_bank_i(meas_bank),
       .meas_full_i(meas_full),
+      .meas_rd_valid_i(1'b0),
+      .meas_rd_slot_i('0),
+      .meas_rd_data_o(meas_rd_data),
       .dump_overrun_o(dump_overrun_evt),
       .late_update_o(late_update_evt),
       .update_overrun_o(update_overrun_evt)

@@ -25,7 +25,7 @@ constexpr uint32_t kId = 0x43474E31;
 constexpr uint32_t kVersion = 0x00010000;
 constexpr uint32_t kConfig = kNumChannels | (kNumEngines << 8) |
                              (kNumSlots << 12) | (kUpdateDelay << 16);
-constexpr uint32_t kIrqMask = 0x7F;
+constexpr uint32_t kIrqMask = 0x7FFFF;
 
 constexpr int8_t kCos[16] = {3, 2, 2, 1, -1, -2, -2, -3,
                              -3, -2, -2, -1, 1, 2, 2, 3};

@@ -9,24 +9,27 @@ module cg_corr_engine #(
     parameter type refill_req_t = cg_pkg::cg_refill_req_t,
     parameter type refill_rsp_t = cg_pkg::cg_refill_rsp_t
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  cg_pkg::cg_strobe_t strobe_i,
-    input  reg_req_t           reg_req_i,
-    output reg_rsp_t           reg_rsp_o,
-    input  update_t            update_i,
-    input  logic               update_valid_i,
-    output logic               update_ready_o,
-    output dump_t              dump_o,
-    output logic               dump_valid_o,
-    input  logic               dump_ready_i,
-    output refill_req_t        refill_req_o,
-    input  refill_rsp_t        refill_rsp_i,
-    input  logic               meas_bank_i,
-    input  logic               meas_full_i,
-    output logic               dump_overrun_o,
-    output logic               late_update_o,
-    output logic               update_overrun_o
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  cg_pkg::cg_strobe_t                         strobe_i,
+    input  reg_req_t                                   reg_req_i,
+    output reg_rsp_t                                   reg_rsp_o,
+    input  update_t                                    update_i,
+    input  logic                                       update_valid_i,
+    output logic                                       update_ready_o,
+    output dump_t                                      dump_o,
+    output logic                                       dump_valid_o,
+    input  logic                                       dump_ready_i,
+    output refill_req_t                                refill_req_o,
+    input  refill_rsp_t                                refill_rsp_i,
+    input  logic                                       meas_bank_i,
+    input  logic                                       meas_full_i,
+    input  logic                                       meas_rd_valid_i,
+    input  logic               [cg_pkg::SlotWidth-1:0] meas_rd_slot_i,
+    output cg_pkg::cg_meas_t                           meas_rd_data_o,
+    output logic                                       dump_overrun_o,
+    output logic                                       late_update_o,
+    output logic                                       update_overrun_o
 );
 
   import cg_pkg::*;
@@ -78,8 +81,10 @@ module cg_corr_engine #(
   logic meas_write_bank;
   logic [SlotWidth-1:0] meas_write_slot;
   cg_meas_t meas_write_data;
+  logic [SlotWidth-1:0] meas_host_slot;
   logic [SlotWidth-1:0] meas_read_slot;
   cg_meas_t meas_read_data;
+  cg_meas_t meas_rd_data_q;
 
   // Accumulators
   logic acc_valid;
@@ -104,7 +109,8 @@ module cg_corr_engine #(
       .active_set_i    (active_set),
       .update_pending_i(update_pending_valid),
       .meas_full_i     (meas_full_i),
-      .meas_slot_o     (meas_read_slot),
+      .meas_port_busy_i(meas_rd_valid_i),
+      .meas_slot_o     (meas_host_slot),
       .meas_i          (meas_read_data),
       .commit_clear_i  (commit_clear),
       .cmd_clear_i     (cmd_clear),
@@ -237,6 +243,18 @@ module cg_corr_engine #(
       .read_slot_i (meas_read_slot),
       .read_data_o (meas_read_data)
   );
+
+  // Share the latch read port with the record writer
+  // The writer reads first, and a host MEAS_* access waits in the register block for that cycle.
+  assign meas_read_slot = meas_rd_valid_i ? meas_rd_slot_i : meas_host_slot;
+
+  always_ff @(posedge clk) begin
+    if (meas_rd_valid_i) begin
+      meas_rd_data_q <= meas_read_data;
+    end
+  end
+
+  assign meas_rd_data_o = meas_rd_data_q;
 
   // Assemble the dump record at the head of the buffer
   always_comb begin

@@ -19,6 +19,7 @@ module cg_engine_regs #(
     input  cg_pkg::cg_settings_t    [  NumSlots-1:0] active_set_i,
     input  logic                    [  NumSlots-1:0] update_pending_i,
     input  logic                                     meas_full_i,
+    input  logic                                     meas_port_busy_i,
     output logic                    [ SlotWidth-1:0] meas_slot_o,
     input  cg_pkg::cg_meas_t                         meas_i,
     input  logic                                     commit_clear_i,
@@ -71,6 +72,7 @@ module cg_engine_regs #(
   logic [SlotWidth-1:0] slot;
   logic [7:0] offset;
   logic slot_ok;
+  logic meas_offset;
   logic access;
   logic write;
   word_t wdata;
@@ -134,10 +136,14 @@ module cg_engine_regs #(
   assign write = reg_req_i.write;
   assign wdata = reg_req_i.wdata;
 
+  // Leave the latch read port to the record writer for a cycle
+  assign meas_offset = offset >= RegMeasPeriod && offset <= RegMeasState;
+
   // Wait while the slot is in the pipeline
   // An access therefore falls between two samples of its slot, and every sample sees either all
   // or none of a write.
-  assign access = state_q == BusIdle && reg_req_i.valid && (!slot_ok || !slot_busy);
+  assign access = state_q == BusIdle && reg_req_i.valid && (!slot_ok || !slot_busy) &&
+      !(meas_port_busy_i && meas_offset);
 
   // Read the addressed slot
   always_comb begin

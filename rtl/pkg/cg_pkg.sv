@@ -441,4 +441,49 @@ package cg_pkg;
     logic [31:0] data;
   } cg_acq_rd_rsp_t;
 
+  // Record writer and timebase marks
+  // Waive the sizes that only the record writer's assertions read.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int NumRings = 2;
+  localparam int RingPtrWidth = 20;
+  localparam int UnitAddrWidth = MemAddrWidth - 6;
+  localparam int RecUnitsWidth = 5;
+  localparam int MarkCycleWidth = 4;
+  localparam int MarkCountWidth = 16;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Time stamp of one event mark
+  typedef struct packed {
+    logic [SampleWidth-1:0] sample;
+    logic [MarkCycleWidth-1:0] cycle;
+    logic [MarkCountWidth-1:0] count;
+  } cg_mark_t;
+
+  // Dump fields kept for a dump record
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [SampleWidth-1:0] sample;
+    logic [31:0] period_count;
+    logic [MsInCodeWidth-1:0] ms_in_code;
+    logic [OverlayIndexWidth-1:0] overlay_index;
+    logic signed [31:0] carr_freq;
+    logic [31:0] code_freq;
+    logic [1:0] pilot_sel;
+    logic b6_blank;
+    logic b6_invert;
+    logic [MsInCodeWidth-1:0] code_ms;
+    logic [TlpModeWidth-1:0] tlp_mode;
+    logic coef_bank;
+    logic signed [WeightWidth-1:0] rho;
+    logic signed [WeightWidth-1:0] beta;
+    logic [DumpMsWidth-1:0] dump_ms;
+    logic overlay_wipe;
+    logic saturated;
+    logic restart;
+    logic [CmdSeqWidth-1:0] cmd_seq;
+    logic [StateWidth-1:0] state;
+    logic overlay_bit;
+    cg_acc_t [NumTaps-1:0] acc;
+  } cg_rec_dump_t;
+
 endpackage

@@ -4,21 +4,25 @@ module cg_timebase #(
     parameter type reg_req_t = cg_pkg::cg_reg_req_t,
     parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  cg_pkg::cg_sample_t                         sample_i,
-    output cg_pkg::cg_strobe_t                         strobe_o,
-    input  reg_req_t                                   reg_req_i,
-    output reg_rsp_t                                   reg_rsp_o,
-    output logic                                       meas_bank_o,
-    output logic                                       meas_full_o,
-    output logic                                       meas_ready_evt_o,
-    output logic                                       epoch_drop_evt_o,
-    output logic                                       pps_o,
-    // Waive the event marks, which the event time-stamp logic will take.
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic               [cg_pkg::NumEvents-1:0] event_i
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  cg_pkg::cg_sample_t                           sample_i,
+    output cg_pkg::cg_strobe_t                           strobe_o,
+    input  reg_req_t                                     reg_req_i,
+    output reg_rsp_t                                     reg_rsp_o,
+    output logic                                         meas_bank_o,
+    output logic                                         meas_full_o,
+    output logic               [cg_pkg::SampleWidth-1:0] meas_sample_o,
+    input  logic                                         meas_release_i,
+    output logic                                         meas_release_ack_o,
+    input  logic                                         meas_owned_i,
+    output logic                                         meas_ready_evt_o,
+    output logic                                         epoch_drop_evt_o,
+    output logic                                         pps_o,
+    input  logic               [  cg_pkg::NumEvents-1:0] event_i,
+    output logic               [  cg_pkg::NumEvents-1:0] mark_valid_o,
+    output cg_pkg::cg_mark_t   [  cg_pkg::NumEvents-1:0] mark_o,
+    output logic                                         mark_evt_o
 );
 
   localparam int DataWidth = cg_pkg::HostDataWidth;
@@ -95,7 +99,11 @@ module cg_timebase #(
   logic                                 refused;
   logic               [  DataWidth-1:0] read_data;
   logic                                 write;
+  logic                                 host_release;
+  logic                                 writer_release;
   logic                                 release_bank;
+  logic               [  DataWidth-1:0] marks_data;
+  logic                                 marks_known;
   logic                                 ready_q;
   logic                                 error_q;
   logic               [  DataWidth-1:0] rdata_q;
@@ -196,15 +204,23 @@ module cg_timebase #(
       OffsetEpochNextHi:  read_data = next_hi_q;
       OffsetEpochCtrl:    read_data = DataWidth'(enable_q);
       OffsetMeasStatus:   read_data = DataWidth'({oldest_q, readable});
-      OffsetMeasRelease:  refused = write & ~any_full;
+      OffsetMeasRelease:  refused = write & (~any_full | meas_owned_i);
       OffsetMeasSampleLo: read_data = oldest_sample[HalfWidth-1:0];
       OffsetMeasSampleHi: read_data = oldest_sample[cg_pkg::SampleWidth-1:HalfWidth];
       OffsetEpochDrops:   read_data = drops_q;
-      default:            known = 1'b0;
+      default: begin
+        known     = marks_known;
+        read_data = marks_data;
+      end
     endcase
   end
 
-  assign release_bank = accept & write & (offset == OffsetMeasRelease) & any_full;
+  // Free a bank for the host or for the record writer
+  // The writer's request waits for a cycle without a strobe, like a host access, so a release
+  // never meets an epoch. The host is refused while the writer owns the banks.
+  assign host_release   = accept & write & (offset == OffsetMeasRelease) & any_full & ~meas_owned_i;
+  assign writer_release = meas_release_i & ~busy & ~host_release;
+  assign release_bank   = host_release | writer_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,16 +319,35 @@ module cg_timebase #(
     end
   end
 
-  assign strobe_o         = strobe_q;
-  assign meas_bank_o      = oldest_q;
-  assign meas_full_o      = any_full;
-  assign meas_ready_evt_o = meas_ready_evt_q;
-  assign epoch_drop_evt_o = epoch_drop_evt_q;
+  assign strobe_o           = strobe_q;
+  assign meas_bank_o        = oldest_q;
+  assign meas_full_o        = any_full;
+  assign meas_sample_o      = oldest_sample;
+  assign meas_release_ack_o = writer_release;
+  assign meas_ready_evt_o   = meas_ready_evt_q;
+  assign epoch_drop_evt_o   = epoch_drop_evt_q;
 
-  // PPS output
-  // The output stays low until the PPS generator is added, and the event marks have no
-  // time-stamp logic yet.
-  assign pps_o            = 1'b0;
+  cg_timebase_marks u_marks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sample_valid_i(sample_i.valid),
+      .count_i       ({count_hi_q, count_lo_q}),
+      .s1_valid_i    (s1_valid_q),
+      .s2_valid_i    (s2_valid_q),
+      .strobe_index_i(strobe_q.index),
+      .event_i       (event_i),
+      .accept_i      (accept),
+      .write_i       (write),
+      .offset_i      (offset),
+      .wdata_i       (reg_req_i.wdata),
+      .read_data_o   (marks_data),
+      .known_o       (marks_known),
+      .pps_o         (pps_o),
+      .mark_valid_o  (mark_valid_o),
+      .mark_o        (mark_o)
+  );
+
+  assign mark_evt_o = |mark_valid_o;
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.
@@ -348,6 +383,13 @@ module cg_timebase #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(take && release_bank))
   else $error("release met an epoch");
+
+  // Free only a readable bank, and never for the host while the writer owns the banks
+  assert property (@(posedge clk) disable iff (!rst_n) release_bank |-> any_full)
+  else $error("bank released while none was readable");
+
+  assert property (@(posedge clk) disable iff (!rst_n) meas_owned_i |-> !host_release)
+  else $error("host released a bank the record writer owns");
 
   // Take or drop each epoch, never both
   assert property (@(posedge clk) disable iff (!rst_n) epoch_drop_evt_q |-> !strobe_q.epoch)

@@ -1,1 +1,2 @@
+rtl/timebase/cg_timebase_marks.sv
 rtl/timebase/cg_timebase.sv

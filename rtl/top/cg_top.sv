@@ -18,10 +18,7 @@ module cg_top #(
     input  axil_req_t                         s_axil_req,
     output axil_rsp_t                         s_axil_rsp,
     output axi_req_t                          m_axi_req,
-    // Waive the write master's responses, which nothing issues a burst for yet.
-    // verilator lint_off UNUSEDSIGNAL
     input  axi_rsp_t                          m_axi_rsp,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                              irq
 );
 
@@ -34,6 +31,13 @@ module cg_top #(
   import cg_pkg::IrqUpdateOverrun;
   import cg_pkg::IrqMeasReady;
   import cg_pkg::IrqEpochDrop;
+  import cg_pkg::IrqRing0Written;
+  import cg_pkg::IrqRing1Written;
+  import cg_pkg::IrqRing0Threshold;
+  import cg_pkg::IrqRing1Threshold;
+  import cg_pkg::IrqRingError;
+  import cg_pkg::IrqRecordDrop;
+  import cg_pkg::IrqEventMark;
 
   typedef cg_pkg::cg_reg_req_t reg_req_t;
   typedef cg_pkg::cg_reg_rsp_t reg_rsp_t;
@@ -47,7 +51,6 @@ module cg_top #(
   // Synchronized resets
   logic rst_adc_sync_n;
   logic rst_core_sync_n;
-  logic bready_q;
 
   // Sample path
   cg_pkg::cg_sample_t sample;
@@ -57,6 +60,17 @@ module cg_top #(
   // Measurement banks
   logic meas_bank;
   logic meas_full;
+  logic [cg_pkg::SampleWidth-1:0] meas_sample;
+  logic meas_release;
+  logic meas_release_ack;
+  logic meas_owned;
+  logic [NumEngines-1:0] meas_rd_valid;
+  logic [cg_pkg::SlotWidth-1:0] meas_rd_slot;
+  cg_pkg::cg_meas_t [NumEngines-1:0] meas_rd_data;
+
+  // Event marks
+  logic [cg_pkg::NumEvents-1:0] mark_valid;
+  cg_pkg::cg_mark_t [cg_pkg::NumEvents-1:0] mark;
 
   // Register bus
   reg_req_t tb_req;
@@ -87,9 +101,9 @@ module cg_top #(
   // verilator lint_off UNUSEDSIGNAL
   logic [NumEngines-1:0] update_ready;
   acq_rsp_t [NumEngines-1:0] acq_rsp;
+  // verilator lint_on UNUSEDSIGNAL
   dump_t dump_out;
   logic dump_out_valid;
-  // verilator lint_on UNUSEDSIGNAL
   logic dump_out_ready;
 
   // Events
@@ -100,6 +114,11 @@ module cg_top #(
   logic [NumEngines-1:0] dump_overrun;
   logic [NumEngines-1:0] late_update;
   logic [NumEngines-1:0] update_overrun;
+  logic mark_evt;
+  logic [cg_pkg::NumRings-1:0] ring_written;
+  logic [cg_pkg::NumRings-1:0] ring_threshold;
+  logic ring_error;
+  logic record_drop;
   logic [cg_pkg::IrqBits-1:0] irq_evt;
 
   // Release the resets
@@ -149,18 +168,25 @@ module cg_top #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_timebase (
-      .clk             (clk_core),
-      .rst_n           (rst_core_sync_n),
-      .sample_i        (sample),
-      .strobe_o        (strobe),
-      .reg_req_i       (tb_req),
-      .reg_rsp_o       (tb_rsp),
-      .meas_bank_o     (meas_bank),
-      .meas_full_o     (meas_full),
-      .meas_ready_evt_o(meas_ready_evt),
-      .epoch_drop_evt_o(epoch_drop_evt),
-      .pps_o           (pps_out),
-      .event_i         (event_sync)
+      .clk               (clk_core),
+      .rst_n             (rst_core_sync_n),
+      .sample_i          (sample),
+      .strobe_o          (strobe),
+      .reg_req_i         (tb_req),
+      .reg_rsp_o         (tb_rsp),
+      .meas_bank_o       (meas_bank),
+      .meas_full_o       (meas_full),
+      .meas_sample_o     (meas_sample),
+      .meas_release_i    (meas_release),
+      .meas_release_ack_o(meas_release_ack),
+      .meas_owned_i      (meas_owned),
+      .meas_ready_evt_o  (meas_ready_evt),
+      .epoch_drop_evt_o  (epoch_drop_evt),
+      .pps_o             (pps_out),
+      .event_i           (event_sync),
+      .mark_valid_o      (mark_valid),
+      .mark_o            (mark),
+      .mark_evt_o        (mark_evt)
   );
 
   // Correlator engines and their code memories
@@ -189,6 +215,9 @@ module cg_top #(
         .refill_rsp_i    (refill_rsp[e]),
         .meas_bank_i     (meas_bank),
         .meas_full_i     (meas_full),
+        .meas_rd_valid_i (meas_rd_valid[e]),
+        .meas_rd_slot_i  (meas_rd_slot),
+        .meas_rd_data_o  (meas_rd_data[e]),
         .dump_overrun_o  (dump_overrun[e]),
         .late_update_o   (late_update[e]),
         .update_overrun_o(update_overrun[e])
@@ -232,14 +261,23 @@ module cg_top #(
 
   // Collect the interrupt events
   always_comb begin
-    irq_evt                   = '0;
-    irq_evt[IrqSampleGap]     = gap_evt;
-    irq_evt[IrqFifoOverflow]  = overflow_evt;
-    irq_evt[IrqDumpOverrun]   = |dump_overrun;
-    irq_evt[IrqLateUpdate]    = |late_update;
-    irq_evt[IrqUpdateOverrun] = |update_overrun;
-    irq_evt[IrqMeasReady]     = meas_ready_evt;
-    irq_evt[IrqEpochDrop]     = epoch_drop_evt;
+    irq_evt                    = '0;
+    irq_evt[IrqSampleGap]      = gap_evt;
+    irq_evt[IrqFifoOverflow]   = overflow_evt;
+    irq_evt[IrqDumpOverrun]    = |dump_overrun;
+    irq_evt[IrqLateUpdate]     = |late_update;
+    irq_evt[IrqUpdateOverrun]  = |update_overrun;
+    irq_evt[IrqMeasReady]      = meas_ready_evt;
+    irq_evt[IrqEpochDrop]      = epoch_drop_evt;
+
+    // Record rings and event marks
+    irq_evt[IrqRing0Written]   = ring_written[0];
+    irq_evt[IrqRing1Written]   = ring_written[1];
+    irq_evt[IrqRing0Threshold] = ring_threshold[0];
+    irq_evt[IrqRing1Threshold] = ring_threshold[1];
+    irq_evt[IrqRingError]      = ring_error;
+    irq_evt[IrqRecordDrop]     = record_drop;
+    irq_evt[IrqEventMark]      = mark_evt;
   end
 
   // Host interface
@@ -273,17 +311,40 @@ module cg_top #(
       .irq_o       (irq)
   );
 
-  // Answer the blocks of the units that are not built yet
-  cg_reg_reserved #(
+  // Record writer
+  // The dump copy is taken at the arbiter's output handshake, whoever drains the stream.
+  cg_rec_writer #(
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
-  ) u_ring_reserved (
-      .clk      (clk_core),
-      .rst_n    (rst_core_sync_n),
-      .reg_req_i(ring_req),
-      .reg_rsp_o(ring_rsp)
+      .reg_rsp_t(reg_rsp_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .dump_t   (dump_t)
+  ) u_rec_writer (
+      .clk               (clk_core),
+      .rst_n             (rst_core_sync_n),
+      .reg_req_i         (ring_req),
+      .reg_rsp_o         (ring_rsp),
+      .m_axi_req_o       (m_axi_req),
+      .m_axi_rsp_i       (m_axi_rsp),
+      .dump_i            (dump_out),
+      .dump_fire_i       (dump_out_valid && dump_out_ready),
+      .meas_full_i       (meas_full),
+      .meas_sample_i     (meas_sample),
+      .meas_release_o    (meas_release),
+      .meas_release_ack_i(meas_release_ack),
+      .meas_owned_o      (meas_owned),
+      .meas_rd_valid_o   (meas_rd_valid),
+      .meas_rd_slot_o    (meas_rd_slot),
+      .meas_rd_data_i    (meas_rd_data),
+      .mark_valid_i      (mark_valid),
+      .mark_i            (mark),
+      .written_evt_o     (ring_written),
+      .threshold_evt_o   (ring_threshold),
+      .error_evt_o       (ring_error),
+      .drop_evt_o        (record_drop)
   );
 
+  // Answer the blocks of the units that are not built yet
   cg_reg_reserved #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
@@ -314,36 +375,11 @@ module cg_top #(
       .reg_rsp_o(acq_rsp_bus)
   );
 
-  // Keep the memory master idle
-  // The record writer will own this port. Until then bready rises from its own flop one cycle
-  // after the core leaves reset, so the port is not driven by the reset tree.
-  always_ff @(posedge clk_core or negedge rst_core_sync_n) begin
-    if (!rst_core_sync_n) begin
-      bready_q <= 1'b0;
-    end else begin
-      bready_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    m_axi_req        = '0;
-    m_axi_req.bready = bready_q;
-  end
-
 `ifndef SYNTHESIS
-  // Issue no memory write yet
-  assert property (@(posedge clk_core) disable iff (!rst_core_sync_n)
-                   !m_axi_req.awvalid && !m_axi_req.wvalid)
-  else $error("memory master active before the record writer exists");
-
-  assert property (@(posedge clk_core) disable iff (!rst_core_sync_n) $past(
-      rst_core_sync_n
-  ) |-> m_axi_req.bready)
-  else $error("memory master not ready for a response");
-
-  // Accept no write response in reset
-  assert property (@(posedge clk_core) !rst_core_sync_n |-> !m_axi_req.bready)
-  else $error("memory master ready in reset");
+  // Issue no memory write and accept no response in reset
+  assert property (@(posedge clk_core) !rst_core_sync_n |-> !m_axi_req.awvalid &&
+                   !m_axi_req.wvalid && !m_axi_req.bready)
+  else $error("memory master active in reset");
 `endif
 
 endmodule

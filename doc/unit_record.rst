@@ -1,0 +1,220 @@
+Record writer
+=============
+
+``cg_rec_writer`` turns measurement epochs, event marks and copied dumps
+into records and writes them to the two memory rings through the AXI4
+write master. It takes one record at a time. A record is first offered to
+its ring, which either reserves its units or drops it, and its beats are
+then assembled one per cycle while the burst engine splits the reserved
+units into bursts and sends them. Several bursts, and several records, can
+be in flight, and a ring's write pointer moves when the last response of
+each record has returned. The behaviour at the ports and registers is given
+in the interface specification under "Record rings", "PPS output" and
+"Event marks". This document describes how the unit is built.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register block ``0x00300``
+   * - ``m_axi_req_o``, ``m_axi_rsp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 write master (AW, W, B)
+   * - ``dump_i``, ``dump_fire_i``
+     - in
+     - ``dump_t``, 1
+     - the dump arbiter's output and its handshake (valid and ready)
+   * - ``meas_full_i``, ``meas_sample_i``
+     - in
+     - 1, 64
+     - the oldest bank is readable, and its epoch sample
+   * - ``meas_release_o``, ``meas_release_ack_i``
+     - out, in
+     - 1, 1
+     - request to free the oldest bank, held until the timebase takes it
+   * - ``meas_owned_o``
+     - out
+     - 1
+     - the writer owns the banks, so the timebase refuses ``MEAS_RELEASE``
+   * - ``meas_rd_valid_o``, ``meas_rd_slot_o``, ``meas_rd_data_i``
+     - out, out, in
+     - 4, 4, 4 x ``cg_meas_t``
+     - latch read port of each engine, data one cycle after valid
+   * - ``mark_valid_i``, ``mark_i``
+     - in
+     - 2, 2 x ``cg_mark_t``
+     - time-stamped event marks from the timebase
+   * - ``written_evt_o``, ``threshold_evt_o``, ``error_evt_o``,
+       ``drop_evt_o``
+     - out
+     - 2, 2, 1, 1
+     - one-cycle pulses for ``IRQ_STATUS`` bits 9 to 14
+
+The copy of a dump is taken when ``dump_fire_i`` is high, which is the
+handshake at the arbiter's output, so it stays correct whichever unit drains
+the dump stream.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``cg_rec_writer``
+     - dump copy and dump FIFO, instances below
+   * - ``cg_rec_regs``
+     - ring registers, reservation pointer, write pointer, free space, fill,
+       drop counters and interrupt events
+   * - ``cg_rec_build``
+     - choice of the next record, the reserve or drop decision, sequence
+       numbers, latch reads, waiting marks and beat assembly
+   * - ``cg_rec_axi``
+     - burst split, AW, W and B channels, record completion and errors
+   * - ``cg_rec_fifo``
+     - small flop FIFO used for beats, bursts and dump copies
+   * - ``cg_timebase_marks``
+     - PPS schedule and pulse, event-mark time stamps, their registers
+       inside the timebase block
+
+Pipeline
+--------
+
+When no record is being assembled, ``cg_rec_build`` picks a source. Ring 1
+has the dump FIFO and ring 0 has the two waiting marks and the measurement
+bank. The rings alternate when both have a record waiting, and in ring 0
+marks go before the epoch. In the same cycle it compares the record's
+length with the ring's registered free space. A record that fits is
+reserved (``cg_rec_regs`` advances the reservation pointer) and handed to
+``cg_rec_axi`` with its first unit, and a record that does not fit is
+dropped at once. Either way the ring's sequence number advances.
+
+The free space is computed from the reservation pointer, ``READ`` and
+``SIZE`` in three registered stages. Every reserved record is at least
+eight beats long and the next offer waits for its last beat, so an offer
+never sees a reservation that is still in these stages. A ``READ`` write
+reaches the free space three cycles after the register write.
+
+Beats are assembled into a two-entry FIFO. A measurement record reads each
+channel's latch through the engine's read port (one cycle to request, one
+to capture) and then pushes its three beats, so it takes about 200 cycles.
+The bank is freed when the last latch has been captured. A dump record is
+taken from the head of the dump FIFO and an event record from the mark that
+was copied at the offer.
+
+``cg_rec_axi`` splits the record into one-unit and two-unit bursts with the
+rule of the specification. A burst's start address is the ring base plus
+the unit index, added once per record and then stepped, and it returns to
+the base when the unit index wraps. Each burst is pushed into three queues
+at once: the AW queue, the W length queue and the B queue.
+
+Outstanding writes
+------------------
+
+The B queue holds a burst from its split until its response, and its depth
+of eight bounds the outstanding bursts. The W channel presents the beats of
+a burst only after its AW handshake (a counter of AW handshakes not yet
+matched by a ``wlast``), and AW can run up to eight bursts ahead. All bursts
+use ID 0, so responses return in order. A response pops the B queue. An
+error marks the record failed and stops its ring through ``cg_rec_regs``.
+When the last burst of a record is answered, the record completes and moves
+``WRITE`` if none of its responses failed and the ring has no error.
+``bready`` comes from a flop that is set one cycle after reset.
+
+FIFO sizes
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Entries
+     - Width
+     - Bits
+   * - dump copies
+     - 4
+     - 715
+     - 2,860
+   * - beats
+     - 2
+     - 64
+     - 128
+   * - AW bursts
+     - 2
+     - 35
+     - 70
+   * - W burst lengths
+     - 8
+     - 1
+     - 8
+   * - B bursts
+     - 8
+     - 7
+     - 56
+
+Every FIFO is below 4,096 bits, so all are flops. Four dump records cover
+the dump stream at the tracking loops' rate of one dump per 64 cycles,
+because a dump record needs 16 W beats. Forty dumps on one sample leave the
+arbiter faster only while nothing paces the stream, and then dumps beyond
+the fourth can be lost and counted.
+
+Latch read port
+---------------
+
+Each engine's latch banks have one read multiplexer, shared by the host's
+``MEAS_*`` reads and the writer. The writer goes first: while
+``meas_rd_valid_i`` is high the engine's register block holds back a
+``MEAS_*`` access for that cycle, and the engine registers the latch into
+``meas_rd_data_o``. Both read the bank that the timebase names as oldest,
+which the writer owns until it frees it.
+
+Timebase additions
+------------------
+
+``cg_timebase_marks`` compares the sample counter with ``PPS_NEXT`` in the
+cycle a sample arrives, as the epoch compare does, so the start of a pulse
+is known in the cycle its strobe leaves the timebase. A phase counter then
+delays the rising edge and a 32-bit counter holds the width. For the event
+marks it counts core cycles since the last strobe and keeps that count and
+the strobe index for two cycles, which is the synchronizer's delay, so a
+rising edge at the synchronizer output is stamped with the time two cycles
+earlier. The timebase takes the writer's bank release only in a cycle
+without a strobe, like a host access, so a release never meets an epoch.
+
+Assertions
+----------
+
+The modules end with concurrent assertions on: AW and W held with a stable
+payload until ready, W never ahead of its AW, ``wlast`` on exactly the last
+beat (checked against an independent queue of ``awlen``), no two-unit burst
+on the last unit of a 4 KB page or of the ring, at most eight outstanding
+bursts, no response without an outstanding burst, pointers below ``SIZE``,
+a reservation only on an enabled ring and within the free space, no ring
+layout change while a record is in flight, ``WRITE`` equal to the
+reservation pointer on an idle, error-free ring, latch reads only from an
+owned, readable bank, a bank release only of a readable bank and never by
+the host while the writer owns the banks, FIFOs never pushed full or popped
+empty, and quiet AXI outputs in reset.
+
+Verification status
+-------------------
+
+``make lint`` and ``make elab`` pass with the unit in ``cg_top``, and the
+existing top-level tests run with the writer idle. The tests of the record
+path are written by the verification side from the interface
+specification and are not part of this branch. A throwaway bench outside
+the repository was used during design to check record layouts, wrap at the
+ring end, a full-ring drop, dump FIFO overflow and an error response, and
+it is not a substitute for those tests. No Murphi model of the record path
+was written.

@@ -1,0 +1,5 @@
+rtl/record/cg_rec_fifo.sv
+rtl/record/cg_rec_regs.sv
+rtl/record/cg_rec_build.sv
+rtl/record/cg_rec_axi.sv
+rtl/record/cg_rec_writer.sv
