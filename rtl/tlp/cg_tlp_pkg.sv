@@ -36,7 +36,7 @@ package cg_tlp_pkg;
   localparam int MulLatency = 3;
   localparam int AluLatency = 4;
   localparam int CordicLatency = 28;
-  localparam int DivLatency = 22;
+  localparam int DivLatency = 23;
 
   // First cycle after the dump is taken that the loaded registers can be read
   localparam int ScalarsReady = 1;
@@ -257,6 +257,12 @@ package cg_tlp_pkg;
 
   // Values a context holds when it retires
   typedef struct packed {
+    logic signed [RailWidth-1:0] rail_ve_i;
+    logic signed [RailWidth-1:0] rail_ve_q;
+    logic signed [RailWidth-1:0] rail_p_i;
+    logic signed [RailWidth-1:0] rail_p_q;
+    logic signed [RailWidth-1:0] rail_vl_i;
+    logic signed [RailWidth-1:0] rail_vl_q;
     logic signed [RailWidth-1:0] prompt_i;
     logic signed [RailWidth-1:0] prompt_q;
     logic signed [AngleWidth-1:0] phase_error;
@@ -504,11 +510,11 @@ package cg_tlp_pkg;
       op_alu(63, AluShiftAdd, CarrFreqNew, CarrSum, RateNew, RegZero, CondAlways, ClampS32),
 
       // Code filter with carrier aiding
-      op_mul(63, UnitMul0, p0(1), CodeError, PartFull, KCi, PartMantissa),
-      op_mul(63, UnitMul1, p1(1), CodeError, PartFull, KCp, PartMantissa),
-      op_alu(66, AluTerm, TermCi, RegZero, p0(1), KCi, CondAlways, ClampNone),
+      op_mul(65, UnitMul0, p0(1), CodeError, PartFull, KCi, PartMantissa),
+      op_mul(65, UnitMul1, p1(1), CodeError, PartFull, KCp, PartMantissa),
+      op_alu(68, AluTerm, TermCi, RegZero, p0(1), KCi, CondAlways, ClampNone),
       op_alu(67, AluSub, CarrDelta, CarrFreqNew, RegCarrFreq, RegZero, CondAlways, ClampNone),
-      op_alu(68, AluTerm, TermCp, RegZero, p1(1), KCp, CondAlways, ClampNone),
+      op_alu(69, AluTerm, TermCp, RegZero, p1(1), KCp, CondAlways, ClampNone),
       op_mul(73, UnitMul0, p0(2), CarrDelta, PartHigh, RegAidLow, PartFull),
       op_mul(73, UnitMul1, p1(2), CarrDelta, PartLow, RegAidHigh, PartFull),
       op_mul(74, UnitMul0, p0(3), CarrDelta, PartHigh, RegAidHigh, PartFull),
@@ -672,7 +678,22 @@ package cg_tlp_pkg;
     return faults;
   endfunction
 
+  // Turn the folded program into one column of phase bits per instruction bit
+  localparam int InstrWidth = $bits(instr_t);
+
+  function automatic logic [InstrWidth-1:0][FrameCycles-1:0] rom_columns(
+      input instr_t [FrameCycles-1:0] rom);
+    logic [InstrWidth-1:0][FrameCycles-1:0] columns;
+    for (int phase = 0; phase < FrameCycles; phase++) begin
+      for (int i = 0; i < InstrWidth; i++) begin
+        columns[i][phase] = rom[phase][i];
+      end
+    end
+    return columns;
+  endfunction
+
   localparam instr_t [FrameCycles-1:0] Rom = fold_program();
+  localparam logic [InstrWidth-1:0][FrameCycles-1:0] RomColumns = rom_columns(Rom);
   localparam int SlotFaults = slot_faults();
 
 endpackage
