@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TOP := cg_top
 
-.PHONY: all lint lint-verilator lint-slang elab test model-test tb engine-tb mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model-test tb engine-tb mutants clean model
 
 all: lint elab test
 
@@ -44,6 +44,10 @@ elab:
 # Self-checking tests
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh
+
+# Protocol models of the record rings, outside CI
+model:
+	OUT=$(BUILD)/model_check scripts/model.sh
 
 # Planted faults, one build per row
 mutants:

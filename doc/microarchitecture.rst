@@ -41,8 +41,12 @@ Timebase
 ``cg_timebase``: ``sample_i`` (``cg_sample_t``), ``strobe_o``
 (``cg_strobe_t``, registered), ``reg_req_i``, ``reg_rsp_o`` (block
 ``0x00100``), ``meas_bank_o`` (oldest full measurement bank),
-``meas_full_o`` (the oldest bank is readable), ``meas_ready_evt_o``, ``epoch_drop_evt_o``,
-``pps_o`` and ``event_i[1:0]`` (synchronized event marks).
+``meas_full_o`` (the oldest bank is readable), ``meas_sample_o`` (its epoch
+sample), ``meas_release_i`` and ``meas_release_ack_o`` (bank release by the
+record writer), ``meas_owned_i`` (the writer owns the banks),
+``meas_ready_evt_o``, ``epoch_drop_evt_o``, ``pps_o``, ``event_i[1:0]``
+(synchronized event marks), ``mark_valid_o`` and ``mark_o`` (``cg_mark_t``
+time stamps) and ``mark_evt_o``.
 
 Correlator engine
 ~~~~~~~~~~~~~~~~~
@@ -51,11 +55,23 @@ Correlator engine
 ``reg_rsp_o`` (channel blocks of the engine); ``update_i``,
 ``update_valid_i``, ``update_ready_o``; ``dump_o``, ``dump_valid_o``,
 ``dump_ready_i``; ``refill_req_o``, ``refill_rsp_i`` (to the code memory);
-``meas_bank_i``, ``meas_full_i``; ``dump_overrun_o``, ``late_update_o`` and
+``meas_bank_i``, ``meas_full_i``; ``meas_rd_valid_i``, ``meas_rd_slot_i``,
+``meas_rd_data_o`` (latch read port of the record writer, data one cycle
+after valid); ``dump_overrun_o``, ``late_update_o`` and
 ``update_overrun_o`` (event pulses).
 
 Dumps leave on a valid and ready stream whose record is stable while valid
 is high. Updates enter on a valid and ready stream.
+
+Record writer
+~~~~~~~~~~~~~
+
+``cg_rec_writer``: ``reg_req_i``, ``reg_rsp_o`` (block ``0x00300``);
+``m_axi_req_o``, ``m_axi_rsp_i``; ``dump_i`` and ``dump_fire_i`` (the dump
+arbiter's output and its handshake); the bank and latch ports that match
+the timebase and the engines; ``mark_valid_i``, ``mark_i``; and the event
+pulses of ``IRQ_STATUS`` bits 9 to 14. The unit document of the record
+writer describes its pipeline.
 
 Replica generator
 ~~~~~~~~~~~~~~~~~

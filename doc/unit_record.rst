@@ -207,6 +207,32 @@ owned, readable bank, a bank release only of a readable bank and never by
 the host while the writer owns the banks, FIFOs never pushed full or popped
 empty, and quiet AXI outputs in reset.
 
+Protocol models
+---------------
+
+Two Murphi models check the ownership rules of the record path, and
+``make model`` runs them with Rumur outside CI. ``dv/murphi/rec_ring.m``
+has a ring of four units, records of one or two units and two records in
+flight. Units land in memory in any order, responses return in order and
+any response can fail, and the writer checks the free space against a
+``READ`` that may lag the host. It also covers disabling and re-enabling a
+ring and a core reset with bursts in flight. It checks that the writer
+never lands data in a unit the host owns, that every record the host reads
+at ``READ`` is whole and from one write, that records arrive in order, and
+that the reservations never pass ``READ``. ``dv/murphi/rec_banks.m`` has the
+two measurement banks, epochs, the record enable, the writer and the host.
+It checks that the bank the writer reads never changes under it, that banks
+are taken in epoch order and that the writer only frees the bank it read.
+
+Both pass (125,031 and 758 states). The ring model left two decisions to
+the specification: the free space counts reserved records, not only written
+ones, and after an error the units from ``WRITE`` on are reused while
+sequence numbers are not. Two planted faults, a free-space check against
+``WRITE`` and a commit that ignores a failed response, each give a
+counterexample. The models leave out burst splitting, sequence-number wrap
+(at most six records per reset), the event and dump sources, and a burst
+that outlives a core reset, which the interconnect reset rules out.
+
 Verification status
 -------------------
 
@@ -216,5 +242,5 @@ path are written by the verification side from the interface
 specification and are not part of this branch. A throwaway bench outside
 the repository was used during design to check record layouts, wrap at the
 ring end, a full-ring drop, dump FIFO overflow and an error response, and
-it is not a substitute for those tests. No Murphi model of the record path
-was written.
+it is not a substitute for those tests. The protocol models were written
+after the RTL, not before it.
