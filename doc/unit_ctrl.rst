@@ -180,7 +180,8 @@ change.
 The smoke bench in ``dv/ctrl_tb`` drives hand-worked results and checks
 the updates and registers with random backpressure: register reset values
 and refused writes, pull-in with a lock drop and the wait for the code
-epoch, an overlay search with the index off by 7 and inverted,
+epoch, a restart that clears the counters, an overlay search with the
+index off by 7 and inverted, ties between rotations and polarities,
 confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
 time-out through two pattern entries to lost and a recovery, results that
 give no update, and a core reset during a pass with a read in its first

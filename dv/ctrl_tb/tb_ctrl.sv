@@ -245,7 +245,7 @@ module tb_ctrl;
     cg_lock_result_t r;
     logic [1:0] flags[8] = '{2'd3, 2'd1, 2'd3, 2'd3, 2'd3, 2'd3, 2'd3, 2'd3};
     $display("pull_in: qualification, lock drop and alignment to the code epoch");
-    reg_write(PullCfg, 32'h0064_0003);
+    reg_write(PullCfg, 32'h0064_0006);
     for (int index = 0; index < 8; index++) begin
       r = result(5, index, CH_PULL_IN, flags[index]);
       r.tlp.restart = index == 0;
@@ -265,6 +265,10 @@ module tb_ctrl;
     check("state change events", 64'(change_events), 64'(1));
     reg_write(ChangeLo, 32'hFFFF_FFFF);
     reg_expect(ChangeLo, 32'h0);
+    r = result(5, 8, CH_PULL_IN, 2'd0);
+    r.tlp.restart = 1'b1;
+    step(r, u);
+    reg_expect(channel_base(5) + 20'(Counts), 32'h0000_0001);
     finish_test("pull_in");
   endtask
 
@@ -299,6 +303,26 @@ module tb_ctrl;
     finish_test("overlay_search");
   endtask
 
+  // Ties between rotations and polarities go to in phase, then the lower rotation
+  task automatic test_overlay_ties();
+    cg_update_t u;
+    cg_lock_result_t r;
+    $display("overlay_ties: a 4-bit overlay that matches at four candidates");
+    reg_write(channel_base(13) + 20'(CtrlCfg), 32'h0000_0104);
+    for (int k = 0; k < 4; k++) begin
+      r = result(13, k, CH_OVERLAY, 2'd3);
+      r.tlp.restart = k == 0;
+      r.tlp.dump_ms = 5'd4;
+      r.tlp.info.overlay_len = 12'd4;
+      r.tlp.info.overlay_bit = k[0];
+      r.tlp.prompt_i = k[0] ? -16'sd700 : 16'sd700;
+      step(r, u);
+    end
+    expect_fields(u, CH_LOCK, 5'd4, 1'b1, r.tlp.carr_freq, r.tlp.code_freq, 32'd77, 8'd0, 11'd0);
+    reg_expect(channel_base(13) + 20'(OverlayStatus), 32'h0004_0040);
+    finish_test("overlay_ties");
+  endtask
+
   // Confirmation of a known index fails on too many errors
   task automatic test_overlay_confirm();
     cg_update_t u;
@@ -330,6 +354,7 @@ module tb_ctrl;
     check("failed dump period", 64'(u.dump_ms), 64'(1));
     reg_expect(channel_base(21) + 20'(OverlayStatus), 32'h0004_0280);
     reg_expect(channel_base(21) + 20'(Entries), 32'h0001_0000);
+    reg_expect(channel_base(21) + 20'(Counts), 32'h0000_0004);
     reg_write(OverlayCfg, 32'h0000_0208);
     finish_test("overlay_confirm");
   endtask
@@ -383,7 +408,7 @@ module tb_ctrl;
     step(result(36, 1, CH_PULL_IN, 2'd0), u);
     step(result(36, 2, CH_PULL_IN, 2'd1), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr + 32'd1000, good_code, 32'd0, 8'd16, 11'd0);
-    step(result(36, 3, CH_REACQ, 2'd0), u);
+    step(result(36, 3, CH_REACQ, 2'd2), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr + 32'd1000, good_code, 32'd0, 8'd0, 11'd0);
     step(result(36, 4, CH_REACQ, 2'd0), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr - 32'd2000, good_code, 32'd0, 8'hE0, 11'd0);
@@ -488,6 +513,7 @@ module tb_ctrl;
     stall_percent = 40;
     test_pull_in();
     test_overlay_search();
+    test_overlay_ties();
     test_overlay_confirm();
     test_bump_jump();
     test_reacquisition();
