@@ -10,8 +10,7 @@ CTRL_TB_JOBS ?= 2
 VERILATOR ?= verilator
 
 CTRL_TB_RTL := \
-  rtl/pkg/cg_pkg.sv \
-  -f rtl/loop/loop.f \
+  -f rtl/loop/ctrl_elab.f \
   dv/ctrl_tb/tb_ctrl.sv
 
 CTRL_TB_FLAGS := \

@@ -1,2 +1,5 @@
 rtl/pkg/cg_pkg.sv
--f rtl/loop/loop.f
+rtl/loop/cg_ctrl_pkg.sv
+rtl/loop/cg_ctrl_overlay.sv
+rtl/loop/cg_ctrl_regs.sv
+rtl/loop/cg_chan_ctrl.sv
