@@ -325,11 +325,11 @@ column gives the worst path between registers.
      - 1933.7
      - ``make synth-cg_code_mem``
    * - ``cg_corr_engine``
-     - 220,797
+     - 221,473
      - 0
-     - 29,070.2
+     - 29,191.6
      - 390.9
-     - 999.3
+     - 995.3
      - ``make synth-cg_corr_engine``
    * - ``cg_replica``
      - 33,119
@@ -393,3 +393,137 @@ table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 
 The layout of every unit (``make pnr``) has not been run, so routing, hold
 and the BC corner are not measured yet.
+
+Engine layout plan
+------------------
+
+The engine is synthesized hierarchically, so ``make synth-cg_corr_engine``
+reports the cells of every part in ``synth_stat.txt``. The figures below
+are from that report. No part of this plan is built yet.
+
+.. list-table:: Cells of one engine
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Contents
+   * - ``u_acc_bank``, nine ``cg_engine_acc_lane``
+     - 56,133
+     - 6,237 per lane: the running and the finished accumulators of ten
+       slots (1,040 flops), their write enables and two slot selects
+   * - ``u_pipe`` with its sub-blocks
+     - 49,004
+     - slot state, the pipeline stages and seven slot selects (18,377)
+   * - ``u_regs``
+     - 40,841
+     - shadow settings, pending commands, register decode and four slot
+       selects for host reads (11,610)
+   * - ``u_replica``
+     - 34,559
+     - code windows and refill (30,735 in ``u_window``)
+   * - ``u_dump_buf``
+     - 17,963
+     - dump record fields of ten slots and their slot select (6,547)
+   * - ``u_meas``
+     - 16,818
+     - two measurement banks and their slot selects (5,940)
+   * - ``u_update``
+     - 6,055
+     - pending loop updates
+   * - glue
+     - 100
+     -
+
+Cheap reductions
+~~~~~~~~~~~~~~~~
+
+Slot selects take about 60,000 cells, 42,474 in the ``cg_engine_pick``
+instances and about 17,600 inside the lanes. ``cg_engine_pick`` indexes a
+padded array with the binary slot number, which the flow maps to about
+19 cells per bit. If the slot number is also kept as a one-hot register,
+which costs ten flops per sequencer, the select becomes an AND-OR of the
+ten rows with no decode per bit. A trial mapping of the 179-bit NCO select
+alone, run by hand with Yosys and the flow's ABC script rather than by a
+make target, gave 3,383 cells in the present form (the same as in the
+engine), 2,175 with the decode inside the select, and 1,264 with a
+registered one-hot select (five ``AO22`` and one ``OR5`` per bit). Applied to every select,
+this removes about 38,000 cells, and the select becomes two gate levels
+deep, so the clock gains margin rather than losing it. The write enables
+of the slot arrays can use the same one-hot register.
+
+The four selects of ``u_regs`` (11,610 cells) serve host reads only, and
+three of them read arrays that the pipeline already selects in every
+cycle. A host read of a slot can instead wait for that slot's turn in the
+rotation, at most ten cycles, and take the pipeline's value. The register
+bus already allows a unit to delay its answer, so no feature is lost. The
+interface specification would then state that a read returns the value
+at the slot's turn.
+
+Rotating slot state
+~~~~~~~~~~~~~~~~~~~
+
+The slot state could instead rotate through a ten-deep shift register, so
+that the slot in stage S0 is always at the head, which removes the
+selects and the write enables. The rotation then moves every row on every
+cycle. The state that the pipeline reads (419 bits per slot) and the
+running accumulators (468 bits per slot) give 8,870 flops that load a new
+value in every cycle, and because neighbouring slots hold unrelated phases
+and sums, about half of them toggle, some 4,400 flops per cycle. The
+addressed form writes one row per cycle, about 440 toggles, plus the
+switching inside the selects. The clock load is the same in both forms,
+because no clock gating is used. Rotation would therefore multiply the
+data switching of the slot state by about ten to save cells that the
+one-hot selects save at no power cost, so it is not recommended. It also
+needs a hold on every row, because the rotation stops while the pacer
+waits for a sample.
+
+Split for layout
+~~~~~~~~~~~~~~~~
+
+Every part below stays under 40,000 cells with the present RTL, and each
+is laid out alone and placed as a block in the engine. The parts exchange
+registered signals where possible. Where a select sits on the far side of
+a boundary, as the selects of the shadow settings, commands and updates
+do today (the pipeline takes the arrays of all ten slots as ports, 5,530
+wires), the select moves into the part that owns the array, so only the
+selected slot crosses.
+
+.. list-table:: Layout parts of one engine
+   :header-rows: 1
+
+   * - Part
+     - Contents
+     - Cells today
+   * - accumulators, pilot
+     - lanes 0 to 4 (VE, E, P, L, VL)
+     - 31,185
+   * - accumulators, BOC(6,1) and data
+     - lanes 5 to 8 and the saturation flags
+     - 24,948
+   * - pipeline
+     - ``u_pipe`` with the NCO, control and active set selects
+     - 38,549
+   * - settings and commands
+     - ``u_regs`` without its host-read selects
+     - 29,231
+   * - dump path
+     - ``u_dump_buf`` and ``u_update`` with the update select
+     - 27,365
+   * - measurements
+     - ``u_meas``
+     - 16,818
+   * - replica generator
+     - ``u_replica``
+     - 34,559
+   * - engine top
+     - glue, the host-read selects of ``u_regs`` and the shadow and
+       command selects
+     - 18,818
+
+The pipeline part is the closest to the limit. With the one-hot selects
+it falls to about 33,600 cells and the accumulator parts to about 25,000
+and 20,000. The paths that cross a part boundary need their own budgets
+in the SDC before the parts are laid out, because the default port
+budgets of 40 % in and 40 % out leave too little for a select between
+two parts.
+
