@@ -209,7 +209,7 @@ has a shift of 0 and passes unchanged, and the FLL pair of up to 33 bits
 is shifted as the specification prescribes. The angle table
 ``cg_tlp_atan_pkg`` is written by ``gen_cg_tlp_atan_pkg.py``, next to it.
 
-The divider forms ``trunc(N * 2^16 / D)`` for ``|N| <= 2^34`` and
+The divider forms ``trunc(N * 2^16 / D)`` for ``-2^34 <= N < 2^34`` and
 ``0 <= D < 2^33``, clamped to 18 bits, and 0 when ``D`` is 0. Both
 operands are normalized by their bit lengths ``n`` of ``|N|`` and ``d`` of
 ``D``, so that each becomes a 35-bit mantissa with bit 34 set, and no bit
