@@ -207,6 +207,25 @@ owned, readable bank, a bank release only of a readable bank and never by
 the host while the writer owns the banks, FIFOs never pushed full or popped
 empty, and quiet AXI outputs in reset.
 
+Synthesis
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Cells of ``cg_rec_writer``
+     - 26,270 (3,597 um2)
+     - ``make synth-cg_rec_writer``
+   * - Worst setup slack at 409.2 MHz, WC corner, before placement
+     - +199 ps (input to register), +972 ps (register to register)
+     - ``make synth-cg_rec_writer``
+
+The worst register paths end in the burst address of ``cg_rec_axi`` and in
+the write pointer, whose addition and wrap at the ring end take one cycle.
+
 Protocol models
 ---------------
 

@@ -4,7 +4,7 @@ CG_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
 SYN_CORES ?= 2
-SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine
+SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine cg_rec_writer
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
