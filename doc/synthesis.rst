@@ -47,11 +47,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2
      - ``NUM_CORES`` passed to the flow
    * - ``SYN_UNITS``
-     - the units of ``PNR_UNITS``, the correlator engine and the TLP
+     - the units of ``PNR_UNITS``, the correlator engine, the TLP and the record writer
      - units for ``synth-units``
-   * - ``SYN_FILE_LIST_UNIT``
-     - ``rtl/tlp/tlp_elab.f`` for ``cg_tlp``
-     - the file list of a unit that ``rtl/cg_top.f`` does not contain
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter and
        replica generator
@@ -63,9 +60,7 @@ reduced size. Until then its replica generator is laid out on its own. One
 engine will stand for all four, because they differ only in their
 ``EngineIndex`` parameter.
 Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
-land. A unit that is not in ``rtl/cg_top.f`` is read from the list named by
-``SYN_FILE_LIST_UNIT``, so ``make synth-cg_tlp`` reads
-``rtl/tlp/tlp_elab.f``.
+land.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:

@@ -8,14 +8,8 @@ SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_repli
   cg_tlp cg_rec_writer
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
 
-# Read a unit that is not in the top's file list from its own list
-SYN_FILE_LIST_cg_tlp ?= rtl/tlp/tlp_elab.f
-
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CG_REPO)/syn/config.mk NUM_CORES=$(SYN_CORES)
-
-# Pass the unit's own file list when it has one
-syn_list = $(if $(SYN_FILE_LIST_$(1)),CG_FILE_LIST=$(SYN_FILE_LIST_$(1)))
 
 # Run the unit timing script on one stage
 # $(1) is the unit and $(2) the stage, synth or final.
@@ -23,7 +17,7 @@ define syn_timing
 	rm -f $(SYN_WORK)/$(1)/cg_timing_$(2).rpt
 	cd $(SYN_WORK)/$(1) && CG_TIMING_STAGE=$(2) \
 	  CG_TIMING_REPORT=$(SYN_WORK)/$(1)/cg_timing_$(2).rpt \
-	  $(SYN_FLOW) UNIT=$(1) $(call syn_list,$(1)) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
+	  $(SYN_FLOW) UNIT=$(1) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
@@ -46,8 +40,8 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-%: flow-check
 	@echo "synth: $* in $(SYN_WORK)/$*"
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* $(call syn_list,$*) clean_synth
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* $(call syn_list,$*) synth
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* clean_synth
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* synth
 	$(call syn_timing,$*,synth)
 	$(CG_REPO)/scripts/timing_summary.sh $(SYN_WORK)/$*/cg_timing_synth.rpt
 
@@ -65,6 +59,6 @@ pnr: flow-check
 pnr-%: flow-check
 	@echo "pnr: $* in $(SYN_WORK)/$*"
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* $(call syn_list,$*) finish
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* finish
 	$(call syn_timing,$*,final)
 	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_final.rpt
