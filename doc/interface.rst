@@ -858,6 +858,13 @@ taken rail by rail. The code error is
 ``e_c = clamp(trunc(N * 2^16 / D), -2^17, 2^17 - 1)``, truncated toward
 zero, and 0 when ``D`` is 0.
 
+The very early and very late taps have no BOC(6,1) partners, so the double
+delta always takes ``x_VE`` and ``x_VL`` uncombined. With combine set, its
+wide pair then correlates a different waveform than ``y_E`` and ``y_L`` and
+no longer cancels their far lobes, which biases the code error under
+multipath. Use the double delta with combine 0, where all five pilot taps
+carry the replica that ``pilot_sel`` selects.
+
 Carrier discriminators
 ~~~~~~~~~~~~~~~~~~~~~~
 
