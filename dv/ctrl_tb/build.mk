@@ -34,4 +34,4 @@ $(CTRL_TB_BIN):
 	cd $(CTRL_TB_ROOT) && $(VERILATOR) $(CTRL_TB_FLAGS) $(CTRL_TB_RTL)
 
 ctrl_tb_run: $(CTRL_TB_BIN)
-	$(CTRL_TB_BIN) +verilator+rand+reset+2
+	$(CTRL_TB_BIN) +verilator+rand+reset+2 +verilator+quiet
