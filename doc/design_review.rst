@@ -155,3 +155,18 @@ the known issues of the README.
      - Settings are copied only after a commit write, and setting writes
        answer SLVERR until the copy.
      - top-level test ``commit_protocol``
+   * - D6
+     - A channel access that meets the engine's rotation was specified as
+       ordered before or after the slot's step for that sample, so the
+       model could not decide a commit on a dump sample, a command issue
+       that meets the previous command's execution, or the lead check, and
+       a test could only keep such accesses out of the rotation.
+     - medium
+     - The engine already holds an access to a slot while the slot is
+       stepped. The specification now places every channel access by the
+       cycle of its response against the slot's step and gives the lead
+       check its own edge. The harness orders the model the same way. No
+       RTL changed.
+     - top-level test ``rotation_access`` (every register kind posted on
+       every cycle of a rotation), and a harness check that no response to
+       a slot is raised while the slot is stepped

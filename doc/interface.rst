@@ -2543,18 +2543,96 @@ beats, which can arrive in either order. When a read and a write are both
 waiting, the order between them is free and software must not rely on it.
 Register writes take effect when the response is sent, so a write is seen by
 every sample whose strobe reaches the engines after the B response. An
-engine takes about 20 core cycles to process the ten slots of one strobe,
-and an access to a channel that lands inside that rotation may be ordered
-before or after the channel's step for that sample. This holds for reads of
-``CH_STATUS`` and the NCO words, for setting writes and commits that meet a
-dump, and for a ``CMD_ISSUE`` that meets the execution of the previous
-command. Software that needs an exact sample uses the apply sample of a
-command. The response to a ``CMD_ISSUE`` write reports whether the command
-was accepted.
+engine takes about 20 core cycles to process the ten slots of one strobe.
+An access to a channel that lands inside that rotation is ordered against
+the channel's own step as given in `Accesses during a rotation`_. Software
+that needs an exact sample uses the apply sample of a command. The response
+to a ``CMD_ISSUE`` write reports whether the command was accepted.
 
 A loop update reaches a slot when the engine accepts it on its update
 input. An update accepted during the rotation of its apply sample may be
 applied on that sample or, as a late update, on the next one.
+
+Accesses during a rotation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycles are counted here from the core cycle in which the strobe of sample
+``n`` leaves the timebase (cycle 0), which is also the cycle in which it
+reaches the four engines. Every engine steps its slot ``s`` for that sample
+in cycles ``s + 1`` to ``s + 8``. An access to the channel in slot ``s`` is
+placed by the cycle in which its response is raised (``bvalid`` or
+``rvalid``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response raised in cycle
+     - The access is ordered
+   * - ``s + 2`` or earlier
+     - before the slot's step for sample ``n``
+   * - ``s + 3`` to ``s + 10``
+     - never, because the engine holds an access to a slot while the slot
+       is being stepped
+   * - ``s + 11`` or later
+     - after the slot's step for sample ``n``
+
+A response in cycle ``s + 11`` or later is in turn placed by the same rule
+against the next strobe. Each kind of channel access then behaves as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Ordered before the step for sample ``n``
+     - Ordered after the step for sample ``n``
+   * - Setting write (``SET_REPLICA`` to ``SET_TLP``)
+     - answers SLVERR when the copy of a commit is made on sample ``n``,
+       because the commit is still outstanding
+     - is accepted when the commit was copied on sample ``n``
+   * - ``SET_COMMIT`` write
+     - copied on sample ``n`` when ``n`` is a dump or the arming sample of
+       a handoff
+     - copied on the next such sample
+   * - ``SET_COMMIT`` read
+     - reads 1 when the copy is made on sample ``n``
+     - reads 0 after that copy
+   * - ``CMD_ISSUE`` write
+     - answers SLVERR when a command executes on sample ``n``, because it is
+       still pending
+     - is accepted when the pending command executed on sample ``n``
+   * - ``CH_STATUS``, ``CH_FLAGS``, ``CH_CARR_FREQ``, ``CH_CODE_FREQ`` and
+       ``ACT_*`` reads
+     - return the state after sample ``n - 1``
+     - return the state after sample ``n``
+   * - ``CH_FLAGS`` write
+     - does not clear a flag raised on sample ``n``
+     - clears a flag raised on sample ``n``
+
+The lead check of a ``CMD_ISSUE`` write counts from the last strobe that
+reached the engine, which is not the same edge. A response raised in cycle
+2 or earlier is checked with ``m = n - 1``, and a response in cycle 3 or
+later with ``m = n``. An issue to slot ``s`` answered in cycles 3 to
+``s + 2`` is therefore checked against sample ``n`` although it is ordered
+before the slot's step for that sample. The ``CMD_*`` parameter registers
+are read only when a command is issued, so their order against a step
+cannot be seen.
+
+Update pending (``CH_STATUS`` bit 3) shows the pending update register when
+the read is answered. Loop updates are not ordered against host accesses.
+
+Measurement reads (``MEAS_*``) wait for the slot like any other channel
+access, but they read the oldest full bank. A bank is readable only 32
+cycles after its epoch strobe, when every slot has written it, so the
+rotation cannot be seen in a measurement read.
+
+Code memory accesses are not ordered against the rotation. A read returns
+the last word written to that address. A handoff loads the window from the
+code memory after its arming sample ``a - 32``, so the code of a channel
+must be written, with its B response received, before the strobe of sample
+``a - 32`` leaves the timebase. A word written later, up to the start
+sample, leaves the correlations of that channel undefined until its next
+handoff, like any rewrite of a running channel's code.
 
 Internal observation points
 ---------------------------

@@ -185,6 +185,7 @@ class ModelImpl {
   std::deque<DumpRecord> dumps;
 
   uint64_t sample = 0;
+  bool in_rotation = false;
   bool any_strobe = false;
   bool strobe_recent = false;
   int8_t last_i = 0;
@@ -716,7 +717,7 @@ bool ModelImpl::issue_command(int channel, uint32_t data) {
   uint8_t kind = data & 3;
   if (s.command_pending || kind == kCmdNone) return false;
   uint32_t apply = reg(kCmdApply);
-  uint32_t last = uint32_t(sample - 1);
+  uint32_t last = uint32_t(in_rotation ? sample : sample - 1);
   uint32_t lead = apply - last;
   if (lead < kHostLead || lead > 0x7FFFFFFFu) return false;
 
@@ -1027,6 +1028,13 @@ void Model::reset_core() { impl_->reset(); }
 void Model::strobe(int8_t adc_i, int8_t adc_q) { impl_->strobe(adc_i, adc_q); }
 bool Model::write(uint32_t addr, uint32_t data) { return impl_->write(addr, data); }
 bool Model::read(uint32_t addr, uint32_t &data) { return impl_->read(addr, data); }
+
+bool Model::write_in_rotation(uint32_t addr, uint32_t data) {
+  impl_->in_rotation = true;
+  const bool okay = impl_->write(addr, data);
+  impl_->in_rotation = false;
+  return okay;
+}
 void Model::update(const UpdateRecord &record) { impl_->update(record); }
 
 uint64_t Model::next_sample() const { return impl_->sample; }

@@ -196,6 +196,11 @@ class Model {
   bool write(uint32_t addr, uint32_t data);
   bool read(uint32_t addr, uint32_t &data);
 
+  // Channel write that meets the rotation of the next strobe: the engine has
+  // taken that strobe but not yet stepped the slot, so the lead of a command
+  // counts from the next strobe's index
+  bool write_in_rotation(uint32_t addr, uint32_t data);
+
   // Loop update delivered to a slot before the next strobe
   void update(const UpdateRecord &record);
 

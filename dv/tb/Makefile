@@ -1,27 +1,37 @@
 # Top-level testbench
 
 ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+RTL_ROOT ?= $(ROOT)
 BUILD ?= $(ROOT)/build/tb
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
 TEST_JOBS ?= 4
 TEST ?= all
 SEED ?= 1
+OUTPUT_SPLIT ?= 5000
+CXX_OPT ?= -O2
+X_ASSIGN ?= unique
+THREADS ?= 1
+THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 
-FILELIST := $(ROOT)/rtl/cg_top_sim.f
-RTL_SRC := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/models/*.sv)
+FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
+RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/*/*.sv $(RTL_ROOT)/dv/models/*.sv)
 MODEL_SRC := $(ROOT)/dv/model/cg_model.cpp
-TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp) \
+TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp rotation.cpp) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)
 BIN := $(BUILD)/cg_tb
 
 # Assertions on and X replaced by random values; the harness also draws the
 # initial flop values from the test seed
-VFLAGS := --cc --exe --build -O3 --assert --x-assign unique --x-initial unique \
+# The model is split into many small files, so the compile runs in parallel and
+# a build that differs in one module, such as a planted fault, reuses most of
+# the cached objects.
+VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial unique $(THREAD_FLAGS) \
           --top-module tb_top --no-timing -Wno-fatal -Wno-lint -Wno-style \
-          -CFLAGS "-O2 -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
-          -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+          --output-split $(OUTPUT_SPLIT) --output-groups 0 \
+          -CFLAGS "$(CXX_OPT) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
 .PHONY: build test list clean
@@ -30,7 +40,7 @@ build: $(BIN)
 
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) dv/tb/tb_top.sv $(TB_SRC) $(MODEL_SRC)
+	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(MODEL_SRC)
 
 test: $(BIN)
 	$(BIN) --jobs $(TEST_JOBS) $(TEST) $(SEED)

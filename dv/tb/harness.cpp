@@ -891,6 +891,7 @@ void Harness::process_events(bool force) {
           resync(true);
         }
         if (!force && cycle_ < event.cycle + kReadWindow) return;
+        order_rotation(event);
 
         // A read answered shortly after this strobe may show the state
         // before it, because the engines take several cycles per rotation
@@ -898,7 +899,7 @@ void Harness::process_events(bool force) {
           Event &later = events_[n];
           if (later.kind == EventKind::kStrobe) continue;
           if (later.kind == EventKind::kAccess && !later.access->write &&
-              later.cycle < event.cycle + kReadWindow) {
+              rotation_slot(later.access->addr) < 0 && later.cycle < event.cycle + kReadWindow) {
             uint32_t data = 0;
             const bool okay = model_.read(later.access->addr, data);
             later.access->candidates.emplace_back(okay, data);
@@ -909,7 +910,7 @@ void Harness::process_events(bool force) {
         break;
       }
       case EventKind::kAccess:
-        apply_access(event);
+        if (!event.access->compared) apply_access(event);
         break;
       case EventKind::kCoreReset:
         model_.reset_core();

@@ -31,6 +31,9 @@ struct Options {
   bool assertions = true;
 };
 
+// Slot of a channel register address, or -1 for any other address
+int rotation_slot(uint32_t addr);
+
 // Raised when a test runs out of time or cannot go on
 struct TestAbort : std::runtime_error {
   using std::runtime_error::runtime_error;
@@ -193,6 +196,7 @@ class Harness {
   void process_events(bool force);
   void apply_strobe(Event &event);
   void apply_access(Event &event);
+  void order_rotation(const Event &strobe);  // rotation.cpp
   void resync(bool force);
   void match_dumps(int channel);
   void compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref);

@@ -199,7 +199,10 @@ int main(int argc, char **argv) {
   }
 
   if (args.list) {
-    for (const TestCase &test : tb::test_table()) std::printf("%s\n", test.name);
+    for (const TestCase &test : tb::test_table()) {
+      std::printf("%s %llu %s\n", test.name, static_cast<unsigned long long>(test.watchdog_cycles),
+                  test.build == tb::Build::kFast ? "fast" : "default");
+    }
     return 0;
   }
   if (positional.empty() || positional.size() > 2) {

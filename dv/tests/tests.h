@@ -11,10 +11,14 @@ namespace tb {
 
 using TestFunction = void (*)(Harness &);
 
+// Build a test runs on; long runs go to the multithreaded one
+enum class Build { kDefault, kFast };
+
 struct TestCase {
   const char *name;
   TestFunction run;
   uint64_t watchdog_cycles;
+  Build build = Build::kDefault;
 };
 
 const std::vector<TestCase> &test_table();
@@ -52,5 +56,8 @@ void test_meas_read_during_stall(Harness &h);
 
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
+
+// Register accesses inside an engine rotation
+void test_rotation_access(Harness &h);
 
 }  // namespace tb

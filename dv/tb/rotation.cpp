@@ -1,0 +1,66 @@
+// Channel accesses that meet an engine rotation
+
+#include <vector>
+
+#include "harness.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kChannelFirst = 0x10000;
+constexpr uint32_t kChannelLast = 0x13FFF;
+
+// Answer cycles, counted from the strobe, that bound the step of slot s
+constexpr uint64_t kBeforeStep = 2;  // answered by cycle s + 2: before the step
+constexpr uint64_t kHeldCycles = 8;  // no answer in cycles s + 3 to s + 10
+constexpr uint64_t kLeadSwitch = 3;  // from cycle 3 the lead counts from the new strobe
+
+}  // namespace
+
+int rotation_slot(uint32_t addr) {
+  if (addr < kChannelFirst || addr > kChannelLast) return -1;
+  const int slot = static_cast<int>((addr >> 8) & 15);
+  return slot < cg::kNumSlots ? slot : -1;
+}
+
+// Apply the channel accesses ordered before their slot's step of this strobe
+void Harness::order_rotation(const Event &strobe) {
+  std::vector<size_t> before;
+  for (size_t n = 1; n < events_.size(); ++n) {
+    const Event &later = events_[n];
+    if (later.kind == EventKind::kStrobe || later.kind == EventKind::kCoreReset) break;
+    if (later.kind != EventKind::kAccess) continue;
+    const Access &access = *later.access;
+    const int slot = rotation_slot(access.addr);
+    if (slot < 0 || access.compared || later.cycle < strobe.cycle) continue;
+
+    // Check that the engine held the access while the slot was in its step
+    const uint64_t offset = later.cycle - strobe.cycle;
+    const uint64_t step = static_cast<uint64_t>(slot) + kBeforeStep;
+    if (offset > step && offset <= step + kHeldCycles) {
+      error("access to 0x%05x answered %llu cycles after the strobe of sample %llu, inside the step of slot %d",
+            access.addr, static_cast<unsigned long long>(offset),
+            static_cast<unsigned long long>(strobe.strobe.index), slot);
+    }
+    if (offset <= step) before.push_back(n);
+  }
+
+  // Apply them in the order they were answered, ahead of the strobe
+  // Each is marked as compared, so the event queue passes over it later.
+  for (const size_t n : before) {
+    Event &event = events_[n];
+    Access &access = *event.access;
+    if (access.write && event.cycle >= strobe.cycle + kLeadSwitch) {
+      const bool okay = (access.strb & 0xF) == 0xF && model_.write_in_rotation(access.addr, access.data);
+      check(access.slverr == !okay, "write 0x%08x to 0x%05x in the rotation: design %s, model %s", access.data,
+            access.addr, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
+      access.compared = true;
+      access.model_okay = okay;
+    } else {
+      apply_access(event);
+    }
+  }
+}
+
+}  // namespace tb
