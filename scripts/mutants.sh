@@ -11,6 +11,7 @@ only=${MUTANTS:-ci}
 table=${TABLE:-dv/mutants/mutants.tsv}
 root=$(pwd)
 out="$root/$build/mutants"
+rm -rf "$out"
 mkdir -p "$out"
 
 if [ ! -f "$table" ]; then
@@ -18,88 +19,135 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-# Build and run one mutant in its own copy
-run_mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir="$out/$id" suite=${test%%/*} name=${test#*/}
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$dir/"
+# Share compiled objects between the builds
+source scripts/build_env.sh
 
-  # Report a waived row without running it
-  if [ "$suite" = waived ]; then
-    echo "WAIVED $id: $(grep -P "^$id\t" "$root/dv/mutants/waivers.tsv" | cut -f2)"
-    return
+# Copy the RTL, without the testbench, which every build takes from the checkout
+copy_rtl() {
+  rm -rf "$1"
+  mkdir -p "$1/dv"
+  cp -r "$root/rtl" "$1/"
+  cp -r "$root/dv/models" "$1/dv/"
+}
+
+# Build one testbench from a copy
+build_bench() {
+  local suite=$1 dir=$2 jobs=$3
+  case $suite in
+    tb)
+      make -s -f dv/tb/Makefile RTL_ROOT="$dir" BUILD="$dir/obj" BUILD_JOBS="$jobs" build
+      ;;
+    engine_tb)
+      make -s -f dv/engine_tb/build.mk ENGINE_TB_RTL_ROOT="$dir" ENGINE_TB_BUILD="$dir/obj" ENGINE_TB_JOBS="$jobs" \
+        engine_tb
+      ;;
+    tlp_tb)
+      make -s -f dv/tlp_tb/build.mk TLP_TB_RTL_ROOT="$dir" TLP_TB_BUILD="$dir/obj" TLP_TB_JOBS="$jobs" tlp_tb
+      ;;
+    *)
+      return 1
+      ;;
+  esac
+}
+
+# Command line of one test on a build
+bench_command() {
+  local suite=$1 dir=$2 name=$3
+  case $suite in
+    tb) echo "$dir/obj/cg_tb $name 1" ;;
+    engine_tb) echo "$dir/obj/Vtb_engine +verilator+rand+reset+2 $name" ;;
+    tlp_tb) echo "$dir/obj/Vtb_tlp +verilator+rand+reset+2 $name" ;;
+  esac
+}
+
+# Plant one fault alone in its own copy
+plant_alone() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 dir="$out/$1" moved
+  copy_rtl "$dir"
+  echo "$file" > "$dir/file"
+  if ! moved=$(python3 "$root/scripts/mutants_apply.py" "$dir/$file" "$line" "$old" "$new"); then
+    echo "gone" > "$dir/state"
+    return 1
   fi
+  [ -n "$moved" ] && echo "mutants: $id $moved of $file"
+  echo "planted" > "$dir/state"
+}
 
-  # Plant the fault on its line, refusing a line that changed
-  if ! python3 "$root/scripts/mutants_apply.py" "$dir/$file" "$line" "$old" "$new"; then
+# Build a copy that holds one fault alone
+build_alone() {
+  local suite=$6 dir="$out/$1"
+  plant_alone "$@" || return
+  if build_bench "$suite" "$dir" 1 > "$dir/build.log" 2>&1; then
+    echo "built" > "$dir/state"
+  else
+    echo "nobuild" > "$dir/state"
+  fi
+}
+
+# Run one fault against its test, or prove it equivalent
+run_mutant() {
+  local id=$1 test=$2 dir=$3 select=$4 started=$(date +%s)
+  local suite=${test%%/*} name=${test#*/} rc
+  if [ "$(cat "$dir/state" 2>/dev/null)" = gone ]; then
     echo "GONE $id line no longer holds the drawn text"
     return
   fi
-
-  # Build the suite that holds the test
-  local bin rc
-  export CCACHE_BASEDIR="$dir"
   case $suite in
-    engine_tb)
-      make -s -C "$dir" -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$dir/obj" ENGINE_TB_JOBS=1 engine_tb \
-        > "$dir/build.log" 2>&1
-      rc=$?
-      bin="$dir/obj/Vtb_engine +verilator+rand+reset+2 $name"
-      ;;
-    tb)
-      make -s -C "$dir" -f dv/tb/Makefile ROOT="$dir" BUILD="$dir/obj" BUILD_JOBS=1 build > "$dir/build.log" 2>&1
-      rc=$?
-      bin="$dir/obj/cg_tb $name 1"
+    waived)
+      echo "WAIVED $id: $(grep -P "^$id\t" "$root/dv/mutants/waivers.tsv" | cut -f2)"
+      return
       ;;
     eqy)
       local filelist=rtl/cg_top.f
-      case $file in rtl/tlp/*) filelist=rtl/tlp/tlp_elab.f ;; esac
+      case $(cat "$dir/file") in rtl/tlp/*) filelist=rtl/tlp/tlp_elab.f ;; esac
       if (cd "$root" && scripts/mutants_eqy.sh "$dir" "$name" "$filelist"); then
-        echo "EQUIVALENT $id proved by eqy on $name"
+        echo "EQUIVALENT $id proved by eqy on $name ($(($(date +%s) - started)) s)"
       else
         echo "SURVIVED $id not proved equivalent on $name"
       fi
       return
       ;;
-    tlp_tb)
-      make -s -C "$dir" -f dv/tlp_tb/build.mk TLP_TB_BUILD="$dir/obj" TLP_TB_JOBS=1 tlp_tb > "$dir/build.log" 2>&1
-      rc=$?
-      bin="$dir/obj/Vtb_tlp +verilator+rand+reset+2 $name"
-      ;;
-    *)
-      echo "NOBUILD $id unknown suite $suite"
+    prove)
+      if (cd "$root" && scripts/mutants_prove.sh "$dir" "$name"); then
+        echo "EQUIVALENT $id proved by SymbiYosys on $name ($(($(date +%s) - started)) s)"
+      else
+        echo "SURVIVED $id not proved equivalent on $name, see $dir/prove"
+      fi
       return
       ;;
   esac
-  if [ $rc -ne 0 ]; then
-    echo "NOBUILD $id"
-    return
-  fi
+
+  case $(cat "$dir/state" 2>/dev/null) in
+    built) ;;
+    gone)
+      echo "GONE $id line no longer holds the drawn text"
+      return
+      ;;
+    *)
+      echo "NOBUILD $id"
+      return
+      ;;
+  esac
 
   # A failing test or a watchdog stop kills the mutant; a wall-clock stop does not
-  timeout "${MUTANT_TIMEOUT:-1200}" $bin > "$dir/run.log" 2>&1
+  local log="$out/$id.run.log"
+  timeout "${MUTANT_TIMEOUT:-1200}" $(bench_command "$suite" "$dir" "$name") $select > "$log" 2>&1
   rc=$?
+  local timing="($(($(date +%s) - started)) s)"
   if [ $rc -eq 124 ]; then
-    echo "TIMEOUT $id"
-  elif [ $rc -ne 0 ] || ! tail -5 "$dir/run.log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
-    echo "KILLED $id by $test"
-    rm -rf "$dir/obj"
+    echo "TIMEOUT $id $timing"
+  elif [ $rc -ne 0 ] || ! tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
+    echo "KILLED $id by $test $timing"
   else
-    echo "SURVIVED $id against $test"
+    echo "SURVIVED $id against $test $timing"
   fi
 }
-export -f run_mutant
+export -f copy_rtl build_bench bench_command plant_alone build_alone run_mutant
 export root out
-
-# Share compiled objects between the copies, which differ in one line
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="$out/ccache" CCACHE_NOHASHDIR=true
-fi
 
 # Pick the rows to run
 echo "mutants: running rows marked '$only' from $table with $jobs jobs"
+stage_start=$(date +%s)
 awk -F'\t' -v only="$only" '
   /^#/ || NF < 9 { next }
   only == "all" || $9 == "yes" { printf "%s\t%s\t%s\t%s\t%s\t%s\n", $1, $4, $5, $6, $7, $8 }
@@ -110,9 +158,77 @@ if [ "$count" -eq 0 ]; then
   exit 1
 fi
 
+# Plant the faults of each testbench in one shared copy
+# Each fault sits behind its own select, so one build serves them all and a
+# run with +mutant=N sees the original RTL except for fault N.
+: > "$out/plan.tsv"
+for suite in tb engine_tb tlp_tb; do
+  awk -F'\t' -v suite="$suite" '$6 ~ "^" suite "/"' "$out/rows.tsv" | cut -f1-5 > "$out/$suite.rows"
+  [ -s "$out/$suite.rows" ] || continue
+  copy_rtl "$out/shared_$suite"
+  python3 scripts/mutants_schema.py "$out/shared_$suite" < "$out/$suite.rows" > "$out/$suite.planted"
+  while read -r verdict id line; do
+    case $verdict in
+      planted) echo "mutants: $id planted in the shared $suite copy at line $line" ;;
+      alone) echo "mutants: $id built alone, its line cannot carry a select" ;;
+    esac
+  done < "$out/$suite.planted"
+done
+
+# Build the shared copies and the lone faults side by side, largest first
+build_start=$(date +%s)
+build_list() {
+  for suite in tb engine_tb tlp_tb; do
+    [ -d "$out/shared_$suite" ] && printf '%s\n' "shared $suite"
+  done
+  while IFS=$'\t' read -r id file line old new test; do
+    case $test in
+      tb/* | engine_tb/* | tlp_tb/*)
+        suite=${test%%/*}
+        grep -q "^planted $id " "$out/$suite.planted" || printf '%s\n' "alone $id"
+        ;;
+    esac
+  done < "$out/rows.tsv"
+}
+build_one() {
+  local kind=$1 what=$2 started=$(date +%s)
+  if [ "$kind" = shared ]; then
+    if build_bench "$what" "$out/shared_$what" "$shared_jobs" > "$out/shared_$what/build.log" 2>&1; then
+      echo "built" > "$out/shared_$what/state"
+      echo "mutants: built the shared $what copy in $(($(date +%s) - started)) s"
+    else
+      echo "nobuild" > "$out/shared_$what/state"
+      echo "mutants: FAIL build of the shared $what copy, see $out/shared_$what/build.log"
+    fi
+  else
+    IFS=$'\t' read -r id file line old new test < <(grep -P "^$what\t" "$out/rows.tsv")
+    build_alone "$id" "$file" "$line" "$old" "$new" "${test%%/*}"
+    echo "mutants: built $id alone in $(($(date +%s) - started)) s"
+  fi
+}
+export -f build_one
+export shared_jobs=$(( jobs > 2 ? jobs / 2 : 1 ))
+build_list | xargs -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"'
+echo "mutants: builds done in $(($(date +%s) - build_start)) s"
+
+# Run every row, each against its own test
 while IFS=$'\t' read -r id file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done < "$out/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | tee "$out/results.txt"
+  suite=${test%%/*}
+  dir="$out/$id"
+  select=""
+  case $suite in
+    tb | engine_tb | tlp_tb)
+      if grep -q "^planted $id " "$out/$suite.planted"; then
+        dir="$out/shared_$suite"
+        select="+mutant=$((10#${id#M}))"
+      fi
+      ;;
+    prove | eqy)
+      plant_alone "$id" "$file" "$line" "$old" "$new" >&2
+      ;;
+  esac
+  printf '%s\0%s\0%s\0%s\0' "$id" "$test" "$dir" "$select"
+done < "$out/rows.tsv" | xargs -0 -n 4 -P "$jobs" bash -c 'run_mutant "$@"' _ | tee "$out/results.txt"
 
 # Summarize
 killed=$(grep -c '^KILLED' "$out/results.txt" || true)
@@ -120,7 +236,7 @@ equivalent=$(grep -c '^EQUIVALENT' "$out/results.txt" || true)
 waived=$(grep -c '^WAIVED' "$out/results.txt" || true)
 other=$((count - killed - equivalent - waived))
 grep -v '^KILLED\|^EQUIVALENT\|^WAIVED' "$out/results.txt" | sed 's/^/mutants: not killed: /' || true
-echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, of $count"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, of $count, in $(($(date +%s) - stage_start)) s"
 killed=$((killed + equivalent + waived))
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ]

@@ -2,6 +2,7 @@
 
 ENGINE_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ENGINE_TB_ROOT := $(abspath $(ENGINE_TB_DIR)/../..)
+ENGINE_TB_RTL_ROOT ?= $(ENGINE_TB_ROOT)
 ENGINE_TB_BUILD ?= $(ENGINE_TB_ROOT)/build/engine_tb
 ENGINE_TB_JOBS ?= 2
 ENGINE_TB_TESTS ?=
@@ -15,7 +16,7 @@ ENGINE_TB_RTL := \
   rtl/common/cg_sync_2ff.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
-  dv/engine_tb/tb_engine.sv
+  $(ENGINE_TB_ROOT)/dv/engine_tb/tb_engine.sv
 
 ENGINE_TB_CPP := \
   $(ENGINE_TB_ROOT)/dv/engine_tb/main.cpp \
@@ -32,6 +33,7 @@ ENGINE_TB_FLAGS := \
   --top-module tb_engine \
   -O3 --assert \
   --x-assign unique --x-initial unique \
+  --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(ENGINE_TB_JOBS) \
   -CFLAGS "-O2 -std=c++20 -I$(ENGINE_TB_ROOT)/dv/model -I$(ENGINE_TB_ROOT)/dv/engine_tb" \
@@ -48,7 +50,7 @@ engine_tb: $(ENGINE_TB_BIN)
 $(ENGINE_TB_BIN):
 	@echo "engine_tb: building in $(ENGINE_TB_BUILD)"
 	@mkdir -p $(ENGINE_TB_BUILD)
-	cd $(ENGINE_TB_ROOT) && $(VERILATOR) $(ENGINE_TB_FLAGS) $(ENGINE_TB_RTL) $(ENGINE_TB_CPP)
+	cd $(ENGINE_TB_RTL_ROOT) && $(VERILATOR) $(ENGINE_TB_FLAGS) $(ENGINE_TB_RTL) $(ENGINE_TB_CPP)
 
 engine_tb_run: $(ENGINE_TB_BIN)
 	$(ENGINE_TB_BIN) +verilator+rand+reset+2 $(ENGINE_TB_TESTS)

@@ -9,6 +9,7 @@
 
 TLP_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 TLP_TB_ROOT := $(abspath $(TLP_TB_DIR)/../..)
+TLP_TB_RTL_ROOT ?= $(TLP_TB_ROOT)
 TLP_TB_BUILD ?= $(TLP_TB_ROOT)/build/tlp_tb
 TLP_TB_JOBS ?= 2
 TLP_TB_TESTS ?=
@@ -21,7 +22,7 @@ TLP_TB_RTL := \
   -f $(TLP_TB_FILELIST) \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
-  dv/tlp_tb/tb_tlp.sv
+  $(TLP_TB_ROOT)/dv/tlp_tb/tb_tlp.sv
 
 TLP_TB_CPP := \
   $(TLP_TB_ROOT)/dv/tlp_tb/main.cpp \
@@ -35,6 +36,7 @@ TLP_TB_FLAGS := \
   --top-module tb_tlp \
   -O3 --assert \
   --x-assign unique --x-initial unique \
+  --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(TLP_TB_JOBS) \
   -CFLAGS "-O2 -std=c++20 -I$(TLP_TB_ROOT)/dv/model -I$(TLP_TB_ROOT)/dv/tlp_tb" \
@@ -51,7 +53,7 @@ tlp_tb: $(TLP_TB_BIN)
 $(TLP_TB_BIN):
 	@echo "tlp_tb: building in $(TLP_TB_BUILD)"
 	@mkdir -p $(TLP_TB_BUILD)
-	cd $(TLP_TB_ROOT) && $(VERILATOR) $(TLP_TB_FLAGS) $(TLP_TB_RTL) $(TLP_TB_CPP)
+	cd $(TLP_TB_RTL_ROOT) && $(VERILATOR) $(TLP_TB_FLAGS) $(TLP_TB_RTL) $(TLP_TB_CPP)
 
 tlp_tb_run: $(TLP_TB_BIN)
 	$(TLP_TB_BIN) +verilator+rand+reset+2 $(TLP_TB_TESTS)
