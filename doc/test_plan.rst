@@ -163,6 +163,13 @@ Tests
        dumps of one channel with no gap
    * - ``tlp_tb/random_mix``, ``tlp_tb/reset_traffic``
      - random modes, coefficients and backpressure, and a reset under traffic
+   * - ``tb/rotation_access``
+     - channel accesses posted 0 to 19 cycles after a strobe, so that they
+       reach the engine on every cycle of its rotation: status and
+       frequency reads around an NCO command, a command issue that meets
+       the previous command's execution, command issues with the shortest
+       lead, setting writes, commits and active-set reads on dump samples,
+       measurement reads and code memory accesses
    * - ``ctrl_tb/smoke``
      - controller register reset values and refused writes, pull-in and its
        alignment to the code epoch, overlay search and confirmation,
@@ -223,9 +230,54 @@ processor (15 from control lines, 15 from datapath lines) by
 The table was committed before the first run, and a row leaves it only if it
 does not build or its line is gone. ``make mutants`` applies each fault to a
 copy of the RTL, never to the product, and runs the row's test against it.
-A row whose test column starts with ``eqy`` is instead proved equivalent to
-the original module by eqy, and ``dv/mutants/waivers.tsv`` gives the reason
-of each waived row.
+``dv/mutants/waivers.tsv`` gives the reason of each waived row.
+
+A row names its line by number and by its text. When other edits have moved
+the text, the fault goes on the occurrence of the text nearest to the
+recorded line, and the run prints the new line number. A row whose text is
+no longer in the file is reported as gone and fails the target.
+
+The faults of one testbench share one build. Every fault that sits on an
+assignment, a statement or an ``if`` condition is planted in one copy of
+the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
+once from the plusarg ``+mutant=N``. A run with ``+mutant=N`` therefore sees
+the original RTL except for fault N, and a run without the plusarg sees the
+original RTL. A fault on another kind of line (M12 on a continued
+expression, M18 on a list of case labels) is built alone in its own copy.
+
+A row whose test column starts with ``eqy`` or ``prove`` is proved
+equivalent to the original instead. ``eqy`` rows are proved by eqy on the
+whole module. ``prove`` rows are proved by SymbiYosys on a reduced copy of
+both the original and the faulty module. The two are matched signal by
+signal into one module with an assertion per matched signal (Yosys
+``equiv_make``), and the assertions are proved by k-induction, so the proof
+shows that equal state stays equal and that the outputs agree. The signals
+that the fault may change are left unmatched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Proof
+     - Reduction and unmatched signals
+   * - M19
+     - ``prove/regs_commit``
+     - The engine's register block with two slots and its 4-bit slot
+       field kept, so slot numbers 2 to 15 name missing slots as 10 to 15 do
+       in the full block. ``commit_write`` is unmatched.
+   * - M22
+     - ``prove/regs_answer``
+     - The same two-slot block inside ``cg_engine_regs_answer``, which
+       passes the error flag only with ``ready``, as ``cg_host_if`` samples
+       it. The flag register and the raw answer are unmatched.
+   * - M28
+     - ``prove/tlp_factor``
+     - The tracking-loop processor with its RAM macros cut away. Their
+       outputs become inputs shared by both sides and their inputs are
+       compared.
+
+As a check of the method, the same proofs fail on M18 (register block) and
+M23 (tracking-loop processor), which tests kill.
 
 .. list-table::
    :header-rows: 1
@@ -236,21 +288,15 @@ of each waived row.
      - M01 to M06, M08 to M14, M16, M18, M20, M21, M23 to M25, M27, M29, M30
    * - proved equivalent by eqy
      - M07, M15, M26
-   * - proof not finished
+   * - proved equivalent by SymbiYosys
      - M19, M22, M28
    * - waived
      - M17
 
 Eight rows survived their first test. M11, M16 and M20 are now killed by
 ``engine_tb/acq_reads``, ``engine_tb/update_overrun`` and
-``tb/fifo_overflow``, and M07, M15 and M26 were proved equivalent. M19
-(a commit strobe for the slots 10 to 15, which do not exist), M22 (the reset
-value of an error flag that is only read with a response) and M28 (a wider
-slice of a value that is truncated on return) are equivalent by reading, but
-eqy had not finished their proofs after 40 minutes on the engine's
-register block and the tracking-loop processor. These three rows are marked
-as not in CI, and ``make mutants MUTANTS=all`` runs them. CI runs the other
-27 rows.
+``tb/fifo_overflow``, and the other five were proved equivalent. CI runs all
+30 rows.
 
 Planned
 -------
@@ -265,11 +311,82 @@ coherent span. The acquisition trials include an L1C search with a coherent
 length of 10 ms and one with two non-coherent blocks of 4 ms, each block
 inside one code period.
 
+Run time of the checks
+----------------------
+
+CI runs ``.ci/run``, which installs its packages and then runs the four make
+targets side by side: ``lint`` and ``elab`` are single jobs, and ``test``
+and ``mutants`` share the cores. Each stage prints its lines with its name
+in front, and the run ends with the wall time and the processor time of
+every stage. Every build caches its compiled objects with ccache in the
+build folder (``CCACHE_DIR``), so a run with an empty ``HOME`` still hits
+the cache.
+
+``make test`` starts the longest tests first. Their expected run times on
+one idle core are listed in ``dv/test_weights.tsv``, and a top-level test
+that is missing there is estimated from its watchdog at 60,000 core cycles
+per second, so a newly added long run still starts early. Before the tests
+start, the runner prints the planned order and the finish time of that
+schedule, and after them it prints the longest runs with their start times.
+Add a line to the weights file when you add a test of more than a few
+seconds.
+
+The top-level bench is compiled from many small files (Verilator
+``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
+A one-line fault still changes almost every generated file, which is why
+``make mutants`` plants the faults of one testbench in one shared copy (see
+`Planted test bugs`_) rather than relying on the cache.
+
 Simulation speed
 ----------------
 
 The top level simulates at 60,000 to 80,000 core cycles per second on one
-core with assertions on (the ``tb`` tests print their own rate), which is
-0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
+idle core with assertions on (the ``tb`` tests print their own rate), which
+is 0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
 0.4 M cycles per second. Tests are sized to fit: the longest top-level test
 (``accum_saturation``) runs about 13 M core cycles.
+
+The builds below were measured on ``tb/open_loop_all40`` (1,338,760 core
+cycles, all 40 slots running) with ``make -f dv/tb/Makefile build`` and the
+variables shown, and run as ``cg_tb open_loop_all40 1``. The machine was
+shared with other jobs at a load average of 22 to 28 on 8 cores, so the
+wall rates are several times below the idle figure. For a one-thread build
+the rate per second of processor time is nearly free of that load. Every
+build keeps ``--x-initial unique`` and the seeded random initial values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Make variables
+     - Core cycles/s, wall
+     - Core cycles per processor second
+   * - default: Verilator ``-O3``, C++ ``-O2``, ``--x-assign unique``, one
+       thread, assertions on
+     - none
+     - 5,539
+     - 33,600
+   * - C++ ``-O3``, ``--x-assign fast``
+     - ``CXX_OPT=-O3 X_ASSIGN=fast``
+     - 5,569
+     - 33,400
+   * - two threads
+     - ``THREADS=2``
+     - 1,543
+     - not comparable
+   * - default, assertions switched off at run time (``--no-assert``)
+     - none
+     - 10,594, against 10,329 with assertions in the same pair of runs
+     - not measured
+
+On the loaded machine neither C++ ``-O3`` with ``--x-assign fast`` nor two
+threads made the bench faster, and the two-thread build was 3.6 times
+slower, because its threads wait for each other when the cores are
+oversubscribed. Assertions cost about 2.5 % at run time. A build without
+``--assert``, four threads and profile-guided builds (Verilator
+``--prof-pgo`` and the compiler's profile feedback) were not measured.
+
+The second build (``VARIANT=fast``, see ``dv/tb/README.rst``) uses two
+threads, C++ ``-O3`` and ``--x-assign fast``. It must be measured on an idle
+machine before a long test is moved to it, so no test is marked for it yet
+and ``make test`` does not build it.

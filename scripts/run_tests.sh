@@ -7,25 +7,48 @@ jobs=${JOBS:-$(nproc)}
 root=$(pwd)
 logs="$build/logs"
 known_file=dv/known_failures.txt
+weights_file=dv/test_weights.tsv
 mkdir -p "$logs"
-rm -f "$logs"/*.log
+rm -f "$logs"/*.log "$logs"/*.rc
+source scripts/build_env.sh
+
+# Start one build in the background, with its log and exit status
+start_build() {
+  local suite=$1
+  shift
+  (
+    started=$(date +%s)
+    "$@" > "$logs/build_$suite.txt" 2>&1
+    rc=$?
+    echo "test: built $suite in $(($(date +%s) - started)) s"
+    echo $rc > "$logs/build_$suite.rc"
+  ) &
+}
 
 # Build the suites side by side
+# The top-level bench is by far the largest compile, so it gets most of the jobs.
+build_start=$(date +%s)
+tb_jobs=$(( jobs > 2 ? jobs - 2 : 1 ))
 echo "test: building with $jobs jobs"
-build_jobs=$(( jobs > 3 ? jobs / 3 : 1 ))
-(make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
-  > "$logs/build_model.txt" 2>&1; echo $? > "$logs/build_model.rc") &
-(make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=$build_jobs engine_tb \
-  > "$logs/build_engine_tb.txt" 2>&1; echo $? > "$logs/build_engine_tb.rc") &
-(make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$build_jobs build \
-  > "$logs/build_tb.txt" 2>&1; echo $? > "$logs/build_tb.rc") &
-(make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb "$root/$build/tlp_tb/tlp_model_selftest" \
-  > "$logs/build_tlp_tb.txt" 2>&1; echo $? > "$logs/build_tlp_tb.rc") &
-(make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb \
-  > "$logs/build_ctrl_tb.txt" 2>&1; echo $? > "$logs/build_ctrl_tb.rc") &
+start_build model make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest"
+start_build engine_tb make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=1 engine_tb
+start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_jobs build
+start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
+  "$root/$build/tlp_tb/tlp_model_selftest"
+start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
+suites="model engine_tb tb tlp_tb ctrl_tb"
 wait
+
+# Build the fast top-level bench only when a test asks for it
+if "$build/tb/cg_tb" --list 2>/dev/null | awk '$3 == "fast" { found = 1 } END { exit !found }'; then
+  start_build tb_fast make -s -f dv/tb/Makefile BUILD="$root/$build/tb_fast" VARIANT=fast BUILD_JOBS=$jobs build
+  suites="$suites tb_fast"
+  wait
+fi
+echo "test: builds done in $(($(date +%s) - build_start)) s"
+
 status=0
-for suite in model engine_tb tb tlp_tb ctrl_tb; do
+for suite in $suites; do
   if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
     echo "test: FAIL build of $suite"
     tail -30 "$logs/build_$suite.txt"
@@ -37,39 +60,79 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
-# List the tests of every suite
-: > "$logs/tests.txt"
-echo "model selftest" >> "$logs/tests.txt"
-echo "tlp_model selftest" >> "$logs/tests.txt"
-"$build/tlp_tb/Vtb_tlp" --list | awk '{print "tlp_tb " $1}' >> "$logs/tests.txt"
-"$build/engine_tb/Vtb_engine" --list | awk '{print "engine_tb " $1}' >> "$logs/tests.txt"
-"$build/tb/cg_tb" --list | awk '{print "tb " $1}' >> "$logs/tests.txt"
-echo "ctrl_tb smoke" >> "$logs/tests.txt"
+# List the tests of every suite with their expected run time
+# A test missing from the weights file is estimated from its watchdog at the
+# slowest top-level rate, so a newly added long run still starts early.
+{
+  echo "model selftest"
+  echo "tlp_model selftest"
+  "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
+  "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
+  "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
+  echo "ctrl_tb smoke"
+} | awk -v weights="$weights_file" '
+  BEGIN {
+    while ((getline line < weights) > 0) {
+      if (line ~ /^#/ || split(line, field, "\t") < 2) continue
+      seconds[field[1]] = field[2]
+    }
+  }
+  {
+    suite = $1 == "tb_fast" ? "tb" : $1
+    key = suite "/" $2
+    if (key in seconds) estimate = seconds[key]
+    else if ($3 != "") estimate = int($3 / 60000)
+    else estimate = 5
+    print estimate, $1, $2
+  }' | sort -k1,1nr -s > "$logs/tests.txt"
 total=$(wc -l < "$logs/tests.txt")
+
+# Show the planned order and the finish time of a longest-first schedule
+awk -v jobs="$jobs" '
+  {
+    best = 0
+    for (slot = 1; slot < jobs; slot++) if (free[slot] < free[best]) best = slot
+    start = free[best]
+    free[best] += $1
+    if (free[best] > span) span = free[best]
+    if (NR <= 8) printf "test: plan %-32s %4d s from %4d s\n", $2 "/" $3, $1, start
+  }
+  END { printf "test: plan %d tests on %d jobs, about %d s\n", NR, jobs, span }
+' "$logs/tests.txt"
 echo "test: running $total tests on $jobs jobs"
 
 # Run one test and keep its log
 run_one() {
-  local suite=$1 name=$2 log="$logs/$1.$2.log"
+  local suite=$1 name=$2 label=${1%_fast} started rc
+  local log="$logs/$label.$name.log"
+  started=$(date +%s)
   case $suite in
     model) timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1 ;;
     engine_tb) timeout "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
+    tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 > "$log" 2>&1 ;;
   esac
-  local rc=$?
+  rc=$?
+  local timing="$((started - run_start)) $(($(date +%s) - started))"
   if [ $rc -eq 0 ] && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
-    echo "PASS $suite/$name"
+    echo "PASS $label/$name $timing"
   else
-    echo "FAIL $suite/$name (exit $rc)"
+    echo "FAIL $label/$name $timing exit $rc"
   fi
 }
 export -f run_one
 limit=${TEST_TIMEOUT:-1200}
-export build logs limit
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$logs/tests.txt" | tee "$logs/results.txt"
+run_start=$(date +%s)
+export build logs limit run_start
+awk '{ print $2, $3 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' \
+  | tee "$logs/results.txt"
+echo "test: tests done in $(($(date +%s) - run_start)) s"
+
+# Show the longest runs as they happened
+sort -k4,4nr "$logs/results.txt" | head -8 | awk '{ printf "test: took %-32s %4d s from %4d s\n", $2, $4, $3 }'
 
 # Sort out known issues
 passed=0
@@ -91,7 +154,7 @@ done < "$logs/results.txt"
 if [ -f "$known_file" ]; then
   while read -r name reason; do
     case $name in ''|'#'*) continue ;; esac
-    if grep -q "^PASS $name\$" "$logs/results.txt"; then
+    if grep -q "^PASS $name " "$logs/results.txt"; then
       echo "test: $name is listed as a known issue but passes"
     fi
   done < "$known_file"

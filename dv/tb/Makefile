@@ -12,6 +12,13 @@ OUTPUT_SPLIT ?= 5000
 CXX_OPT ?= -O2
 X_ASSIGN ?= unique
 THREADS ?= 1
+
+# Second build for long runs, still with assertions and random initial values
+ifeq ($(VARIANT),fast)
+  THREADS := 2
+  CXX_OPT := -O3
+  X_ASSIGN := fast
+endif
 THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
