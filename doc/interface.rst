@@ -2571,8 +2571,8 @@ placed by the cycle in which its response is raised (``bvalid`` or
    * - ``s + 2`` or earlier
      - before the slot's step for sample ``n``
    * - ``s + 3`` to ``s + 10``
-     - never, because the engine holds an access to a slot while the slot
-       is being stepped
+     - does not occur, because the engine holds an access to a slot while
+       the slot is being stepped
    * - ``s + 11`` or later
      - after the slot's step for sample ``n``
 
