@@ -5,7 +5,7 @@ CG_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
 SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
-  cg_tlp
+  cg_tlp cg_rec_writer
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
 
 # Read a unit that is not in the top's file list from its own list
