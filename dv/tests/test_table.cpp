@@ -28,6 +28,9 @@ const std::vector<TestCase> &test_table() {
       {"epoch_drop", test_epoch_drop, 2'000'000},
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
+      {"replica_snr_loss", test_replica_snr_loss, 400'000'000},
+      {"dual_combination", test_dual_combination, 8'000'000},
+      {"multipath_discriminators", test_multipath_discriminators, 12'000'000},
   };
   return table;
 }

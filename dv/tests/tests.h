@@ -53,4 +53,9 @@ void test_meas_read_during_stall(Harness &h);
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
 
+// Replica performance
+void test_replica_snr_loss(Harness &h);
+void test_dual_combination(Harness &h);
+void test_multipath_discriminators(Harness &h);
+
 }  // namespace tb
