@@ -148,6 +148,16 @@ Tests
    * - ``tb/fifo_overflow``
      - an ADC clock faster than one tenth of the core clock: strobes exactly
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
+   * - ``tb/replica_snr_loss``
+     - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
+       pilots, across 40 channels, against the model's expressions (see
+       `Replica performance`_)
+   * - ``tb/dual_combination``
+     - the dual combination of E, P and L against a double-precision
+       composite correlation, for CBOC, blanked TMBOC and TM61 mode
+   * - ``tb/multipath_discriminators``
+     - dot-product and double-delta code errors against the double-precision
+       twin with a reflected path at six delays, and the error envelope
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
@@ -192,7 +202,8 @@ Invariants
      - ``tb/measurements``, ``tb/epoch_drop``, and the ``MEAS_*`` reads of
        ``engine_tb/random_mix``
    * - The dual combination equals the composite correlation
-     - planned with the tracking-loop processor
+     - ``tb/dual_combination``, on the dumps through the TLP model until the
+       TLP is connected in the top
 
 Corner cases of the requirements
 --------------------------------
@@ -212,6 +223,301 @@ Corner cases of the requirements
      - planned with the channel controller
    * - Accumulator saturation under a strong jammer
      - ``tb/accum_saturation``
+
+Replica performance
+-------------------
+
+Three top-level tests measure the replicas against the synthesizer's pilots.
+Each hands its channels off open loop on the synthesizer's true code phase
+and Doppler, with 1 ms dumps and overlay wipe, and every dump is still
+compared bit for bit with the model. The loops are open (``tlp_mode`` bit 7
+clear), so no update moves a channel.
+
+Post-correlation SNR loss
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb/replica_snr_loss`` runs a Galileo CBOC('-') pilot and an L1C TMBOC
+pilot at 62 dB-Hz each on all 40 channels. On each satellite, four channels
+sit on the true code phase, one of each type below, and sixteen more of
+types A and B sit 5 to 170 chips away from it. Taps are at -1.5, -0.5, 0,
+0.5 and 1.5 chips on the pilot and at -0.5, 0 and 0.5 chips on BOC(6,1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - ``pilot_sel``
+     - ``b6_blank``
+     - Rows it carries
+   * - A
+     - 0
+     - 0
+     - pilot BOC(1,1), BOC(6,1) taps, the CBOC composite
+   * - B
+     - 2
+     - 1
+     - pilot BOC(1,1) blanked, BOC(6,1) taps blanked, the TMBOC composite
+   * - C
+     - 1
+     - 1
+     - pilot BOC(6,1)
+   * - D
+     - 3
+     - 0
+     - pilot BOC(6,1) blanked
+
+The loss of a replica ``r`` is
+``10 log10((mu_r^2 / V_r) / (mu_c^2 / V_c))``. The signal term ``mu^2`` is
+the squared mean of the in-phase prompt of the peak channel over the first
+third of the run, less the bias that its own scatter adds. The noise term
+``V`` is the variance per dump over the other two thirds, during which the
+satellites are switched off. It is pooled over both rails of every tap that
+carries the replica on types A and B, each rail about its own mean. Noise
+is measured without the satellites because the expressions assume white
+noise. At 62 dB-Hz, the code cross-correlation of the other pilot and of
+the data component would add about as much variance as the thermal noise.
+
+The composite ``c`` is the matched one, formed in double precision from the
+same dumps by the dual combination: ``sqrt(10/11) P + sqrt(1/11) P6`` on
+type A for CBOC and ``P + P6`` on type B for TMBOC. ``tb/dual_combination``
+shows that these sums equal a correlation with the composite replica. Both
+terms of the loss therefore pass the same 4-bit requantizer and 3-bit
+wipeoff, and the implementation losses cancel. The standard error of each
+loss is a delete-one-millisecond jackknife within each phase, and the two
+variances are added. The test fails when a loss is more than 0.3 dB from the
+model or a standard error is 0.05 dB or more. It also checks that taps with
+the same replica at the same position (for example P of type C and P6 of
+type A) give equal dumps.
+
+The model (``cg::snr_degradation``) gives each loss as the squared
+normalized cross-correlation at zero delay, from "1-Bit Processing of
+Composite BOC (CBOC) Signals and Extension to Time-Multiplexed BOC (TMBOC)
+Signals" (ION NTM 2007). There, ``P`` is the BOC(1,1) weight and ``Q`` the
+BOC(6,1) weight (``P^2 = 10/11`` for CBOC, with ``p = 1/11`` from section
+"The Current Main Candidate for Galileo E1", and ``P^2 = 29/33`` for TMBOC
+from equation (5)).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replica
+     - CBOC
+     - TMBOC
+     - Source
+   * - BOC(1,1)
+     - ``P^2``, -0.414 dB
+     - ``P^4``, -1.122 dB
+     - section "Method 1: 1-Bit Processing of MBOC Using One Correlator"
+       (``(P + alpha (Q - P))^2`` at ``alpha = 0``), equation (13)
+   * - BOC(6,1)
+     - ``Q^2``, -10.414 dB
+     - ``Q^4``, -18.329 dB
+     - the same at ``alpha = 1``, equation (13)
+   * - BOC(1,1) blanked
+     - ``P^2 * 29/33``, -0.975 dB
+     - ``P^2``, -0.561 dB
+     - equations (14) and (18)
+   * - BOC(6,1) blanked
+     - ``Q^2 * 4/33``, -19.578 dB
+     - ``Q^2``, -9.165 dB
+     - equations (14) and (18)
+
+The paper gives no blanked replica against CBOC. The model takes it from
+the sum over the two chip classes of equation (18) with the CBOC weights,
+which is the same calculation.
+
+The table gives the losses of two runs of 48 ms (16 ms of signal, 32 ms of
+noise), measured with
+``make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=1`` and
+``SEED=2``. The pilot taps and the BOC(6,1) taps with the same replica gave
+equal dumps, so they share a row. Losses and standard errors are in dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pilot
+     - Replica
+     - Model
+     - Seed 1
+     - Error
+     - Seed 2
+     - Error
+   * - CBOC
+     - BOC(1,1)
+     - -0.414
+     - -0.486
+     - 0.075
+     - -0.400
+     - 0.068
+   * - CBOC
+     - BOC(6,1)
+     - -10.414
+     - -10.052
+     - 0.271
+     - -10.441
+     - 0.340
+   * - CBOC
+     - BOC(1,1) blanked
+     - -0.975
+     - -1.269
+     - 0.136
+     - -0.743
+     - 0.150
+   * - CBOC
+     - BOC(6,1) blanked
+     - -19.578
+     - -19.339
+     - 0.501
+     - -19.189
+     - 0.797
+   * - TMBOC
+     - BOC(1,1)
+     - -1.122
+     - -1.054
+     - 0.156
+     - -1.381
+     - 0.140
+   * - TMBOC
+     - BOC(6,1)
+     - -18.329
+     - -17.430
+     - 0.362
+     - -18.240
+     - 0.394
+   * - TMBOC
+     - BOC(1,1) blanked
+     - -0.561
+     - -0.684
+     - 0.094
+     - -0.643
+     - 0.079
+   * - TMBOC
+     - BOC(6,1) blanked
+     - -9.165
+     - -8.945
+     - 0.202
+     - -8.885
+     - 0.184
+
+Every difference from the model is within 2.5 standard errors, but the
+test fails both targets and is listed in ``dv/known_failures.txt``. The
+largest difference is 0.899 dB with seed 1 (BOC(6,1) on TMBOC) and 0.389 dB
+with seed 2 (blanked BOC(6,1) on CBOC). No standard error is under 0.05 dB.
+Because the error falls as the square root of the length, the BOC(1,1)
+rows would need 90 to 470 ms and the BOC(6,1) rows 0.6 to 12 s of signal.
+At the nominal 60,000 to 80,000 core cycles per second, 470 ms takes about
+45 minutes, which is outside the few minutes that a CI job allows. The
+two runs above took 32 minutes each at 11,200 core cycles per second on a
+loaded machine. ``CG_SNR_MS=480`` runs the BOC(1,1) rows to that length as
+a separate job, and it has not been run.
+
+Dual-combination invariant
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb/dual_combination`` runs four channels at 65 dB-Hz with ``rho`` and
+``beta`` at the incoming weights: CBOC with ``rho`` = 15,622 and ``beta`` =
+4,940 (``sqrt(10/11)`` and ``sqrt(1/11)`` rounded to 2^-14) in dot-product
+and in TM61 mode, and blanked TMBOC with both weights 16,384 in the same two
+modes. A double-precision correlator in the model (``cg::CompositeCorrelator``)
+follows each channel's open-loop NCOs through the specification's tap
+arithmetic and correlates the same requantized, wiped-off samples with the
+composite replica at the E, P and L offsets. For every dump and rail, the
+test checks two things:
+
+* ``sqrt(10/11) x + sqrt(1/11) x6`` (or ``x + x6``) of the raw taps equals
+  the composite correlation to double-precision rounding.
+* The combination of the specification, scaled back by its normalization
+  shift ``s``, is within
+  ``|rho/2^14 - a| |v| + |beta/2^14 - b| |v6| + (|rho| + |beta|)(2^s - 1)/2^14 + 2^(s-1)``
+  of it, where ``a`` and ``b`` are the exact weights and ``v``, ``v6`` the
+  raw taps. The terms are the weight rounding, the truncation of the
+  normalization and the final rounding.
+
+The TLP model's prompt and exponent must equal that combination. The TLP is
+not connected in the top in this build, so the TLP result side of the
+invariant is not checked yet.
+
+With ``make -f dv/tb/Makefile test TEST=dual_combination SEED=1``, all 40
+dumps passed. The raw taps matched the composite correlation within
+1.2e-9, and the normalization shifts were 0 and 1. The largest combination
+error was 0.98 of its bound for CBOC and 0.67 for TMBOC, where both weights
+are exact. The bound is reached when the shift is 0, because the final
+rounding can then take its full half unit.
+
+Multipath
+~~~~~~~~~
+
+``tb/multipath_discriminators`` runs twelve Galileo pilots at 48 dB-Hz
+with a reflected path of half the direct amplitude, in phase and in
+opposition, at delays of 0.05 to 1 chip, and a thirteenth pilot without
+one. Each reflected pilot has a dot-product and a double-delta channel, with
+the combination at the CBOC weights, E and L at -1/16 and 1/16 chip and VE
+and VL at -1/8 and 1/8 chip. The code error of the TLP model (``e_c`` of the
+specification) is compared on every dump with the double-precision twin
+within the error its 16-bit taps allow:
+``2^16 sqrt(2) u (2 |y_P| + 3 |d|) / |y_P|^2 + 2``, where ``d`` is the
+discriminator's early-late difference and ``u`` is 3 for the dot product
+and 4.5 for double delta. The clean pilot gives the discriminator gain from
+prompts 1/64 chip either side, and each envelope point is the mean code
+error over 16 dumps divided by that gain, which is where the loop would
+settle. The double-delta processing is that of "MBOC: The New Optimized
+Spreading Modulation Recommended for Galileo L1 OS and GPS L1C" (Inside
+GNSS, May/June 2006), section "Multipath Performance with Double-Delta
+Processing". The clean pilot's own error must stay under 0.01 chip, and the
+envelope points are printed, not checked against a target.
+
+With ``make -f dv/tb/Makefile test TEST=multipath_discriminators SEED=1``,
+all 510 code errors were within 0.13 of their bound. The gains were
+7.188e5 per chip for the dot product and 5.407e5 for double delta, and the
+twin's agreed to four digits. Without a reflection, both settled 0.0036
+chip behind the direct path. The table gives the envelope points in chips,
+positive when the prompt settles behind the direct path. With 16 dumps at
+48 dB-Hz, each point has a standard error of 0.002 to 0.007 chip, so the
+shape of the envelope is only roughly resolved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay (chip)
+     - Dot product, in phase
+     - Dot product, opposed
+     - Double delta, in phase
+     - Double delta, opposed
+   * - 0.05
+     - 0.0110
+     - -0.0206
+     - 0.0068
+     - -0.0133
+   * - 0.10
+     - 0.0046
+     - -0.0033
+     - -0.0087
+     - 0.0200
+   * - 0.20
+     - 0.0204
+     - -0.0227
+     - 0.0069
+     - -0.0104
+   * - 0.35
+     - 0.0180
+     - -0.0132
+     - -0.0001
+     - 0.0063
+   * - 0.50
+     - 0.0046
+     - -0.0052
+     - -0.0071
+     - -0.0019
+   * - 1.00
+     - -0.0031
+     - 0.0086
+     - 0.0046
+     - 0.0064
+
+The TLP is not connected in the top in this build, so the code error comes
+from the TLP model on the design's dumps. The comparison of the TLP
+result's ``code_error`` with the twin waits for the TLP result observation
+point.
 
 Planted test bugs
 -----------------
@@ -272,4 +578,5 @@ The top level simulates at 60,000 to 80,000 core cycles per second on one
 core with assertions on (the ``tb`` tests print their own rate), which is
 0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
 0.4 M cycles per second. Tests are sized to fit: the longest top-level test
-(``accum_saturation``) runs about 13 M core cycles.
+(``replica_snr_loss``) runs about 21 M core cycles, five to six minutes at
+the nominal speed, and the next (``accum_saturation``) about 13 M.

@@ -45,6 +45,18 @@ LocalWaveform matched_waveform(PilotKind pilot) {
   return {1.0, 1.0, true, true};
 }
 
+// The degradation is the squared normalized cross-correlation at zero
+// delay, from "1-Bit Processing of Composite BOC (CBOC) Signals and
+// Extension to Time-Multiplexed BOC (TMBOC) Signals" (ION NTM 2007). Pure
+// BOC(1,1) and BOC(6,1) on CBOC follow section "Method 1: 1-Bit Processing
+// of MBOC Using One Correlator", deg = (P + alpha (Q - P))^2 at alpha 0 and
+// 1, with P the BOC(1,1) weight sqrt(10/11) that p = 1/11 of section "The
+// Current Main Candidate for Galileo E1" gives. Pure and blanked replicas on
+// TMBOC follow section "Extension to TMBOC Tracking", equations (13) and
+// (14), and weighted pairs section "Method 2: 1-Bit Processing of MBOC Using
+// Two Correlators", equations (17) and (18). The paper has no blanked
+// replica against CBOC. The sum over the two chip classes of equation (18),
+// with R_x(0) = R_y(0) = 1 and R_x/y(0) = 0, covers that case too.
 double snr_degradation(PilotKind pilot, const LocalWaveform &local) {
   // Weight the two chip classes by their share of the code
   const double share[2] = {(kMaskPeriod - kMaskChips) / kMaskPeriod, kMaskChips / kMaskPeriod};

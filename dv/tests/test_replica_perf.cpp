@@ -117,7 +117,8 @@ void run_until_dumps(Harness &h, const std::vector<ChannelPlan> &plans, uint64_t
 }
 
 // Run length of the SNR test in milliseconds, a third with the satellites
-// on and two thirds with noise alone; CG_SNR_MS sets a longer run
+// on and two thirds with noise alone. The CG_SNR_MS environment variable
+// sets another length, up to 900 ms, which the watchdog allows.
 uint64_t snr_run_ms() {
   const char *text = std::getenv("CG_SNR_MS");
   if (text == nullptr) return 48;
@@ -469,6 +470,7 @@ void test_dual_combination(Harness &h) {
     cg::TlpModel tlp;
     int compared = 0;
     int least_shift = 99;
+    int most_shift = 0;
     double worst_ratio = 0.0;
     double worst_linear = 0.0;
     for (const cg::DumpRecord &dump : h.dump_log(plan.channel)) {
@@ -482,6 +484,7 @@ void test_dual_combination(Harness &h) {
       const Combined combined = combine_dump(dump);
       const double scale = std::ldexp(1.0, combined.shift);
       least_shift = std::min(least_shift, combined.shift);
+      most_shift = std::max(most_shift, combined.shift);
       for (int t = 0; t < 3; ++t) {
         for (int rail = 0; rail < 2; ++rail) {
           const double reference = rail ? sum->q[t] : sum->i[t];
@@ -514,8 +517,8 @@ void test_dual_combination(Harness &h) {
       ++compared;
     }
     h.check(compared >= 10, "%s: only %d dumps compared", c.label, compared);
-    h.info("%-28s %d dumps, shift %d or more, taps against composite %.2g, combination error %.2f of its bound",
-           c.label, compared, least_shift, worst_linear, worst_ratio);
+    h.info("%-28s %d dumps, shifts %d to %d, taps against composite %.2g, combination error %.2f of its bound",
+           c.label, compared, least_shift, most_shift, worst_linear, worst_ratio);
   }
 }
 
@@ -640,16 +643,16 @@ void test_multipath_discriminators(Harness &h) {
     const int base = 34 + 3 * m;
     gain[m] = (mean_fixed[base] - mean_fixed[base + 2]) / (2.0 * step);
     gain_twin[m] = (mean_twin[base] - mean_twin[base + 2]) / (2.0 * step);
-    const double bias = mean_fixed[base + 1] / gain[m];
-    h.info("%s: gain %.4g per chip (twin %.4g), bias without reflection %.4f chip",
-           m ? "double delta" : "dot product", gain[m], gain_twin[m], bias);
+    const double lag = -mean_fixed[base + 1] / gain[m];
+    h.info("%s: gain %.4g per chip (twin %.4g), lag without reflection %.4f chip",
+           m ? "double delta" : "dot product", gain[m], gain_twin[m], lag);
     h.check(gain[m] > 0.0, "%s: discriminator gain is not positive", m ? "double delta" : "dot product");
-    h.check(std::abs(bias) < 0.01, "%s: bias of %.4f chip without a reflection", m ? "double delta" : "dot product",
-            bias);
+    h.check(std::abs(lag) < 0.01, "%s: lag of %.4f chip without a reflection", m ? "double delta" : "dot product",
+            lag);
   }
 
-  // Multipath error envelope: the prompt offset at which each
-  // discriminator settles, in chips and metres
+  // Multipath error envelope: the delay by which each discriminator would
+  // settle behind the direct path, in chips and metres
   const double metres_per_chip = 299792458.0 / 1.023e6;
   h.info("%8s %6s %10s %10s %10s %10s %10s %10s", "delay", "phase", "dot", "dot twin", "dot m", "dd", "dd twin",
          "dd m");
@@ -657,11 +660,11 @@ void test_multipath_discriminators(Harness &h) {
     const Satellite &s = h.synth().sat(echo_sats[n]);
     const int dot = static_cast<int>(2 * n);
     const int dd = dot + 1;
-    const double dot_error = mean_fixed[dot] / gain[0];
-    const double dd_error = mean_fixed[dd] / gain[1];
-    h.info("%8.3f %6.2f %10.4f %10.4f %10.2f %10.4f %10.4f %10.2f", s.echo_delay_chips, s.echo_phase_cycles,
-           dot_error, mean_twin[dot] / gain_twin[0], dot_error * metres_per_chip, dd_error,
-           mean_twin[dd] / gain_twin[1], dd_error * metres_per_chip);
+    const double dot_lag = -mean_fixed[dot] / gain[0];
+    const double dd_lag = -mean_fixed[dd] / gain[1];
+    h.info("%8.3f %6.2f %10.4f %10.4f %10.2f %10.4f %10.4f %10.2f", s.echo_delay_chips, s.echo_phase_cycles, dot_lag,
+           -mean_twin[dot] / gain_twin[0], dot_lag * metres_per_chip, dd_lag, -mean_twin[dd] / gain_twin[1],
+           dd_lag * metres_per_chip);
     h.info("%8s %6s %10.4f %10s %10s %10.4f", "", "+/-", spread[dot] / gain[0], "", "", spread[dd] / gain[1]);
   }
 }
