@@ -268,8 +268,8 @@ types A and B sit 5 to 170 chips away from it. Taps are at -1.5, -0.5, 0,
 
 The loss of a replica ``r`` is
 ``10 log10((mu_r^2 / V_r) / (mu_c^2 / V_c))``. The signal term ``mu^2`` is
-the squared mean of the in-phase prompt of the peak channel over the first
-third of the run, less the bias that its own scatter adds. The noise term
+the squared mean over the first third of the run of the in-phase rail of
+the peak channel's tap at 0 chips that carries the replica, less the bias that its own scatter adds. The noise term
 ``V`` is the variance per dump over the other two thirds, during which the
 satellites are switched off. It is pooled over both rails of every tap that
 carries the replica on types A and B, each rail about its own mean. Noise
@@ -322,9 +322,11 @@ from equation (5)).
      - ``Q^2``, -9.165 dB
      - equations (14) and (18)
 
-The paper gives no blanked replica against CBOC. The model takes it from
-the sum over the two chip classes of equation (18) with the CBOC weights,
-which is the same calculation.
+Equations (13) and (14) are in section "Extension to TMBOC Tracking", and
+equation (18) is in section "Method 2: 1-Bit Processing of MBOC Using Two
+Correlators". The paper gives no blanked replica against CBOC. The model
+takes it from the sum over the two chip classes of equation (18) with the
+CBOC weights, which is the same calculation.
 
 The table gives the losses of two runs of 48 ms (16 ms of signal, 32 ms of
 noise), measured with
