@@ -46,6 +46,7 @@ module tb_ctrl;
 
   cg_update_t updates[$];
   int change_events = 0;
+  int read_meets_take = 0;
   int lost_events = 0;
   int stall_percent = 0;
   int passed = 0;
@@ -76,6 +77,7 @@ module tb_ctrl;
       if (update_valid && update_ready) updates.push_back(update);
       if (state_change_evt) change_events++;
       if (lost_evt) lost_events++;
+      if (lock_valid && lock_ready && reg_req.valid && !reg_rsp.ready) read_meets_take++;
     end
     update_ready <= $urandom_range(99) >= stall_percent;
   end
@@ -243,7 +245,7 @@ module tb_ctrl;
     cg_lock_result_t r;
     logic [1:0] flags[8] = '{2'd3, 2'd1, 2'd3, 2'd3, 2'd3, 2'd3, 2'd3, 2'd3};
     $display("pull_in: qualification, lock drop and alignment to the code epoch");
-    reg_write(PullCfg, 32'h0064_0003);
+    reg_write(PullCfg, 32'h0064_0006);
     for (int index = 0; index < 8; index++) begin
       r = result(5, index, CH_PULL_IN, flags[index]);
       r.tlp.restart = index == 0;
@@ -263,6 +265,10 @@ module tb_ctrl;
     check("state change events", 64'(change_events), 64'(1));
     reg_write(ChangeLo, 32'hFFFF_FFFF);
     reg_expect(ChangeLo, 32'h0);
+    r = result(5, 8, CH_PULL_IN, 2'd0);
+    r.tlp.restart = 1'b1;
+    step(r, u);
+    reg_expect(channel_base(5) + 20'(Counts), 32'h0000_0001);
     finish_test("pull_in");
   endtask
 
@@ -297,6 +303,26 @@ module tb_ctrl;
     finish_test("overlay_search");
   endtask
 
+  // Ties between rotations and polarities go to in phase, then the lower rotation
+  task automatic test_overlay_ties();
+    cg_update_t u;
+    cg_lock_result_t r;
+    $display("overlay_ties: a 4-bit overlay that matches at four candidates");
+    reg_write(channel_base(13) + 20'(CtrlCfg), 32'h0000_0104);
+    for (int k = 0; k < 4; k++) begin
+      r = result(13, k, CH_OVERLAY, 2'd3);
+      r.tlp.restart = k == 0;
+      r.tlp.dump_ms = 5'd4;
+      r.tlp.info.overlay_len = 12'd4;
+      r.tlp.info.overlay_bit = k[0];
+      r.tlp.prompt_i = k[0] ? -16'sd700 : 16'sd700;
+      step(r, u);
+    end
+    expect_fields(u, CH_LOCK, 5'd4, 1'b1, r.tlp.carr_freq, r.tlp.code_freq, 32'd77, 8'd0, 11'd0);
+    reg_expect(channel_base(13) + 20'(OverlayStatus), 32'h0004_0040);
+    finish_test("overlay_ties");
+  endtask
+
   // Confirmation of a known index fails on too many errors
   task automatic test_overlay_confirm();
     cg_update_t u;
@@ -328,6 +354,7 @@ module tb_ctrl;
     check("failed dump period", 64'(u.dump_ms), 64'(1));
     reg_expect(channel_base(21) + 20'(OverlayStatus), 32'h0004_0280);
     reg_expect(channel_base(21) + 20'(Entries), 32'h0001_0000);
+    reg_expect(channel_base(21) + 20'(Counts), 32'h0000_0004);
     reg_write(OverlayCfg, 32'h0000_0208);
     finish_test("overlay_confirm");
   endtask
@@ -381,7 +408,7 @@ module tb_ctrl;
     step(result(36, 1, CH_PULL_IN, 2'd0), u);
     step(result(36, 2, CH_PULL_IN, 2'd1), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr + 32'd1000, good_code, 32'd0, 8'd16, 11'd0);
-    step(result(36, 3, CH_REACQ, 2'd0), u);
+    step(result(36, 3, CH_REACQ, 2'd2), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr + 32'd1000, good_code, 32'd0, 8'd0, 11'd0);
     step(result(36, 4, CH_REACQ, 2'd0), u);
     expect_fields(u, CH_REACQ, 5'd1, 1'b0, good_carr - 32'd2000, good_code, 32'd0, 8'hE0, 11'd0);
@@ -422,6 +449,33 @@ module tb_ctrl;
     finish_test("no_update");
   endtask
 
+  // Register reads that meet results on the shared read port
+  task automatic test_reads_in_traffic();
+    cg_update_t u;
+    $display("reads_in_traffic: register reads while results stream in");
+    fork
+      begin
+        for (int index = 0; index < 12; index++) begin
+          step(result(15, index, CH_LOCK, 2'd3), u);
+          check("traffic state", 64'(u.state), 64'(CH_LOCK));
+        end
+      end
+      begin
+        for (int index = 0; index < 40; index++) begin
+          reg_expect(channel_base(16) + 20'(CtrlCfg), 32'h0000_0004);
+          reg_expect(PliThresh, 32'h0000_6666);
+        end
+      end
+    join
+    reg_expect(channel_base(15) + 20'(CtrlState), 32'd4);
+    $display("  %0d register requests met a take", read_meets_take);
+    if (read_meets_take == 0) begin
+      $display("  FAIL no register request met a take");
+      errors++;
+    end
+    finish_test("reads_in_traffic");
+  endtask
+
   // Reset in the middle of a pass, then an access in the first cycle
   task automatic test_reset();
     cg_lock_result_t r;
@@ -459,10 +513,12 @@ module tb_ctrl;
     stall_percent = 40;
     test_pull_in();
     test_overlay_search();
+    test_overlay_ties();
     test_overlay_confirm();
     test_bump_jump();
     test_reacquisition();
     test_no_update();
+    test_reads_in_traffic();
     test_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
