@@ -338,7 +338,8 @@ void test_replica_snr_loss(Harness &h) {
   // Loss of each row against the matched composite of the same samples.
   // The standard error is a delete-one-millisecond jackknife within each
   // phase, the two variances added.
-  h.info("%-6s %-24s %9s %9s %8s %8s", "pilot", "replica", "measured", "model", "diff", "std err");
+  h.info("%-6s %-24s %9s %9s %8s %8s %8s %8s", "pilot", "replica", "measured", "model", "diff", "std err", "signal",
+         "noise");
   double worst_diff = 0.0;
   double worst_error = 0.0;
   for (const LossRow &row : rows) {
@@ -365,7 +366,8 @@ void test_replica_snr_loss(Harness &h) {
     const double std_error = std::hypot(signal_error, noise_error);
     const double model = cg::snr_degradation_db(row.pilot, row.waveform);
     const double diff = measured - model;
-    h.info("%-6s %-24s %9.3f %9.3f %8.3f %8.3f", pilot_name, row.label, measured, model, diff, std_error);
+    h.info("%-6s %-24s %9.3f %9.3f %8.3f %8.3f %8.3f %8.3f", pilot_name, row.label, measured, model, diff, std_error,
+           signal_error, noise_error);
     worst_diff = std::max(worst_diff, std::abs(diff));
     worst_error = std::max(worst_error, std_error);
     h.check(std::isfinite(measured) && std::abs(diff) <= 0.3, "%s on %s: measured %.3f dB, model %.3f dB",
