@@ -203,7 +203,7 @@ Invariants
        ``engine_tb/random_mix``
    * - The dual combination equals the composite correlation
      - ``tb/dual_combination``, on the dumps through the TLP model until the
-       TLP is connected in the top
+       testbench observes the TLP result
 
 Corner cases of the requirements
 --------------------------------
@@ -435,9 +435,11 @@ test checks two things:
   raw taps. The terms are the weight rounding, the truncation of the
   normalization and the final rounding.
 
-The TLP model's prompt and exponent must equal that combination. The TLP is
-not connected in the top in this build, so the TLP result side of the
-invariant is not checked yet.
+The TLP model's prompt and exponent must equal that combination. The
+testbench does not observe the TLP result yet, so the invariant is checked on
+the dumps through the TLP model, and the TLP's own combined prompt is not
+compared yet. The test passes with the TLP connected in the top, because its
+channels run with the loops open.
 
 With ``make -f dv/tb/Makefile test TEST=dual_combination SEED=1``, all 40
 dumps passed. The raw taps matched the composite correlation within
@@ -516,10 +518,9 @@ shape of the envelope is only roughly resolved.
      - 0.0046
      - 0.0064
 
-The TLP is not connected in the top in this build, so the code error comes
+The testbench does not observe the TLP result yet, so the code error comes
 from the TLP model on the design's dumps. The comparison of the TLP
-result's ``code_error`` with the twin waits for the TLP result observation
-point.
+result's ``code_error`` with the twin waits for that observation point.
 
 Planted test bugs
 -----------------
