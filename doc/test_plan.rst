@@ -331,8 +331,10 @@ CBOC weights, which is the same calculation.
 The table gives the losses of two runs of 48 ms (16 ms of signal, 32 ms of
 noise), measured with
 ``make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=1`` and
-``SEED=2``. The pilot taps and the BOC(6,1) taps with the same replica gave
-equal dumps, so they share a row. Losses and standard errors are in dB.
+``SEED=2``, and of one run of 150 ms with ``CG_SNR_MS=150`` and
+``SEED=3``. The pilot taps and the BOC(6,1) taps with the same replica gave
+equal dumps, so they share a row. Losses and their standard errors (e) are
+in dB.
 
 .. list-table::
    :header-rows: 1
@@ -341,9 +343,11 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - Replica
      - Model
      - Seed 1
-     - Error
+     - e
      - Seed 2
-     - Error
+     - e
+     - 150 ms
+     - e
    * - CBOC
      - BOC(1,1)
      - -0.414
@@ -351,6 +355,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.075
      - -0.400
      - 0.068
+     - -0.398
+     - 0.041
    * - CBOC
      - BOC(6,1)
      - -10.414
@@ -358,6 +364,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.271
      - -10.441
      - 0.340
+     - -10.554
+     - 0.159
    * - CBOC
      - BOC(1,1) blanked
      - -0.975
@@ -365,6 +373,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.136
      - -0.743
      - 0.150
+     - -0.990
+     - 0.092
    * - CBOC
      - BOC(6,1) blanked
      - -19.578
@@ -372,6 +382,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.501
      - -19.189
      - 0.797
+     - -19.779
+     - 0.402
    * - TMBOC
      - BOC(1,1)
      - -1.122
@@ -379,6 +391,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.156
      - -1.381
      - 0.140
+     - -1.094
+     - 0.095
    * - TMBOC
      - BOC(6,1)
      - -18.329
@@ -386,6 +400,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.362
      - -18.240
      - 0.394
+     - -18.213
+     - 0.249
    * - TMBOC
      - BOC(1,1) blanked
      - -0.561
@@ -393,6 +409,8 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.094
      - -0.643
      - 0.079
+     - -0.558
+     - 0.044
    * - TMBOC
      - BOC(6,1) blanked
      - -9.165
@@ -400,18 +418,26 @@ equal dumps, so they share a row. Losses and standard errors are in dB.
      - 0.202
      - -8.885
      - 0.184
+     - -9.221
+     - 0.122
 
-Every difference from the model is within 2.5 standard errors, but the
-test fails both targets and is listed in ``dv/known_failures.txt``. The
-largest difference is 0.899 dB with seed 1 (BOC(6,1) on TMBOC) and 0.389 dB
-with seed 2 (blanked BOC(6,1) on CBOC). No standard error is under 0.05 dB.
-Because the error falls as the square root of the length, the BOC(1,1)
-rows would need 90 to 470 ms and the BOC(6,1) rows 0.6 to 12 s of signal.
-At the nominal 60,000 to 80,000 core cycles per second, 470 ms takes about
-45 minutes, which is outside the few minutes that a CI job allows. The
-two runs above took 32 minutes each at 11,200 core cycles per second on a
-loaded machine. ``CG_SNR_MS=480`` runs the BOC(1,1) rows to that length as
-a separate job, and it has not been run.
+The 150 ms run meets the 0.3 dB target on every row, with a largest
+difference of 0.200 dB (blanked BOC(6,1) on CBOC). Its standard errors are
+0.041 to 0.095 dB on the BOC(1,1) rows, where the noise term dominates, and
+0.122 to 0.402 dB on the BOC(6,1) rows, where the weak signal term
+dominates. Only two rows are under 0.05 dB, so the test still fails and is
+listed in ``dv/known_failures.txt``. In the 48 ms runs every difference is
+within 2.5 standard errors, and the largest are 0.899 dB (seed 1, BOC(6,1)
+on TMBOC) and 0.389 dB (seed 2, blanked BOC(6,1) on CBOC).
+
+The error falls as the square root of the length. Every row under 0.05 dB
+would need about 0.55 s of signal for the BOC(1,1) rows and 10 s for
+blanked BOC(6,1) on CBOC. At the nominal 60,000 to 80,000 core cycles per
+second the default 48 ms run takes five to six minutes, 0.55 s takes about
+an hour, and 10 s takes most of a day, so the target precision does not fit
+a CI job. On the loaded machine the 48 ms runs took 32 minutes each and the
+150 ms run 51 minutes (63 M core cycles at 20,800 per second), all on the
+build before the loop chain was connected in the top.
 
 Dual-combination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
