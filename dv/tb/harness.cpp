@@ -79,8 +79,7 @@ struct Harness::Sampled {
   bool awready = false, wready = false, bvalid = false, arready = false, rvalid = false;
   uint32_t bresp = 0, rresp = 0, rdata = 0;
 
-  bool m_awvalid = false, m_wvalid = false, m_wlast = false, m_bready = false;
-  uint32_t m_awid = 0;
+  AxiMasterPins mem;
 
   bool strobe_valid = false;
   uint64_t strobe_index = 0;
@@ -95,7 +94,8 @@ Harness::Harness(const Options &options)
     : options_(options),
       context_(std::make_unique<VerilatedContext>()),
       synth_(options.seed * 7919 + 17),
-      rng_(options.seed) {
+      rng_(options.seed),
+      memory_(options.seed * 104729 + 3, [this](const std::string &text) { error("%s", text.c_str()); }) {
   // Start from random flop values and keep going past assertion failures
   context_->randReset(options.rand_reset);
   context_->randSeed(static_cast<int>(options.seed % 1000003) + 1);
@@ -364,9 +364,7 @@ void Harness::set_core_reset(bool asserted) {
   if (asserted) {
     // The master is reset with the core, so outstanding accesses are lost
     drop_pending_host();
-    mem_bids_.clear();
-    mem_beats_ = 0;
-    m_awready_ = m_wready_ = m_bvalid_ = false;
+    memory_.reset();
     top_->m_awready = 0;
     top_->m_wready = 0;
     top_->m_bvalid = 0;
@@ -421,11 +419,17 @@ void Harness::sample_outputs(Sampled &s) const {
   s.rresp = t.s_rresp;
   s.rdata = t.s_rdata;
 
-  s.m_awvalid = t.m_awvalid;
-  s.m_wvalid = t.m_wvalid;
-  s.m_wlast = t.m_wlast;
-  s.m_bready = t.m_bready;
-  s.m_awid = t.m_awid;
+  s.mem.awvalid = t.m_awvalid;
+  s.mem.awid = t.m_awid;
+  s.mem.awaddr = t.m_awaddr;
+  s.mem.awlen = t.m_awlen;
+  s.mem.awsize = t.m_awsize;
+  s.mem.awburst = t.m_awburst;
+  s.mem.wvalid = t.m_wvalid;
+  s.mem.wdata = t.m_wdata;
+  s.mem.wstrb = t.m_wstrb;
+  s.mem.wlast = t.m_wlast;
+  s.mem.bready = t.m_bready;
 
   s.strobe_valid = t.strobe_valid;
   if (s.strobe_valid) {
@@ -636,31 +640,24 @@ void Harness::drive_axi() {
   }
 }
 
-// Memory responder
+// Memory on the master port
 
 void Harness::on_memory(const Sampled &s) {
-  if (core_reset_) return;
-  if (s.m_awvalid && m_awready_) mem_bids_.push_back(s.m_awid);
-  if (s.m_wvalid && m_wready_ && s.m_wlast) ++mem_beats_;
-  if (m_bvalid_ && s.m_bready) m_bvalid_ = false;
+  if (core_reset_) {
+    memory_.check_quiet(s.mem);
+    return;
+  }
+  memory_.clock(s.mem, cycle_);
 }
 
 void Harness::drive_memory() {
   if (core_reset_) return;
-  std::bernoulli_distribution ready(0.7);
-  m_awready_ = ready(rng_);
-  m_wready_ = ready(rng_);
-  if (!m_bvalid_ && mem_beats_ > 0 && !mem_bids_.empty()) {
-    m_bvalid_ = true;
-    m_bid_ = mem_bids_.front();
-    mem_bids_.pop_front();
-    --mem_beats_;
-  }
-  top_->m_awready = m_awready_;
-  top_->m_wready = m_wready_;
-  top_->m_bvalid = m_bvalid_;
-  top_->m_bid = m_bid_;
-  top_->m_bresp = 0;
+  const AxiSlavePins pins = memory_.drive();
+  top_->m_awready = pins.awready;
+  top_->m_wready = pins.wready;
+  top_->m_bvalid = pins.bvalid;
+  top_->m_bid = pins.bid;
+  top_->m_bresp = pins.bresp;
 }
 
 // Strobe monitor

@@ -13,6 +13,7 @@
 #include <utility>
 #include <vector>
 
+#include "axi_mem.h"
 #include "cg_model.h"
 #include "synth.h"
 
@@ -116,6 +117,9 @@ class Harness {
   void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
   void info(const char *format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const;
+
+  // Memory on the AXI4 master, reset with the core
+  AxiMem &memory() { return memory_; }
 
   // Stimulus
   Synth &synth() { return synth_; }
@@ -244,11 +248,8 @@ class Harness {
   bool awvalid_ = false, wvalid_ = false, arvalid_ = false, bready_ = false, rready_ = false;
   std::vector<AccessPtr> outstanding_;
 
-  // Memory responder
-  std::deque<uint32_t> mem_bids_;
-  int mem_beats_ = 0;
-  bool m_awready_ = false, m_wready_ = false, m_bvalid_ = false;
-  uint32_t m_bid_ = 0;
+  // Memory on the master port
+  AxiMem memory_;
 
   // Model events
   std::deque<Event> events_;

@@ -239,6 +239,25 @@ module tb_top
       dump
   ));
 
+  // Memory master holds AW and W until they are taken
+  a_m_aw_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    m_awvalid && !m_awready |=> m_awvalid && $stable(
+      m_awaddr
+  ) && $stable(
+      m_awlen
+  ) && $stable(
+      m_awid
+  ));
+
+  a_m_w_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    m_wvalid && !m_wready |=> m_wvalid && $stable(
+      m_wdata
+  ) && $stable(
+      m_wlast
+  ));
+
   // Responses are OKAY or SLVERR
   a_bresp_legal :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)

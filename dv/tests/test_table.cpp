@@ -28,6 +28,7 @@ const std::vector<TestCase> &test_table() {
       {"epoch_drop", test_epoch_drop, 2'000'000},
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
+      {"axi_mem_check", test_axi_mem_check, 500'000},
   };
   return table;
 }

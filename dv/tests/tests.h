@@ -53,4 +53,7 @@ void test_meas_read_during_stall(Harness &h);
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
 
+// Memory port and record rings
+void test_axi_mem_check(Harness &h);
+
 }  // namespace tb
