@@ -37,8 +37,9 @@ the known issues of the README.
        the slot on the epoch sample. Two measurement banks, and an epoch
        that finds both full is dropped whole and counted.
      - the banks and epoch drops: top-level tests ``measurements`` and
-       ``epoch_drop``; the record test with a stalled memory is planned
-       (record writer not built)
+       ``epoch_drop``; ``records_stall_state`` stops one channel and
+       starts another between an epoch and its record while the memory
+       stalls, and compares every record with the model
    * - R3
      - A host overlay index or code step pending when the next loop update
        arrives is lost or applied one epoch off.
@@ -54,8 +55,10 @@ the known issues of the README.
      - high
      - ``rst_core_n`` is the ARESETn of both AXI ports and the interconnect
        is reset with it, as the interface specification states.
-     - top-level test ``reset_core_mid`` for the slave; the burst case is
-       planned (record writer not built)
+     - top-level test ``reset_core_mid`` for the slave;
+       ``records_reset_core`` resets the core after part of a burst's beats
+       with the testbench memory reset too, then reads ring registers in
+       the first cycle after the reset and checks the next record
    * - R5
      - The dump integrated on the old replica is processed with the new
        TLP gains, or the reverse, depending on bus timing.

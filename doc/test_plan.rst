@@ -63,7 +63,7 @@ Tests
    * - ``model/selftest``
      - requantizer, carrier table, tap signs, a closed-form dump, saturation,
        register rules, command lead check, stale-update discard, measurement
-       banks
+       banks, ring registers, record layouts, event stamps and PPS
    * - ``engine_tb/update_basic``
      - loop updates with frequency words, code and carrier steps, dump period
        and overlay wipe, each on its apply sample
@@ -144,6 +144,39 @@ Tests
    * - ``tb/fifo_overflow``
      - an ADC clock faster than one tenth of the core clock: strobes exactly
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
+   * - ``tb/axi_mem_check``
+     - the testbench memory against a software master: W ahead of AW,
+       response delays and stalls, reordering across IDs only, injected
+       SLVERR and DECERR, and a report for every broken burst rule
+   * - ``tb/records_meas_one``
+     - ADC samples to measurement records of one channel in ring 0, with a
+       wrap, one-unit bursts below a 4 KB boundary and a memory with random
+       timing and stalls; ``MEAS_RELEASE`` refused while the writer owns the
+       banks
+   * - ``tb/records_meas_all40``
+     - measurement records of 40 running channels
+   * - ``tb/records_stall_state``
+     - a stop and a handoff between an epoch and its record while the
+       memory stalls through three epochs; each record holds its own epoch
+       and drops are counted
+   * - ``tb/records_ring_full``
+     - a full ring drops whole records, counts them and shows the gap in
+       the sequence numbers; writing resumes once ``READ`` moves
+   * - ``tb/records_error_restart``
+     - SLVERR inside a record stops ring 0, ``WRITE`` stays before the
+       record, later records are dropped, and the ring restarts at ``WRITE``
+   * - ``tb/records_dumps``
+     - dump records of enabled channels in dump stream order, then DECERR on
+       ring 1 while ring 0 carries on
+   * - ``tb/records_pps_events``
+     - ``pps_out`` edges for several phases and widths, and event marks at
+       every offset from a strobe on one input and on both
+   * - ``tb/records_reset_adc``
+     - ADC reset while records flow: the next strobe carries an epoch, and
+       an access and a mark in the first cycle after the reset
+   * - ``tb/records_reset_core``
+     - core reset in the middle of a burst with the memory reset too, ring
+       registers read in the first cycle after it, then the next record
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
@@ -241,15 +274,37 @@ register block and the tracking-loop processor. These three rows are marked
 as not in CI, and ``make mutants MUTANTS=all`` runs them. CI runs the other
 27 rows.
 
+Record checks
+-------------
+
+Every record is rebuilt from the bursts the testbench memory answered, in
+response order, and compared byte for byte with the record the model offered
+to that ring. The checker also requires each burst to start where the rules
+of the interface specification put it and to have the length they give, and
+the bytes of a written record to be in memory at its units. ``WRITE`` is read
+back at quiet moments and compared with the records written. The memory
+itself reports a burst that crosses 4 KB, a wrong ``awsize``, ``awburst`` or
+``wlast``, a valid dropped or changed before its ready, a beat before the
+cycle after its AW handshake, more than eight bursts outstanding, and
+``bready`` low out of reset.
+
+Memory timing decides a few things that the model cannot know, so the
+model takes them from the design or leaves them to the tests. An epoch that
+the design drops while the writer owns the banks is taken from the strobe's
+epoch flag. ``RINGn_WRITE``, ``RINGn_DROPS``, the busy bits, ``SOURCE_DROPS``
+and the ring interrupt bits are not compared on every read, and the tests
+check them at quiet moments instead. Dumps and marks lost before a ring are
+allowed only where a test says so, and the order of records from different
+sources in ring 0 is free.
+
 Planned
 -------
 
 These need units that are not built yet: the 40-channel same-sample dump
 test with the late-update flag and the dump-to-apply time, tracking from
 handoff to lock against the double-precision twin at 45 and 35 dB-Hz,
-overlay sync and the half-cycle correction, bump-jump, reacquisition, the
-record rings with a stalled and failing memory, PPS and event marks, and the
-acquisition trials with a code epoch and an overlay transition inside the
+overlay sync and the half-cycle correction, bump-jump, reacquisition, a
+tracking channel's measurement records, and the acquisition trials with a code epoch and an overlay transition inside the
 coherent span. The acquisition trials include an L1C search with a coherent
 length of 10 ms and one with two non-coherent blocks of 4 ms, each block
 inside one code period.

@@ -4,6 +4,8 @@
 
 #include <algorithm>
 
+#include "cg_model_rec.h"
+
 namespace cg {
 
 namespace {
@@ -25,7 +27,7 @@ constexpr uint32_t kId = 0x43474E31;
 constexpr uint32_t kVersion = 0x00010000;
 constexpr uint32_t kConfig = kNumChannels | (kNumEngines << 8) |
                              (kNumSlots << 12) | (kUpdateDelay << 16);
-constexpr uint32_t kIrqMask = 0x7F;
+constexpr uint32_t kIrqMask = 0x7FFFF;
 
 constexpr int8_t kCos[16] = {3, 2, 2, 1, -1, -2, -2, -3,
                              -3, -2, -2, -1, 1, 2, 2, 3};
@@ -203,6 +205,12 @@ class ModelImpl {
   uint8_t fe_scale = 16;
   uint8_t fe_gain = 32;
 
+  // Record path
+  RecModel rec{&irq_status};
+  bool epoch_observed = false;
+  bool epoch_taken = false;
+  void hand_banks_to_writer();
+
  private:
   void process_slot(int channel, uint32_t n32, bool epoch, int bank);
   void emit_dump(int channel, SlotState &s);
@@ -324,6 +332,8 @@ void ModelImpl::reset() {
   epoch_drops = 0;
   fe_scale = 16;
   fe_gain = 32;
+  rec.reset();
+  epoch_observed = false;
 }
 
 // Sample processing
@@ -346,7 +356,10 @@ void ModelImpl::strobe(int8_t adc_i, int8_t adc_q) {
   if (epoch_enable && n == epoch_next) {
     epoch_next += epoch_period;
     if (epoch_period == 0) epoch_enable = false;
-    if (meas_full[meas_write]) {
+    // With the writer on the banks, memory speed decides drops, so the
+    // strobe's own epoch flag is taken for it
+    const bool writer_late = rec.meas_enabled() && epoch_observed && !epoch_taken;
+    if (meas_full[meas_write] || writer_late) {
       dropped = true;
       if (epoch_drops != 0xFFFFFFFF) ++epoch_drops;
       irq_status |= kIrqEpochDrop;
@@ -366,7 +379,10 @@ void ModelImpl::strobe(int8_t adc_i, int8_t adc_q) {
     meas_sample[bank] = n;
     meas_write ^= 1;
     irq_status |= kIrqMeasReady;
+    if (rec.meas_enabled()) hand_banks_to_writer();
   }
+  rec.strobe(n);
+  epoch_observed = false;
 
   last_epoch = epoch;
   last_epoch_dropped = dropped;
@@ -448,6 +464,10 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
   d.restart = s.restart;
   d.cmd_seq = s.cmd_seq;
   d.acc = s.acc;
+
+  // Copy to the dump ring with the overlay bit of sample n - 1
+  const uint16_t ovl = s.ms_in_code == 0 ? overlay_previous(s) : s.overlay_index;
+  rec.dump_record(d, s.state, bit_of(code[channel].overlay.data(), ovl & 0x7FF));
 
   s.acc = {};
   s.saturated = false;
@@ -905,7 +925,7 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
       epoch_enable = data & 1;
       return true;
     case kRegMeasRelease:
-      if (!meas_full[meas_read]) return false;
+      if (!meas_full[meas_read] || rec.meas_enabled()) return false;
       meas_full[meas_read] = false;
       meas_read ^= 1;
       return true;
@@ -916,7 +936,20 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
       fe_gain = data & 63;
       return true;
     default:
-      return false;
+      break;
+  }
+  if (!RecModel::owns(addr)) return false;
+  const bool okay = rec.write(addr, data);
+  if (rec.meas_enabled()) hand_banks_to_writer();
+  return okay;
+}
+
+// The writer reads and frees every readable bank, oldest first
+void ModelImpl::hand_banks_to_writer() {
+  while (meas_full[meas_read]) {
+    rec.meas_record(meas_sample[meas_read], meas[meas_read].data(), kNumChannels);
+    meas_full[meas_read] = false;
+    meas_read ^= 1;
   }
 }
 
@@ -1014,7 +1047,7 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
       data = fe_gain;
       return true;
     default:
-      return false;
+      return RecModel::owns(addr) && rec.read(addr, data);
   }
 }
 
@@ -1036,6 +1069,31 @@ bool Model::last_epoch() const { return impl_->last_epoch; }
 std::deque<DumpRecord> &Model::dumps() { return impl_->dumps; }
 uint32_t Model::irq_status() const { return impl_->irq_status; }
 bool Model::irq() const { return (impl_->irq_status & impl_->irq_enable) != 0; }
+
+RecModel &Model::rec() { return impl_->rec; }
+
+void Model::observe_epoch(bool taken) {
+  impl_->epoch_observed = true;
+  impl_->epoch_taken = taken;
+}
+
+uint32_t Model::unpredictable(uint32_t addr, bool &response) const {
+  response = false;
+  if (RecModel::owns(addr)) return impl_->rec.unpredictable(addr, response);
+  if (addr == kRegIrqStatus) {
+    return kIrqRing0Written | kIrqRing1Written | kIrqRing0Threshold | kIrqRing1Threshold | kIrqRecordDrop;
+  }
+
+  // Banks the writer owns are freed at memory speed
+  if (!impl_->rec.meas_enabled()) return 0;
+  if (addr == kRegMeasStatus || addr == kRegMeasSampleLo || addr == kRegMeasSampleHi) return 0xFFFFFFFF;
+  const uint32_t offset = addr & 0xFF;
+  if (addr >= kChannelBase && addr < kChannelEnd && offset >= kMeasPeriod && offset <= kMeasState) {
+    response = true;
+    return 0xFFFFFFFF;
+  }
+  return 0;
+}
 
 void Model::raise_irq(uint32_t bits) { impl_->irq_status |= bits & kIrqMask; }
 

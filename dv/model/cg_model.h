@@ -174,6 +174,7 @@ struct SlotState {
 };
 
 class ModelImpl;
+class RecModel;
 
 // Bit-exact model of the block as seen at its ports, registers and
 // internal records. Time advances only by strobe(); register accesses and
@@ -239,6 +240,16 @@ class Model {
 
   // Slot state between strobes
   const SlotState &slot(int channel) const;
+
+  // Record path: rings, record sources, PPS and event marks
+  RecModel &rec();
+
+  // Epoch flag of the next strobe as the design showed it, which decides
+  // epoch drops while the record writer owns the banks
+  void observe_epoch(bool taken);
+
+  // Register bits, and possibly the response, that depend on memory timing
+  uint32_t unpredictable(uint32_t addr, bool &response) const;
 
  private:
   ModelImpl *impl_;

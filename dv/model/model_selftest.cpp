@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "cg_model.h"
+#include "cg_model_rec.h"
 
 using namespace cg;
 
@@ -243,7 +244,7 @@ void test_registers() {
 
   // Undefined addresses answer SLVERR and read 0
   const uint32_t undefined[] = {
-      0x00C,   0x018,   0x0FC,   0x12C,   0x1FC,   0x20C,   0x300,   0x0FFFC,
+      0x00C,   0x018,   0x0FC,   0x15C,   0x1FC,   0x20C,   0x324,   0x0FFFC,
       0x1004C, 0x10078, 0x1007C, 0x1009C, 0x100FC, 0x10A00, 0x10F54, 0x13A00,
       0x14000, 0x7FFFC, 0x80500, 0x807FC, 0x80D00, 0x80DFC, 0x80F00, 0x80FFC,
       0x8A000, 0xBA000, 0xC0000, 0xFFFFC, 0x00002, 0x10021,
@@ -281,7 +282,7 @@ void test_registers() {
   write_reg(model, 0x208, 0xFFFFFFFF);
   CHECK_EQ(read_reg(model, 0x208), 63);
   write_reg(model, kIrqEnableReg, 0xFFFFFFFF);
-  CHECK_EQ(read_reg(model, kIrqEnableReg), 0x7F);
+  CHECK_EQ(read_reg(model, kIrqEnableReg), 0x7FFFF);
   write_reg(model, channel_base(4) + kCmdCodePos, 0xFFFFFFFF);
   CHECK_EQ(read_reg(model, channel_base(4) + kCmdCodePos), 0x3FFF);
   write_reg(model, channel_base(4) + kCmdDump, 0xFFFFFFFF);
@@ -985,6 +986,171 @@ void test_arming() {
   CHECK_EQ(model.dumps().size(), 0);
 }
 
+// Rings, record formats, PPS and event marks
+
+void test_record_path() {
+  section("record rings, formats, PPS and event marks");
+  Model model;
+  RecModel &rec = model.rec();
+  const uint32_t ring0 = 0x300;
+  uint32_t data = 0;
+
+  // Ring registers and their refusals
+  CHECK(!model.write(ring0 + 0x08, 1));
+  CHECK(!model.write(ring0 + 0x18, 1));
+  write_reg(model, ring0 + 0x00, 0x12345678);
+  CHECK_EQ(read_reg(model, ring0 + 0x00), 0x12345640);
+  write_reg(model, ring0 + 0x04, 0x1AB);
+  CHECK_EQ(read_reg(model, ring0 + 0x04), 0xAB);
+  write_reg(model, ring0 + 0x08, 20);
+  CHECK(!model.write(ring0 + 0x10, 20));
+  write_reg(model, ring0 + 0x10, 19);
+  write_reg(model, ring0 + 0x10, 0);
+  write_reg(model, ring0 + 0x18, 1);
+  CHECK(!model.write(ring0 + 0x08, 40));
+  CHECK(!model.read(ring0 + 0x24, data));
+  CHECK(!model.write(0x394, 0));
+
+  // Two epochs with measurement records; the second does not fit 20 units
+  write_reg(model, 0x380, 1);
+  CHECK(!model.write(kMeasReleaseReg, 0));
+  write_reg(model, kEpochPeriodReg, 100);
+  write_reg(model, kEpochNextLoReg, 10);
+  write_reg(model, kEpochCtrlReg, 1);
+  run_to(model, 111, 0, 0);
+  CHECK_EQ(rec.offered(0).size(), 2u);
+  const RingRecord &first = rec.offered(0)[0];
+  const RingRecord &second = rec.offered(0)[1];
+  CHECK(!first.dropped);
+  CHECK(second.dropped);
+  CHECK_EQ(first.bytes.size(), 1024u);
+  CHECK_EQ(first.bytes[0], 1);
+  CHECK_EQ(first.bytes[1], 16);
+  CHECK_EQ(first.bytes[2] | (first.bytes[3] << 8), 0);
+  CHECK_EQ(second.bytes[2] | (second.bytes[3] << 8), 1);
+  CHECK_EQ(first.bytes[4], 40);
+  CHECK_EQ(first.bytes[8], 10);
+  CHECK_EQ(second.bytes[8], 110);
+  CHECK_EQ(rec.ring(0).drops, 1);
+  CHECK((model.irq_status() & kIrqRecordDrop) != 0);
+  CHECK_EQ(read_reg(model, kMeasStatusReg), 0);
+
+  // WRITE moves when the record completes
+  rec.record_done(0, true);
+  CHECK_EQ(rec.ring(0).write, 16);
+  CHECK_EQ(rec.fill(0), 16);
+
+  // An error stops the ring until it is enabled again
+  rec.ring_error(0);
+  CHECK_EQ(read_reg(model, ring0 + 0x18), 0);
+  CHECK_EQ(read_reg(model, ring0 + 0x1C), 1);
+  write_reg(model, ring0 + 0x18, 1);
+  CHECK_EQ(read_reg(model, ring0 + 0x1C), 0);
+
+  // Channel entry layout
+  MeasRecord latches[40] = {};
+  latches[3].code_frac = 0x11223344;
+  latches[3].period_count = 0x55667788;
+  latches[3].carr_frac = 0x99AABBCC;
+  latches[3].carr_cycles = 0xDDEEFF00;
+  latches[3].chip = 0x3ABC;
+  latches[3].cn0 = 45;
+  latches[3].state = 4;
+  latches[3].lock = 3;
+  latches[3].active = true;
+  const std::vector<uint8_t> meas = format_meas(0x0102030405060708ull, latches, 40);
+  const size_t at = 16 + 24 * 3;
+  CHECK_EQ(meas[8], 0x08);
+  CHECK_EQ(meas[15], 0x01);
+  CHECK_EQ(meas[at], 0x44);
+  CHECK_EQ(meas[at + 3], 0x11);
+  CHECK_EQ(meas[at + 4], 0x88);
+  CHECK_EQ(meas[at + 8], 0xCC);
+  CHECK_EQ(meas[at + 12], 0x00);
+  CHECK_EQ(meas[at + 15], 0xDD);
+  CHECK_EQ(meas[at + 16], 0xBC);
+  CHECK_EQ(meas[at + 17], 0x3A);
+  CHECK_EQ(meas[at + 18], 45);
+  CHECK_EQ(meas[at + 19], 0xB4);
+
+  // Dump record layout
+  DumpRecord dump;
+  dump.channel = 27;
+  dump.sample = 0x123456789ull;
+  dump.period_count = 0xCAFEF00D;
+  dump.ms_in_code = 9;
+  dump.overlay_index = 0x5A5;
+  dump.carr_freq = -2;
+  dump.code_freq = 0x80000001;
+  dump.settings.pilot_sel = 3;
+  dump.settings.b6_invert = true;
+  dump.settings.code_ms = 10;
+  dump.settings.tlp_mode = 0x95;
+  dump.settings.coef_bank = true;
+  dump.settings.rho = -3;
+  dump.settings.beta = 0x4000;
+  dump.dump_ms = 20;
+  dump.overlay_wipe = true;
+  dump.restart = true;
+  dump.cmd_seq = 6;
+  dump.acc[8].i = -1;
+  dump.acc[8].q = 0x1234567;
+  const std::vector<uint8_t> bytes = format_dump(dump, 5, true);
+  CHECK_EQ(bytes.size(), 128u);
+  CHECK_EQ(bytes[0], 2);
+  CHECK_EQ(bytes[1], 2);
+  CHECK_EQ(bytes[4], 27);
+  CHECK_EQ(bytes[5], 0xB4);
+  CHECK_EQ(bytes[6], 0x96);
+  CHECK_EQ(bytes[7], 0x15);
+  CHECK_EQ(bytes[8], 0x89);
+  CHECK_EQ(bytes[12], 0x01);
+  CHECK_EQ(bytes[16], 0x0D);
+  CHECK_EQ(bytes[20], 0xA5);
+  CHECK_EQ(bytes[21], 0x05);
+  CHECK_EQ(bytes[24], 0xFE);
+  CHECK_EQ(bytes[27], 0xFF);
+  CHECK_EQ(bytes[31], 0x80);
+  CHECK_EQ(bytes[32], 0xAB);
+  CHECK_EQ(bytes[33], 0x95);
+  CHECK_EQ(bytes[34], 1);
+  CHECK_EQ(bytes[36], 0xFD);
+  CHECK_EQ(bytes[37], 0xFF);
+  CHECK_EQ(bytes[39], 0x40);
+  CHECK_EQ(bytes[104], 0xFF);
+  CHECK_EQ(bytes[107], 0xFF);
+  CHECK_EQ(bytes[108], 0x67);
+  CHECK_EQ(bytes[111], 0x01);
+  CHECK_EQ(bytes[112], 0);
+
+  // Event stamps are captured by the low read
+  Model marks;
+  RecModel &timebase = marks.rec();
+  timebase.mark(0, 5, 2);
+  CHECK_EQ(read_reg(marks, 0x144), 0);
+  write_reg(marks, 0x140, 3);
+  timebase.mark(0, 0x100000007ull, 21);
+  CHECK_EQ(read_reg(marks, 0x144), 7);
+  timebase.mark(0, 9, 1);
+  CHECK_EQ(read_reg(marks, 0x148), 1);
+  CHECK_EQ(read_reg(marks, 0x14C), 15u | (1u << 16));
+  CHECK_EQ(read_reg(marks, 0x144), 9);
+  CHECK_EQ(read_reg(marks, 0x14C), 1u | (2u << 16));
+  CHECK_EQ(marks.irq_status() & kIrqEventMark, kIrqEventMark);
+  CHECK(timebase.offered(0).empty());
+
+  // A single PPS pulse clears its enable
+  write_reg(marks, 0x130, 4);
+  write_reg(marks, 0x13C, 0);
+  write_reg(marks, 0x12C, 0x31);
+  run_to(marks, 6, 0, 0);
+  CHECK_EQ(timebase.pulses().size(), 1u);
+  CHECK_EQ(timebase.pulses().front().sample, 4);
+  CHECK_EQ(timebase.pulses().front().phase, 3);
+  CHECK_EQ(timebase.pulses().front().width, 1);
+  CHECK_EQ(read_reg(marks, 0x12C), 0x30);
+}
+
 // Speed with every slot active
 
 void test_speed() {
@@ -1050,6 +1216,7 @@ int main() {
   test_phase_steps();
   test_measurement_banks();
   test_arming();
+  test_record_path();
   test_speed();
 
   std::printf("%d checks, %d failures\n", checks, failures);

@@ -10,7 +10,7 @@ SEED ?= 1
 
 FILELIST := $(ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/models/*.sv)
-MODEL_SRC := $(ROOT)/dv/model/cg_model.cpp
+MODEL_SRC := $(ROOT)/dv/model/cg_model.cpp $(ROOT)/dv/model/cg_model_rec.cpp
 TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp axi_mem.cpp) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)

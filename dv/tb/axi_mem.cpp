@@ -51,6 +51,13 @@ void AxiMem::clear_injections() {
 
 size_t AxiMem::bursts_open() const { return bursts_.size(); }
 
+bool AxiMem::mid_burst() const {
+  for (const auto &open : bursts_) {
+    if (open->beats > 0 && !open->complete) return true;
+  }
+  return false;
+}
+
 bool AxiMem::idle() const { return bursts_.empty() && early_beats_.empty() && !out_.bvalid; }
 
 // Handshakes
@@ -101,6 +108,7 @@ void AxiMem::clock(const AxiMasterPins &pins, uint64_t cycle) {
     if (listener_) listener_(answered_.back());
   }
 
+  if (rules_.bready_high && have_last_ && !pins.bready) fail("bready low out of reset");
   last_aw_fire_ = pins.awvalid && out_.awready;
   last_w_fire_ = pins.wvalid && out_.wready;
   if (last_aw_fire_) accept_aw(pins, cycle);
@@ -145,6 +153,9 @@ void AxiMem::accept_aw(const AxiMasterPins &pins, uint64_t cycle) {
   // Beats that came ahead of this AW belong to it
   Open *target = open.get();
   bursts_.push_back(std::move(open));
+  if (rules_.max_outstanding > 0 && static_cast<int>(bursts_.size()) > rules_.max_outstanding) {
+    fail("%zu bursts outstanding", bursts_.size());
+  }
   while (!early_beats_.empty() && !target->complete) {
     take_beat(*target, early_beats_.front());
     early_beats_.pop_front();
@@ -156,10 +167,14 @@ void AxiMem::accept_w(const AxiMasterPins &pins, uint64_t cycle) {
   const WBeat beat{pins.wdata, pins.wstrb, pins.wlast, cycle};
   for (auto &open : bursts_) {
     if (!open->complete) {
+      if (rules_.w_after_aw && open->burst.aw_cycle >= cycle) {
+        fail("burst %llu: beat in the cycle of its AW handshake", (unsigned long long)open->burst.number);
+      }
       take_beat(*open, beat);
       return;
     }
   }
+  if (rules_.w_after_aw) fail("W beat before its AW");
   early_beats_.push_back(beat);
 }
 

@@ -56,6 +56,13 @@ struct AxiMemTiming {
   bool reorder_ids = true;  // answer different IDs out of order
 };
 
+// Rules of one master that go beyond AXI
+struct AxiMasterRules {
+  bool w_after_aw = false;  // no beat before the cycle after its AW handshake
+  int max_outstanding = 0;  // bursts from AW handshake to B response; 0 for any
+  bool bready_high = false;  // bready held high out of reset
+};
+
 // One burst as the memory saw it
 struct AxiBurst {
   uint64_t number = 0;  // in AW order since the memory was built
@@ -80,6 +87,7 @@ class AxiMem {
   AxiMem(uint64_t seed, Report report);
 
   AxiMemTiming &timing() { return timing_; }
+  AxiMasterRules &rules() { return rules_; }
 
   // Port state back to idle; the contents stay, as a memory behind a reset
   // interconnect keeps them
@@ -126,6 +134,7 @@ class AxiMem {
   uint64_t beats_accepted() const { return beats_; }
   uint64_t errors_answered() const { return errors_answered_; }
   size_t bursts_open() const;
+  bool mid_burst() const;  // some burst has part of its beats
   bool idle() const;
 
   // Longest time a burst waited from its last beat to its B handshake
@@ -161,6 +170,7 @@ class AxiMem {
   void store(const AxiBurst &burst);
 
   AxiMemTiming timing_;
+  AxiMasterRules rules_;
   std::mt19937_64 rng_;
   Report report_;
   Listener listener_;

@@ -2,6 +2,7 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cstdarg>
 #include <cstddef>
@@ -9,6 +10,7 @@
 #include <string>
 
 #include "Vtb_top.h"
+#include "cg_model_rec.h"
 #include "regmap.h"
 #include "verilated.h"
 
@@ -86,6 +88,7 @@ struct Harness::Sampled {
   bool strobe_epoch = false;
   int8_t strobe_i = 0, strobe_q = 0;
 
+  bool pps = false;
   bool dump_fire = false;
   cg::DumpRecord dump;
 };
@@ -262,6 +265,11 @@ void Harness::step() {
       on_axi(sampled);
       on_memory(sampled);
       on_strobe(sampled);
+      stamp_marks();
+      if (sampled.pps != pps_level_) {
+        pps_level_ = sampled.pps;
+        pps_log_.emplace_back(cycle_, pps_level_);
+      }
       on_dump(sampled);
       check_gap();
       drive_axi();
@@ -365,6 +373,7 @@ void Harness::set_core_reset(bool asserted) {
     // The master is reset with the core, so outstanding accesses are lost
     drop_pending_host();
     memory_.reset();
+    marks_pending_.clear();
     top_->m_awready = 0;
     top_->m_wready = 0;
     top_->m_bvalid = 0;
@@ -431,6 +440,7 @@ void Harness::sample_outputs(Sampled &s) const {
   s.mem.wlast = t.m_wlast;
   s.mem.bready = t.m_bready;
 
+  s.pps = t.pps_out;
   s.strobe_valid = t.strobe_valid;
   if (s.strobe_valid) {
     s.strobe_index = t.strobe_index;
@@ -815,6 +825,7 @@ void Harness::on_dump(const Sampled &s) {
     return;
   }
   dut_dumps_[channel].push_back(s.dump);
+  if (dump_tap_) dump_tap_(s.dump);
   match_dumps(channel);
 }
 
@@ -922,6 +933,9 @@ void Harness::process_events(bool force) {
       case EventKind::kGap:
         model_.sample_gap();
         break;
+      case EventKind::kCall:
+        event.call(model_);
+        break;
     }
     events_.pop_front();
   }
@@ -933,6 +947,7 @@ void Harness::apply_strobe(Event &event) {
     error("model expects sample %llu, the strobe carries %llu",
           static_cast<unsigned long long>(model_.next_sample()), static_cast<unsigned long long>(seen.index));
   }
+  model_.observe_epoch(seen.epoch);
   model_.strobe(event.adc.i, event.adc.q);
 
   // The strobe carries the requantized ADC sample it came from
@@ -965,17 +980,20 @@ void Harness::apply_access(Event &event) {
   Access &access = *event.access;
   bool okay = false;
   uint32_t data = 0;
+  // Bits that depend on memory timing are left to the tests
+  bool loose_response = false;
+  const uint32_t loose = model_.unpredictable(access.addr, loose_response);
   if (access.write) {
     // A write without all four strobes answers SLVERR and changes nothing
     okay = (access.strb & 0xF) == 0xF && model_.write(access.addr, access.data);
-    check(access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s", access.data,
-          access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
+    check(loose_response || access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s",
+          access.data, access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
   } else {
     okay = model_.read(access.addr, data);
     access.candidates.emplace_back(okay, data);
     bool any = false;
     for (const auto &[candidate_okay, candidate_data] : access.candidates) {
-      any |= candidate_okay == !access.slverr && candidate_data == access.rdata;
+      any |= (loose_response || candidate_okay == !access.slverr) && ((candidate_data ^ access.rdata) & ~loose) == 0;
     }
     check(any, "read of 0x%05x: design %s 0x%08x, model %s 0x%08x", access.addr,
           access.slverr ? "SLVERR" : "OKAY", access.rdata, okay ? "OKAY" : "SLVERR", data);
@@ -983,6 +1001,45 @@ void Harness::apply_access(Event &event) {
   access.compared = true;
   access.model_okay = okay;
   access.model_data = data;
+}
+
+void Harness::post_model_event(std::function<void(cg::Model &)> call) {
+  Event event{EventKind::kCall, cycle_};
+  event.call = std::move(call);
+  events_.push_back(std::move(event));
+}
+
+// Event marks
+
+void Harness::set_event_in(uint32_t bits) {
+  bits &= 3;
+  for (int input = 0; input < 2; ++input) {
+    const uint32_t bit = 1u << input;
+    if ((bits & bit) && !(event_in_ & bit) && !core_reset_) marks_pending_.emplace_back(input, cycle_ + 1);
+  }
+  event_in_ = bits;
+  top_->event_in = static_cast<uint8_t>(bits);
+}
+
+// A rise driven after edge c shows in cycle c + 1, which is stamped with
+// the last strobe seen in or before that cycle
+void Harness::stamp_marks() {
+  for (size_t n = 0; n < marks_pending_.size();) {
+    const auto [input, rise] = marks_pending_[n];
+    if (rise > cycle_) {
+      ++n;
+      continue;
+    }
+    uint64_t sample = 0;
+    uint32_t offset = 15;
+    if (strobes_since_reset_ > 0) {
+      sample = last_index_;
+      offset = static_cast<uint32_t>(std::min<uint64_t>(15, rise - last_strobe_cycle_));
+    }
+    const int which = input;
+    post_model_event([which, sample, offset](cg::Model &model) { model.rec().mark(which, sample, offset); });
+    marks_pending_.erase(marks_pending_.begin() + static_cast<std::ptrdiff_t>(n));
+  }
 }
 
 void Harness::sync_model() {

@@ -104,6 +104,9 @@ class Harness {
   cg::Model &model() { return model_; }
   void sync_model();  // apply every event seen so far
 
+  // Run a step on the model in order with the strobes and accesses seen so far
+  void post_model_event(std::function<void(cg::Model &)> call);
+
   // Dumps compared with the model, per channel
   const std::vector<cg::DumpRecord> &dump_log(int channel) const { return dump_log_[channel]; }
   uint64_t dumps_matched(int channel) const { return matched_[channel]; }
@@ -158,10 +161,21 @@ class Harness {
   void set_adc_tap(std::function<void(const AdcSample &)> tap) { adc_tap_ = std::move(tap); }
   void set_strobe_tap(std::function<void(const StrobeSeen &)> tap) { strobe_tap_ = std::move(tap); }
 
+  // Every dump on the dump stream probe, in stream order
+  void set_dump_tap(std::function<void(const cg::DumpRecord &)> tap) { dump_tap_ = std::move(tap); }
+
+  // Event-mark inputs; a rising edge is stamped from the strobes seen and
+  // passed to the model as a mark
+  void set_event_in(uint32_t bits);
+  uint32_t event_in() const { return event_in_; }
+
+  // pps_out changes, each with the core cycle from which the new level shows
+  const std::vector<std::pair<uint64_t, bool>> &pps_log() const { return pps_log_; }
+
   double wall_seconds() const;
 
  private:
-  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap };
+  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap, kCall };
 
   struct Event {
     EventKind kind;
@@ -170,6 +184,7 @@ class Harness {
     bool resolved = false;
     AdcSample adc{};
     AccessPtr access;
+    std::function<void(cg::Model &)> call;
   };
 
   struct Sampled;
@@ -231,6 +246,14 @@ class Harness {
   uint64_t settle_edges_ = 0;   // ADC edges at 10:1 or slower since a faster ratio
   std::function<void(const AdcSample &)> adc_tap_;
   std::function<void(const StrobeSeen &)> strobe_tap_;
+  std::function<void(const cg::DumpRecord &)> dump_tap_;
+
+  // Event marks and PPS
+  void stamp_marks();
+  uint32_t event_in_ = 0;
+  std::vector<std::pair<int, uint64_t>> marks_pending_;  // input, cycle of the rise
+  bool pps_level_ = false;
+  std::vector<std::pair<uint64_t, bool>> pps_log_;
 
   // Strobes
   uint64_t last_index_ = 0;

@@ -82,6 +82,49 @@ constexpr uint32_t kIrqUpdateOverrun = 1u << 4;
 constexpr uint32_t kIrqMeasReady = 1u << 5;
 constexpr uint32_t kIrqEpochDrop = 1u << 6;
 
+// PPS and event marks
+constexpr uint32_t kPpsCtrl = 0x0012C;
+constexpr uint32_t kPpsNextLo = 0x00130;
+constexpr uint32_t kPpsNextHi = 0x00134;
+constexpr uint32_t kPpsPeriod = 0x00138;
+constexpr uint32_t kPpsWidth = 0x0013C;
+constexpr uint32_t kEventCtrl = 0x00140;
+constexpr uint32_t kEventSampleLo[2] = {0x00144, 0x00150};
+constexpr uint32_t kEventSampleHi[2] = {0x00148, 0x00154};
+constexpr uint32_t kEventInfo[2] = {0x0014C, 0x00158};
+
+// Record rings, ring n at kRingBase + kRingStride * n
+constexpr uint32_t kRingBase = 0x00300;
+constexpr uint32_t kRingStride = 0x40;
+constexpr uint32_t kRingBaseLo = 0x00;
+constexpr uint32_t kRingBaseHi = 0x04;
+constexpr uint32_t kRingSize = 0x08;
+constexpr uint32_t kRingWrite = 0x0C;
+constexpr uint32_t kRingRead = 0x10;
+constexpr uint32_t kRingThreshold = 0x14;
+constexpr uint32_t kRingCtrl = 0x18;
+constexpr uint32_t kRingStatus = 0x1C;
+constexpr uint32_t kRingDrops = 0x20;
+constexpr uint32_t kRecCtrl = 0x00380;
+constexpr uint32_t kDumpRecLo = 0x00384;
+constexpr uint32_t kDumpRecHi = 0x00388;
+constexpr uint32_t kSourceDrops = 0x0038C;
+constexpr uint32_t kRecStatus = 0x00390;
+
+constexpr uint32_t kRingStatusError = 1u << 0;
+constexpr uint32_t kRingStatusBusy = 1u << 1;
+constexpr uint32_t kRecCtrlMeas = 1u << 0;
+constexpr uint32_t kRecCtrlEvent = 1u << 1;
+
+// IRQ_STATUS bits of the rings and the timebase
+constexpr uint32_t kIrqRingWritten[2] = {1u << 9, 1u << 10};
+constexpr uint32_t kIrqRingThreshold[2] = {1u << 11, 1u << 12};
+constexpr uint32_t kIrqRingError = 1u << 13;
+constexpr uint32_t kIrqRecordDrop = 1u << 14;
+constexpr uint32_t kIrqEventMark = 1u << 15;
+
+inline uint32_t ring(int n, uint32_t offset) { return kRingBase + kRingStride * static_cast<uint32_t>(n) + offset; }
+
 inline uint32_t channel(int ch) {
   return 0x10000u + 0x1000u * static_cast<uint32_t>(ch / 10) + 0x100u * static_cast<uint32_t>(ch % 10);
 }

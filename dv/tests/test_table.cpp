@@ -29,6 +29,15 @@ const std::vector<TestCase> &test_table() {
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
       {"axi_mem_check", test_axi_mem_check, 500'000},
+      {"records_meas_one", test_records_meas_one, 3'000'000},
+      {"records_meas_all40", test_records_meas_all40, 4'000'000},
+      {"records_stall_state", test_records_stall_state, 1'500'000},
+      {"records_ring_full", test_records_ring_full, 2'500'000},
+      {"records_error_restart", test_records_error_restart, 3'000'000},
+      {"records_dumps", test_records_dumps, 3'500'000},
+      {"records_pps_events", test_records_pps_events, 1'000'000},
+      {"records_reset_adc", test_records_reset_adc, 2'500'000},
+      {"records_reset_core", test_records_reset_core, 2'500'000},
   };
   return table;
 }

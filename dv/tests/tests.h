@@ -55,5 +55,14 @@ void test_fifo_overflow(Harness &h);
 
 // Memory port and record rings
 void test_axi_mem_check(Harness &h);
+void test_records_meas_one(Harness &h);
+void test_records_meas_all40(Harness &h);
+void test_records_stall_state(Harness &h);
+void test_records_ring_full(Harness &h);
+void test_records_error_restart(Harness &h);
+void test_records_dumps(Harness &h);
+void test_records_pps_events(Harness &h);
+void test_records_reset_adc(Harness &h);
+void test_records_reset_core(Harness &h);
 
 }  // namespace tb

@@ -1,0 +1,474 @@
+// Record path model
+
+#include "cg_model_rec.h"
+
+#include <cstddef>
+
+#include "cg_model.h"
+
+namespace cg {
+
+namespace {
+
+// Timebase additions
+enum : uint32_t {
+  kRegPpsCtrl = 0x12C,
+  kRegPpsNextLo = 0x130,
+  kRegPpsNextHi = 0x134,
+  kRegPpsPeriod = 0x138,
+  kRegPpsWidth = 0x13C,
+  kRegEventCtrl = 0x140,
+  kRegEvent0 = 0x144,
+  kRegEvent1 = 0x150,
+  kRegTimebaseEnd = 0x158,
+};
+
+// Ring block
+enum : uint32_t {
+  kRingBlock = 0x300,
+  kRingStride = 0x40,
+  kRingBaseLo = 0x00,
+  kRingBaseHi = 0x04,
+  kRingSize = 0x08,
+  kRingWrite = 0x0C,
+  kRingRead = 0x10,
+  kRingThreshold = 0x14,
+  kRingCtrl = 0x18,
+  kRingStatus = 0x1C,
+  kRingDrops = 0x20,
+  kRecCtrl = 0x380,
+  kDumpRecLo = 0x384,
+  kDumpRecHi = 0x388,
+  kSourceDrops = 0x38C,
+  kRecStatus = 0x390,
+  kRingBlockEnd = 0x400,
+};
+
+constexpr uint32_t kPointerMask = 0xFFFFF;
+constexpr uint8_t kNumChannelsByte = 40;
+
+void put16(std::vector<uint8_t> &bytes, size_t at, uint32_t value) {
+  bytes[at] = static_cast<uint8_t>(value);
+  bytes[at + 1] = static_cast<uint8_t>(value >> 8);
+}
+
+void put32(std::vector<uint8_t> &bytes, size_t at, uint32_t value) {
+  for (size_t n = 0; n < 4; ++n) bytes[at + n] = static_cast<uint8_t>(value >> (8 * n));
+}
+
+void put64(std::vector<uint8_t> &bytes, size_t at, uint64_t value) {
+  for (size_t n = 0; n < 8; ++n) bytes[at + n] = static_cast<uint8_t>(value >> (8 * n));
+}
+
+std::vector<uint8_t> header(uint8_t kind, uint32_t units) {
+  std::vector<uint8_t> bytes(units * kUnitBytes, 0);
+  bytes[0] = kind;
+  bytes[1] = static_cast<uint8_t>(units);
+  return bytes;
+}
+
+}  // namespace
+
+// Formats
+
+std::vector<uint8_t> format_meas(uint64_t epoch, const MeasRecord *latches, int channels) {
+  std::vector<uint8_t> bytes = header(kKindMeas, kMeasUnits);
+  bytes[4] = kNumChannelsByte;
+  put64(bytes, 8, epoch);
+  for (int c = 0; c < channels; ++c) {
+    const MeasRecord &m = latches[c];
+    const size_t at = 16 + 24 * static_cast<size_t>(c);
+    put32(bytes, at, m.code_frac);
+    put32(bytes, at + 4, m.period_count);
+    put32(bytes, at + 8, m.carr_frac);
+    put32(bytes, at + 12, m.carr_cycles);
+    put16(bytes, at + 16, m.chip & 0x3FFFu);
+    bytes[at + 18] = m.cn0;
+    bytes[at + 19] = static_cast<uint8_t>((m.state & 15) | ((m.lock & 3) << 4) | (m.active ? 0x80 : 0));
+  }
+  return bytes;
+}
+
+std::vector<uint8_t> format_dump(const DumpRecord &d, uint8_t state, bool overlay_bit) {
+  std::vector<uint8_t> bytes = header(kKindDump, kDumpUnits);
+  bytes[4] = d.channel;
+  bytes[5] = static_cast<uint8_t>((d.dump_ms & 31) | (d.overlay_wipe << 5) | (d.saturated << 6) | (d.restart << 7));
+  bytes[6] = static_cast<uint8_t>((d.cmd_seq & 15) | ((d.ms_in_code & 15) << 4));
+  bytes[7] = static_cast<uint8_t>((state & 15) | (overlay_bit << 4));
+  put64(bytes, 8, d.sample);
+  put32(bytes, 16, d.period_count);
+  put16(bytes, 20, d.overlay_index & 0x7FFu);
+  put32(bytes, 24, static_cast<uint32_t>(d.carr_freq));
+  put32(bytes, 28, d.code_freq);
+  const Settings &s = d.settings;
+  bytes[32] = static_cast<uint8_t>((s.pilot_sel & 3) | (s.b6_blank << 2) | (s.b6_invert << 3) | ((s.code_ms & 15) << 4));
+  bytes[33] = s.tlp_mode;
+  bytes[34] = s.coef_bank;
+  put16(bytes, 36, static_cast<uint16_t>(s.rho));
+  put16(bytes, 38, static_cast<uint16_t>(s.beta));
+  for (int t = 0; t < kNumTaps; ++t) {
+    put32(bytes, 40 + 8 * static_cast<size_t>(t), static_cast<uint32_t>(d.acc[t].i));
+    put32(bytes, 44 + 8 * static_cast<size_t>(t), static_cast<uint32_t>(d.acc[t].q));
+  }
+  return bytes;
+}
+
+std::vector<uint8_t> format_event(int input, const EventStamp &stamp) {
+  std::vector<uint8_t> bytes = header(kKindEvent, kEventUnits);
+  bytes[4] = static_cast<uint8_t>(input);
+  bytes[5] = static_cast<uint8_t>(stamp.cycle);
+  put16(bytes, 6, stamp.count);
+  put64(bytes, 8, stamp.sample);
+  return bytes;
+}
+
+// State
+
+void RecModel::reset() {
+  rings_.fill(RingState{});
+  for (auto &queue : offered_) queue.clear();
+  rec_ctrl_ = 0;
+  dump_rec_ = 0;
+  source_drops_ = 0;
+  pps_enable_ = false;
+  pps_phase_ = 0;
+  pps_next_ = 0;
+  pps_period_ = 0;
+  pps_width_ = 0;
+  pulses_.clear();
+  event_ctrl_ = 0;
+  stamps_.fill(EventStamp{});
+  captured_.fill(EventStamp{});
+}
+
+uint32_t RecModel::fill(int n) const {
+  const RingState &r = rings_[n & 1];
+  if (r.size == 0) return 0;
+  return (r.write + r.size - r.read) % r.size;
+}
+
+// Rings
+
+void RecModel::offer(int n, RingRecord record, uint32_t units) {
+  RingState &r = rings_[n];
+  record.ring = n;
+  record.seq = r.seq++;
+  record.bytes[2] = static_cast<uint8_t>(record.seq);
+  record.bytes[3] = static_cast<uint8_t>(record.seq >> 8);
+
+  const uint32_t used = r.size ? (r.next + r.size - r.read) % r.size : 0;
+  if (!r.enable || r.size == 0 || units > r.size - 1 - used) {
+    record.dropped = true;
+    if (r.drops != 0xFFFFFFFF) ++r.drops;
+    *irq_ |= kIrqRecordDrop;
+  } else {
+    record.unit = r.next;
+    r.next = (r.next + units) % r.size;
+    r.write_next.push_back(r.next);
+    ++r.in_flight;
+  }
+  offered_[n].push_back(std::move(record));
+}
+
+void RecModel::record_done(int n, bool okay) {
+  RingState &r = rings_[n & 1];
+  if (r.in_flight > 0) --r.in_flight;
+  uint32_t after = r.write;
+  if (!r.write_next.empty()) {
+    after = r.write_next.front();
+    r.write_next.pop_front();
+  }
+  if (okay && !r.stopped) r.write = after;
+}
+
+void RecModel::ring_error(int n) {
+  RingState &r = rings_[n & 1];
+  r.enable = false;
+  r.error = true;
+  r.stopped = true;
+  *irq_ |= kIrqRingError;
+}
+
+bool RecModel::write_ring(int n, uint32_t offset, uint32_t data) {
+  RingState &r = rings_[n];
+  const bool busy = r.in_flight > 0;
+  switch (offset) {
+    case kRingBaseLo:
+    case kRingBaseHi:
+    case kRingSize:
+      if (r.enable || busy) return false;
+      if (offset == kRingSize) {
+        if (data < 2 || data > kMaxRingSize) return false;
+        r.size = data;
+      } else if (offset == kRingBaseLo) {
+        r.base = (r.base & 0xFF00000000ull) | (data & 0xFFFFFFC0u);
+      } else {
+        r.base = (r.base & 0xFFFFFFFFull) | (static_cast<uint64_t>(data & 0xFF) << 32);
+      }
+      r.write = r.read = r.next = 0;
+      r.write_next.clear();
+      return true;
+    case kRingRead:
+      if (data >= r.size) return false;
+      r.read = data;
+      return true;
+    case kRingThreshold:
+      r.threshold = data & kPointerMask;
+      return true;
+    case kRingCtrl:
+      if (!(data & 1)) {
+        r.enable = false;
+        return true;
+      }
+      if (r.enable) return true;
+      if (busy || r.size == 0) return false;
+      r.enable = true;
+      r.error = false;
+      r.stopped = false;
+      r.next = r.write;
+      r.write_next.clear();
+      return true;
+    case kRingDrops:
+      r.drops = 0;
+      return true;
+    case kRingWrite:
+    case kRingStatus:
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool RecModel::read_ring(int n, uint32_t offset, uint32_t &data) {
+  const RingState &r = rings_[n];
+  switch (offset) {
+    case kRingBaseLo:
+      data = static_cast<uint32_t>(r.base) & 0xFFFFFFC0u;
+      return true;
+    case kRingBaseHi:
+      data = static_cast<uint32_t>(r.base >> 32) & 0xFF;
+      return true;
+    case kRingSize:
+      data = r.size;
+      return true;
+    case kRingWrite:
+      data = r.write;
+      return true;
+    case kRingRead:
+      data = r.read;
+      return true;
+    case kRingThreshold:
+      data = r.threshold;
+      return true;
+    case kRingCtrl:
+      data = r.enable;
+      return true;
+    case kRingStatus:
+      data = static_cast<uint32_t>(r.error) | (r.in_flight > 0 ? 2u : 0u);
+      return true;
+    case kRingDrops:
+      data = r.drops;
+      return true;
+    default:
+      return false;
+  }
+}
+
+// Registers
+
+bool RecModel::owns(uint32_t addr) {
+  return (addr >= kRegPpsCtrl && addr <= kRegTimebaseEnd) || (addr >= kRingBlock && addr < kRingBlockEnd);
+}
+
+bool RecModel::write(uint32_t addr, uint32_t data) {
+  if (addr >= kRingBlock && addr < kRecCtrl) {
+    return write_ring(static_cast<int>((addr - kRingBlock) / kRingStride), (addr - kRingBlock) % kRingStride, data);
+  }
+  switch (addr) {
+    case kRegPpsCtrl:
+      pps_enable_ = data & 1;
+      pps_phase_ = (data >> 4) & 15;
+      return true;
+    case kRegPpsNextLo:
+      pps_next_ = (pps_next_ & 0xFFFFFFFF00000000ull) | data;
+      return true;
+    case kRegPpsNextHi:
+      pps_next_ = (pps_next_ & 0xFFFFFFFFull) | (static_cast<uint64_t>(data) << 32);
+      return true;
+    case kRegPpsPeriod:
+      pps_period_ = data;
+      return true;
+    case kRegPpsWidth:
+      pps_width_ = data;
+      return true;
+    case kRegEventCtrl:
+      event_ctrl_ = data & 3;
+      return true;
+    case kRegEvent0:
+    case kRegEvent0 + 4:
+    case kRegEvent0 + 8:
+    case kRegEvent1:
+    case kRegEvent1 + 4:
+    case kRegEvent1 + 8:
+      return true;
+    case kRecCtrl:
+      rec_ctrl_ = data & 3;
+      return true;
+    case kDumpRecLo:
+      dump_rec_ = (dump_rec_ & 0xFF00000000ull) | data;
+      return true;
+    case kDumpRecHi:
+      dump_rec_ = (dump_rec_ & 0xFFFFFFFFull) | (static_cast<uint64_t>(data & 0xFF) << 32);
+      return true;
+    case kSourceDrops:
+      source_drops_ = 0;
+      return true;
+    case kRecStatus:
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool RecModel::read(uint32_t addr, uint32_t &data) {
+  data = 0;
+  if (addr >= kRingBlock && addr < kRecCtrl) {
+    const bool okay = read_ring(static_cast<int>((addr - kRingBlock) / kRingStride), (addr - kRingBlock) % kRingStride, data);
+    if (!okay) data = 0;
+    return okay;
+  }
+  switch (addr) {
+    case kRegPpsCtrl:
+      data = static_cast<uint32_t>(pps_enable_) | (pps_phase_ << 4);
+      return true;
+    case kRegPpsNextLo:
+      data = static_cast<uint32_t>(pps_next_);
+      return true;
+    case kRegPpsNextHi:
+      data = static_cast<uint32_t>(pps_next_ >> 32);
+      return true;
+    case kRegPpsPeriod:
+      data = pps_period_;
+      return true;
+    case kRegPpsWidth:
+      data = pps_width_;
+      return true;
+    case kRegEventCtrl:
+      data = event_ctrl_;
+      return true;
+    case kRegEvent0:
+    case kRegEvent1: {
+      const int input = addr == kRegEvent0 ? 0 : 1;
+      captured_[input] = stamps_[input];
+      data = static_cast<uint32_t>(stamps_[input].sample);
+      return true;
+    }
+    case kRegEvent0 + 4:
+    case kRegEvent1 + 4:
+      data = static_cast<uint32_t>(captured_[addr == kRegEvent0 + 4 ? 0 : 1].sample >> 32);
+      return true;
+    case kRegEvent0 + 8:
+    case kRegEvent1 + 8: {
+      const EventStamp &s = captured_[addr == kRegEvent0 + 8 ? 0 : 1];
+      data = (s.cycle & 15) | (static_cast<uint32_t>(s.count) << 16);
+      return true;
+    }
+    case kRecCtrl:
+      data = rec_ctrl_;
+      return true;
+    case kDumpRecLo:
+      data = static_cast<uint32_t>(dump_rec_);
+      return true;
+    case kDumpRecHi:
+      data = static_cast<uint32_t>(dump_rec_ >> 32) & 0xFF;
+      return true;
+    case kSourceDrops:
+      data = source_drops_;
+      return true;
+    case kRecStatus:
+      return true;
+    default:
+      return false;
+  }
+}
+
+uint32_t RecModel::unpredictable(uint32_t addr, bool &response) const {
+  response = false;
+  if (addr >= kRingBlock && addr < kRecCtrl) {
+    const int n = static_cast<int>((addr - kRingBlock) / kRingStride);
+    const uint32_t offset = (addr - kRingBlock) % kRingStride;
+
+    // Writes that depend on busy are left to the tests while records fly
+    if (rings_[n].in_flight > 0 &&
+        (offset == kRingBaseLo || offset == kRingBaseHi || offset == kRingSize || offset == kRingCtrl)) {
+      response = true;
+    }
+    switch (offset) {
+      case kRingWrite:
+      case kRingDrops:
+        return 0xFFFFFFFF;
+      case kRingStatus:
+        return 2;
+      default:
+        return 0;
+    }
+  }
+  switch (addr) {
+    case kSourceDrops:
+      return 0xFFFFFFFF;
+    case kRecStatus:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+// Timebase
+
+bool RecModel::strobe(uint64_t n) {
+  if (!pps_enable_ || n != pps_next_) return false;
+  pulses_.push_back(PpsPulse{n, pps_phase_, pps_width_ == 0 ? 1 : pps_width_});
+  pps_next_ += pps_period_;
+  if (pps_period_ == 0) pps_enable_ = false;
+  return true;
+}
+
+void RecModel::mark(int input, uint64_t n, uint32_t cycle) {
+  input &= 1;
+  if (!((event_ctrl_ >> input) & 1)) return;
+  EventStamp &s = stamps_[input];
+  s.sample = n;
+  s.cycle = cycle > 15 ? 15 : cycle;
+  ++s.count;
+  *irq_ |= kIrqEventMark;
+  if (!event_enabled()) return;
+
+  RingRecord record;
+  record.kind = kKindEvent;
+  record.sample = n;
+  record.source = static_cast<uint8_t>(input);
+  record.bytes = format_event(input, s);
+  offer(0, std::move(record), kEventUnits);
+}
+
+// Sources
+
+void RecModel::meas_record(uint64_t epoch, const MeasRecord *latches, int channels) {
+  RingRecord record;
+  record.kind = kKindMeas;
+  record.sample = epoch;
+  record.bytes = format_meas(epoch, latches, channels);
+  offer(0, std::move(record), kMeasUnits);
+}
+
+void RecModel::dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit) {
+  if (!dump_enabled(dump.channel)) return;
+  RingRecord record;
+  record.kind = kKindDump;
+  record.sample = dump.sample;
+  record.source = dump.channel;
+  record.bytes = format_dump(dump, state, overlay_bit);
+  offer(1, std::move(record), kDumpUnits);
+}
+
+}  // namespace cg

@@ -1,0 +1,155 @@
+// Record path model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace cg {
+
+struct DumpRecord;
+struct MeasRecord;
+
+constexpr int kNumRings = 2;
+constexpr uint32_t kUnitBytes = 64;
+constexpr uint32_t kMaxRingSize = 1048575;
+
+enum RecordKind : uint8_t {
+  kKindMeas = 1,
+  kKindDump = 2,
+  kKindEvent = 3,
+  kKindAcq = 4,
+};
+
+constexpr uint32_t kMeasUnits = 16;
+constexpr uint32_t kDumpUnits = 2;
+constexpr uint32_t kEventUnits = 1;
+
+// Sticky bits of the record path and timebase, in IRQ_STATUS order
+enum RecIrqBit : uint32_t {
+  kIrqRing0Written = 1u << 9,
+  kIrqRing1Written = 1u << 10,
+  kIrqRing0Threshold = 1u << 11,
+  kIrqRing1Threshold = 1u << 12,
+  kIrqRingError = 1u << 13,
+  kIrqRecordDrop = 1u << 14,
+  kIrqEventMark = 1u << 15,
+};
+
+// A record offered to a ring, with its bytes as they must land in memory
+struct RingRecord {
+  int ring = 0;
+  uint8_t kind = 0;
+  uint16_t seq = 0;
+  bool dropped = false;  // dropped by the ring: disabled, stopped or full
+  uint32_t unit = 0;     // first unit, when reserved
+  uint64_t sample = 0;   // epoch, dump or mark sample
+  uint8_t source = 0;    // dump channel or event input
+  std::vector<uint8_t> bytes;
+};
+
+struct PpsPulse {
+  uint64_t sample = 0;
+  uint32_t phase = 0;
+  uint32_t width = 0;  // core cycles, at least 1
+};
+
+struct EventStamp {
+  uint64_t sample = 0;
+  uint32_t cycle = 0;
+  uint16_t count = 0;
+};
+
+struct RingState {
+  uint64_t base = 0;
+  uint32_t size = 0;
+  uint32_t write = 0;
+  uint32_t read = 0;
+  uint32_t threshold = 0;
+  bool enable = false;
+  bool error = false;
+  bool stopped = false;  // records reserved before the error never move WRITE
+  uint32_t drops = 0;
+  uint16_t seq = 0;
+  uint32_t next = 0;      // unit after the last record reserved
+  uint32_t in_flight = 0;  // records reserved and not yet answered
+  std::deque<uint32_t> write_next;  // WRITE after each record in flight
+};
+
+// Record formats
+std::vector<uint8_t> format_meas(uint64_t epoch, const MeasRecord *latches, int channels);
+std::vector<uint8_t> format_dump(const DumpRecord &dump, uint8_t state, bool overlay_bit);
+std::vector<uint8_t> format_event(int input, const EventStamp &stamp);
+
+// Rings, record sources, PPS and event-mark registers. The model is not
+// cycle timed, so record completions and error responses are reported to
+// it by the testbench, in their order among the host accesses.
+class RecModel {
+ public:
+  explicit RecModel(uint32_t *irq_status) : irq_(irq_status) { reset(); }
+
+  void reset();
+
+  // Registers of the ring block and of the PPS and event part of the timebase
+  static bool owns(uint32_t addr);
+  bool write(uint32_t addr, uint32_t data);
+  bool read(uint32_t addr, uint32_t &data);
+
+  // Bits of a register that depend on memory timing; response is set when
+  // OKAY or SLVERR depends on it too
+  uint32_t unpredictable(uint32_t addr, bool &response) const;
+
+  // Timebase, once per strobe; true when a PPS pulse starts on it
+  bool strobe(uint64_t n);
+
+  // A rising edge shown by the synchronizer of an input, with its stamp
+  void mark(int input, uint64_t n, uint32_t cycle);
+
+  // Sources
+  bool meas_enabled() const { return (rec_ctrl_ & 1) != 0; }
+  bool event_enabled() const { return (rec_ctrl_ & 2) != 0; }
+  bool dump_enabled(int channel) const { return (dump_rec_ >> channel) & 1; }
+  void meas_record(uint64_t epoch, const MeasRecord *latches, int channels);
+  void dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit);
+
+  // Outcomes on the memory port
+  void record_done(int ring, bool okay);
+  void ring_error(int ring);
+
+  // Records offered so far, per ring, oldest first; the caller pops them
+  std::deque<RingRecord> &offered(int ring) { return offered_[ring & 1]; }
+  std::deque<PpsPulse> &pulses() { return pulses_; }
+
+  const RingState &ring(int n) const { return rings_[n & 1]; }
+  uint32_t fill(int n) const;
+  const EventStamp &stamp(int input) const { return stamps_[input & 1]; }
+
+ private:
+  void offer(int ring, RingRecord record, uint32_t units);
+  bool write_ring(int n, uint32_t offset, uint32_t data);
+  bool read_ring(int n, uint32_t offset, uint32_t &data);
+
+  uint32_t *irq_;
+  std::array<RingState, kNumRings> rings_{};
+  std::array<std::deque<RingRecord>, kNumRings> offered_;
+  uint32_t rec_ctrl_ = 0;
+  uint64_t dump_rec_ = 0;
+  uint32_t source_drops_ = 0;
+
+  // PPS
+  bool pps_enable_ = false;
+  uint32_t pps_phase_ = 0;
+  uint64_t pps_next_ = 0;
+  uint32_t pps_period_ = 0;
+  uint32_t pps_width_ = 0;
+  std::deque<PpsPulse> pulses_;
+
+  // Event marks
+  uint32_t event_ctrl_ = 0;
+  std::array<EventStamp, 2> stamps_{};
+  std::array<EventStamp, 2> captured_{};
+};
+
+}  // namespace cg
