@@ -35,7 +35,10 @@ the known issues of the README.
      - high
      - State, lock flags and C/N0 travel in the update and are latched by
        the slot on the epoch sample. Two measurement banks, and an epoch
-       that finds both full is dropped whole and counted.
+       that finds both full is dropped whole and counted. With measurement
+       records on, the record writer owns the banks, writes one record per
+       epoch that names its epoch sample, and frees a bank only after it
+       has read all 40 latches, while ``MEAS_RELEASE`` answers SLVERR.
      - the banks and epoch drops: top-level tests ``measurements`` and
        ``epoch_drop``; ``records_stall_state`` stops one channel and
        starts another between an epoch and its record while the memory
@@ -54,7 +57,10 @@ the known issues of the README.
        beats and a response, which corrupt the next record.
      - high
      - ``rst_core_n`` is the ARESETn of both AXI ports and the interconnect
-       is reset with it, as the interface specification states.
+       is reset with it, as the interface specification states. The record
+       writer forgets its outstanding bursts in reset, keeps ``awvalid``,
+       ``wvalid`` and ``bready`` low, and returns every ring register to
+       its reset value.
      - top-level test ``reset_core_mid`` for the slave;
        ``records_reset_core`` resets the core after part of a burst's beats
        with the testbench memory reset too, then reads ring registers in
@@ -73,7 +79,9 @@ the known issues of the README.
      - high
      - The dump carries the frequency words in force, which seed the loop
        integrators, and a restart flag clears the rest of the loop state.
-     - the dump fields: every top-level test; the loop side is planned
+     - the dump fields: every top-level test; the loop side is planned;
+       the controller's restart clear and its capture of the seeded words
+       as the reacquisition words: smoke bench ``ctrl_tb/smoke``
    * - R7
      - Acquisition summed coherently across a code epoch cancels the peak.
      - high
@@ -85,8 +93,10 @@ the known issues of the README.
      - high
      - Overlay match against inverted rotations and a half-cycle carrier
        step in the update.
-     - the carrier step path: engine test ``update_basic``; the controller
-       side is planned
+     - the carrier step path: engine test ``update_basic``; the inverted
+       rotation match, the overlay step and the half-cycle step in the
+       update: smoke bench ``ctrl_tb/smoke``; the pull-in run seeded at half
+       a cycle is planned for the top level
    * - R9
      - A data prompt after a two-chip back step needs a dropped word, and an
        edge tap at an overlay word boundary or at the overlay wrap needs a
