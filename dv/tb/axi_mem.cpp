@@ -66,6 +66,7 @@ void AxiMem::check_quiet(const AxiMasterPins &pins) {
   if (pins.awvalid) fail("awvalid in reset");
   if (pins.wvalid) fail("wvalid in reset");
   have_last_ = false;
+  clocks_out_of_reset_ = 0;
 }
 
 void AxiMem::check_stable(const AxiMasterPins &pins) {
@@ -108,7 +109,9 @@ void AxiMem::clock(const AxiMasterPins &pins, uint64_t cycle) {
     if (listener_) listener_(answered_.back());
   }
 
-  if (rules_.bready_high && have_last_ && !pins.bready) fail("bready low out of reset");
+  // The core leaves reset two to three cycles after its reset pin rises
+  ++clocks_out_of_reset_;
+  if (rules_.bready_high && clocks_out_of_reset_ > 4 && !pins.bready) fail("bready low out of reset");
   last_aw_fire_ = pins.awvalid && out_.awready;
   last_w_fire_ = pins.wvalid && out_.wready;
   if (last_aw_fire_) accept_aw(pins, cycle);
@@ -132,6 +135,12 @@ void AxiMem::accept_aw(const AxiMasterPins &pins, uint64_t cycle) {
   if (pins.awburst != kBurstIncr) fail("burst %llu: awburst %u, not INCR", (unsigned long long)burst.number, pins.awburst);
   if (pins.awsize != kBeatSize) fail("burst %llu: awsize %u, not 8 bytes", (unsigned long long)burst.number, pins.awsize);
   if (pins.awlen > kMaxLen) fail("burst %llu: awlen %u, over 16 beats", (unsigned long long)burst.number, pins.awlen);
+  if (rules_.awcache >= 0 && pins.awcache != static_cast<uint32_t>(rules_.awcache)) {
+    fail("burst %llu: awcache 0x%x", (unsigned long long)burst.number, pins.awcache);
+  }
+  if (rules_.awprot >= 0 && pins.awprot != static_cast<uint32_t>(rules_.awprot)) {
+    fail("burst %llu: awprot 0x%x", (unsigned long long)burst.number, pins.awprot);
+  }
   if (pins.awaddr & 7) {
     fail("burst %llu: address 0x%010llx not aligned to the beat", (unsigned long long)burst.number,
          static_cast<unsigned long long>(pins.awaddr));

@@ -28,6 +28,8 @@ struct AxiMasterPins {
   uint32_t awlen = 0;
   uint32_t awsize = 0;
   uint32_t awburst = 0;
+  uint32_t awcache = 0;
+  uint32_t awprot = 0;
   bool wvalid = false;
   uint64_t wdata = 0;
   uint32_t wstrb = 0;
@@ -61,6 +63,8 @@ struct AxiMasterRules {
   bool w_after_aw = false;  // no beat before the cycle after its AW handshake
   int max_outstanding = 0;  // bursts from AW handshake to B response; 0 for any
   bool bready_high = false;  // bready held high out of reset
+  int awcache = -1;          // required AW attributes; -1 for any
+  int awprot = -1;
 };
 
 // One burst as the memory saw it
@@ -181,6 +185,7 @@ class AxiMem {
   bool have_last_ = false;
   bool last_aw_fire_ = false;
   bool last_w_fire_ = false;
+  uint64_t clocks_out_of_reset_ = 0;
   bool held_ = false;
   int stall_left_ = 0;
   uint64_t cycle_ = 0;

@@ -91,6 +91,7 @@ struct Harness::Sampled {
   bool pps = false;
   bool dump_fire = false;
   cg::DumpRecord dump;
+  DumpExtra extra;
 };
 
 Harness::Harness(const Options &options)
@@ -434,6 +435,8 @@ void Harness::sample_outputs(Sampled &s) const {
   s.mem.awlen = t.m_awlen;
   s.mem.awsize = t.m_awsize;
   s.mem.awburst = t.m_awburst;
+  s.mem.awcache = t.m_awcache;
+  s.mem.awprot = t.m_awprot;
   s.mem.wvalid = t.m_wvalid;
   s.mem.wdata = t.m_wdata;
   s.mem.wstrb = t.m_wstrb;
@@ -481,6 +484,8 @@ void Harness::sample_outputs(Sampled &s) const {
   d.saturated = t.dump_saturated;
   d.restart = t.dump_restart;
   d.cmd_seq = t.dump_cmd_seq;
+  s.extra.state = t.dump_state;
+  s.extra.overlay_bit = t.dump_overlay_bit;
   for (int tap = 0; tap < cg::kNumTaps; ++tap) {
     d.acc[tap].i = sign_extend(wide_field(t.dump_acc_i.data(), tap * cg::kAccWidth, cg::kAccWidth),
                                cg::kAccWidth);
@@ -825,7 +830,7 @@ void Harness::on_dump(const Sampled &s) {
     return;
   }
   dut_dumps_[channel].push_back(s.dump);
-  if (dump_tap_) dump_tap_(s.dump);
+  if (dump_tap_) dump_tap_(s.dump, s.extra);
   match_dumps(channel);
 }
 

@@ -161,8 +161,13 @@ class Harness {
   void set_adc_tap(std::function<void(const AdcSample &)> tap) { adc_tap_ = std::move(tap); }
   void set_strobe_tap(std::function<void(const StrobeSeen &)> tap) { strobe_tap_ = std::move(tap); }
 
-  // Every dump on the dump stream probe, in stream order
-  void set_dump_tap(std::function<void(const cg::DumpRecord &)> tap) { dump_tap_ = std::move(tap); }
+  // Every dump on the dump stream probe, in stream order, with the loop
+  // fields that the model's dump record does not hold
+  struct DumpExtra {
+    uint8_t state = 0;
+    bool overlay_bit = false;
+  };
+  void set_dump_tap(std::function<void(const cg::DumpRecord &, const DumpExtra &)> tap) { dump_tap_ = std::move(tap); }
 
   // Event-mark inputs; a rising edge is stamped from the strobes seen and
   // passed to the model as a mark
@@ -246,7 +251,7 @@ class Harness {
   uint64_t settle_edges_ = 0;   // ADC edges at 10:1 or slower since a faster ratio
   std::function<void(const AdcSample &)> adc_tap_;
   std::function<void(const StrobeSeen &)> strobe_tap_;
-  std::function<void(const cg::DumpRecord &)> dump_tap_;
+  std::function<void(const cg::DumpRecord &, const DumpExtra &)> dump_tap_;
 
   // Event marks and PPS
   void stamp_marks();

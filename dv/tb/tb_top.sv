@@ -41,6 +41,8 @@ module tb_top
     output logic [               7:0] m_awlen,
     output logic [               2:0] m_awsize,
     output logic [               1:0] m_awburst,
+    output logic [               3:0] m_awcache,
+    output logic [               2:0] m_awprot,
     output logic                      m_awvalid,
     input  logic                      m_awready,
     output logic [  MemDataWidth-1:0] m_wdata,
@@ -86,6 +88,8 @@ module tb_top
     output logic                         dump_saturated,
     output logic                         dump_restart,
     output logic [      CmdSeqWidth-1:0] dump_cmd_seq,
+    output logic [       StateWidth-1:0] dump_state,
+    output logic                         dump_overlay_bit,
     output logic [ NumTaps*AccWidth-1:0] dump_acc_i,
     output logic [ NumTaps*AccWidth-1:0] dump_acc_q
 );
@@ -135,6 +139,8 @@ module tb_top
   assign m_awlen   = m_axi_req.awlen;
   assign m_awsize  = m_axi_req.awsize;
   assign m_awburst = m_axi_req.awburst;
+  assign m_awcache = m_axi_req.awcache;
+  assign m_awprot  = m_axi_req.awprot;
   assign m_awvalid = m_axi_req.awvalid;
   assign m_wdata   = m_axi_req.wdata;
   assign m_wstrb   = m_axi_req.wstrb;
@@ -205,6 +211,8 @@ module tb_top
   assign dump_saturated = dump.saturated;
   assign dump_restart = dump.restart;
   assign dump_cmd_seq = dump.cmd_seq;
+  assign dump_state = dump.state;
+  assign dump_overlay_bit = dump.overlay_bit;
 
   for (genvar tap = 0; tap < NumTaps; tap++) begin : g_tap
     assign dump_acc_i[tap*AccWidth+:AccWidth] = dump.acc[tap].i;

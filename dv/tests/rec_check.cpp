@@ -38,10 +38,14 @@ const char *kind_name(uint8_t kind) {
 
 RecordChecker::RecordChecker(Harness &h) : h_(h) {
   h_.memory().set_listener([this](const AxiBurst &burst) { on_burst(burst); });
-  h_.set_dump_tap([this](const cg::DumpRecord &dump) { probe_.emplace_back(dump.channel, dump.sample); });
+  h_.set_dump_tap([this](const cg::DumpRecord &dump, const Harness::DumpExtra &extra) {
+    const uint8_t loop_byte = static_cast<uint8_t>((extra.state & 15) | (extra.overlay_bit << 4));
+    probe_.push_back(StreamDump{dump.channel, dump.sample, loop_byte});
+  });
 }
 
 RecordChecker::~RecordChecker() {
+  summary();
   h_.memory().set_listener(nullptr);
   h_.set_dump_tap(nullptr);
 }
@@ -233,15 +237,23 @@ bool RecordChecker::match(Rebuilt &record) {
 
   // Dump records keep the order of the dump stream
   if (kind == cg::kKindDump) {
-    auto hit = std::find(probe_.begin(), probe_.end(), std::make_pair(source, sample));
+    auto hit = std::find_if(probe_.begin(), probe_.end(),
+                            [&](const StreamDump &d) { return d.channel == source && d.sample == sample; });
     if (hit == probe_.end()) {
       h_.error("ring 1: dump record of channel %u, sample %llu out of dump stream order", source,
                static_cast<unsigned long long>(sample));
     } else {
+      // Tell a wrong state or overlay bit on the dump stream from one the writer packed
+      const uint8_t modelled = offered[index].bytes[7];
+      h_.check(hit->loop_byte == modelled,
+               "channel %u dump of sample %llu: the dump stream carries state %u, overlay_bit %u; model %u, %u",
+               source, static_cast<unsigned long long>(sample), hit->loop_byte & 15, hit->loop_byte >> 4,
+               modelled & 15, modelled >> 4);
       probe_.erase(probe_.begin(), hit + 1);
     }
   }
 
+  ++kinds_[n][std::min<uint8_t>(kind, 4)];
   compare(record, offered[index]);
   offered.erase(offered.begin() + static_cast<std::ptrdiff_t>(index));
 
@@ -308,6 +320,16 @@ void RecordChecker::drain(uint64_t max_cycles) {
 }
 
 // READ never passes a WRITE the design may not have moved yet
+void RecordChecker::summary() {
+  for (int n = 0; n < cg::kNumRings; ++n) {
+    h_.info("ring %d: %llu measurement, %llu dump and %llu event records matched, %llu failed, %llu dropped", n,
+            static_cast<unsigned long long>(kinds_[n][cg::kKindMeas]),
+            static_cast<unsigned long long>(kinds_[n][cg::kKindDump]),
+            static_cast<unsigned long long>(kinds_[n][cg::kKindEvent]), static_cast<unsigned long long>(rings_[n].failed),
+            static_cast<unsigned long long>(rings_[n].gaps));
+  }
+}
+
 void RecordChecker::consume(int ring) {
   const Ring &r = rings_[ring];
   uint32_t read = r.consumed_to;

@@ -53,6 +53,9 @@ class RecordChecker {
   uint64_t skipped(int ring) const { return rings_[ring].skipped; }
   uint64_t dropped_by_model(int ring) const { return rings_[ring].model_drops; }
 
+  // Print what each ring received, by record kind
+  void summary();
+
  private:
   struct Rebuilt {
     int ring = 0;
@@ -86,7 +89,13 @@ class RecordChecker {
 
   Harness &h_;
   std::array<Ring, cg::kNumRings> rings_;
-  std::deque<std::pair<uint8_t, uint64_t>> probe_;  // dump stream: channel, sample
+  struct StreamDump {
+    uint8_t channel;
+    uint64_t sample;
+    uint8_t loop_byte;  // state and overlay bit as the record packs them
+  };
+  std::deque<StreamDump> probe_;
+  std::array<std::array<uint64_t, 5>, cg::kNumRings> kinds_{};
 };
 
 }  // namespace tb

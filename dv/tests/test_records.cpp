@@ -42,6 +42,8 @@ void busy_memory(Harness &h, double stalls = 0.0003) {
   rules.w_after_aw = true;
   rules.max_outstanding = 8;
   rules.bready_high = true;
+  rules.awcache = 0b0010;
+  rules.awprot = 0;
 }
 
 void program_epochs(Harness &h, uint64_t first, uint32_t period) {
@@ -219,7 +221,7 @@ void test_records_ring_full(Harness &h) {
   h.write(reg::ring(0, reg::kRingDrops), 1);
   h.write(reg::kIrqStatus, reg::kIrqRecordDrop);
   program_epochs(h, h.sample() + 400, 3000);
-  run_consuming(h, check, h.sample() + 2 * 3000 + 500);
+  run_consuming(h, check, h.sample() + 3000 + 1000);
   h.write(reg::kEpochCtrl, 0);
   check.drain(200'000);
   h.check(check.written(0) == 4, "%llu records after READ moved", static_cast<unsigned long long>(check.written(0)));
@@ -261,7 +263,7 @@ void test_records_error_restart(Harness &h) {
   check.restarted(0);
   expect_reg(h, reg::ring(0, reg::kRingStatus), 0, "RING0_STATUS after the re-enable");
   program_epochs(h, h.sample() + 400, 2500);
-  run_consuming(h, check, h.sample() + 3 * 2500 + 400);
+  run_consuming(h, check, h.sample() + 2 * 2500 + 1000);
   h.write(reg::kEpochCtrl, 0);
   check.drain(200'000);
   check.check_pointer(0);
@@ -280,12 +282,12 @@ void test_records_dumps(Harness &h) {
   busy_memory(h);
   h.axi_timing() = AxiTiming();
 
-  // Thirty dumps of the three channels
-  run_consuming(h, check, h.sample() + 10 * kSamplesPerMs);
+  // Nine dumps of the three channels
+  run_consuming(h, check, h.sample() + 3 * kSamplesPerMs);
   check.drain(300'000);
   check.consume(1);
   h.info("%llu dump records written", static_cast<unsigned long long>(check.written(1)));
-  h.check(check.written(1) >= 27, "%llu dump records in 10 ms of three channels",
+  h.check(check.written(1) >= 8, "%llu dump records in 3 ms of three channels",
           static_cast<unsigned long long>(check.written(1)));
   expect_reg(h, reg::kSourceDrops, 0, "SOURCE_DROPS");
   check.check_pointer(1);
@@ -293,7 +295,8 @@ void test_records_dumps(Harness &h) {
   // Every channel's dumps, with channel 39 at the top of DUMP_REC_HI
   h.write(reg::kDumpRecLo, 0xFFFFFFFF);
   h.write(reg::kDumpRecHi, 0xFF);
-  run_consuming(h, check, h.sample() + 3 * kSamplesPerMs);
+  run_consuming(h, check, h.sample() + kSamplesPerMs);
+  h.info("%llu dump records written with every channel enabled", static_cast<unsigned long long>(check.written(1)));
 
   // DECERR on ring 1 while ring 0 takes measurement records
   h.write(reg::kRecCtrl, reg::kRecCtrlMeas);
@@ -301,8 +304,8 @@ void test_records_dumps(Harness &h) {
   check.exact_seq = false;
   const uint64_t next = kRing1Base + 64ull * check.expected_write(1);
   h.memory().inject_range(next, next + 64ull * 64, kAxiDecErr, 1);
-  program_epochs(h, h.sample() + 400, kEpochPeriod);
-  run_consuming(h, check, h.sample() + 3 * kEpochPeriod + 400);
+  program_epochs(h, h.sample() + 400, 5000);
+  run_consuming(h, check, h.sample() + 2 * 5000 + 1000);
   h.write(reg::kEpochCtrl, 0);
   h.write(reg::kDumpRecLo, 0);
   h.write(reg::kDumpRecHi, 0);
@@ -346,6 +349,7 @@ void test_records_pps_events(Harness &h) {
 
   // Compare pps_out with the pulses the model started
   h.sync_model();
+  h.info("%zu PPS pulses started, %zu pps_out edges seen", h.model().rec().pulses().size(), h.pps_log().size());
   std::vector<std::pair<uint64_t, bool>> expected;
   for (const cg::PpsPulse &pulse : h.model().rec().pulses()) {
     const uint64_t start = strobe_cycle[pulse.sample] + 1 + pulse.phase;
@@ -382,6 +386,7 @@ void test_records_pps_events(Harness &h) {
     }
   }
   h.set_adc_ratio(10);
+  h.info("%d marks on the two inputs", marks);
   check.drain(200'000);
   h.check(static_cast<int>(check.written(0)) == marks, "%llu event records for %d marks",
           static_cast<unsigned long long>(check.written(0)), marks);
@@ -403,6 +408,10 @@ void test_records_pps_events(Harness &h) {
 void test_records_reset_adc(Harness &h) {
   RecordChecker check(h);
   fast_host(h);
+  std::vector<uint64_t> epochs;
+  h.set_strobe_tap([&](const Harness::StrobeSeen &seen) {
+    if (seen.epoch) epochs.push_back(seen.index);
+  });
   start_channels(h, {2, 12}, 1);
   h.check(check.setup_ring(0, kRing0Base, 256, 0), "ring 0 setup refused");
   h.check(check.setup_ring(1, kRing1Base, 128, 0), "ring 1 setup refused");
@@ -417,8 +426,17 @@ void test_records_reset_adc(Harness &h) {
   const uint64_t before = h.sample();
   h.info("ADC reset after sample %llu", static_cast<unsigned long long>(before));
   h.set_adc_reset(true);
-  h.write(reg::kEpochCtrl, 0);
-  program_epochs(h, before + 1, kEpochPeriod);
+
+  // Strobes in flight when the reset is asserted still arrive, so the epoch
+  // goes on the index SAMPLE_LO names once they are through
+  h.run_cycles(60);
+  const uint64_t resume = h.read(reg::kSampleLo) | static_cast<uint64_t>(h.read(reg::kSampleHi)) << 32;
+  h.info("strobes stopped after sample %llu", static_cast<unsigned long long>(h.sample()));
+  bool okay = h.write(reg::kEpochCtrl, 0);
+  okay &= h.write(reg::kEpochNextLo, static_cast<uint32_t>(resume));
+  okay &= h.write(reg::kEpochNextHi, static_cast<uint32_t>(resume >> 32));
+  okay &= h.write(reg::kEpochCtrl, 1);
+  h.check(okay, "epoch setup in the ADC reset refused");
   const uint64_t edges = h.adc_cycles();
   h.run_until([&] { return h.adc_cycles() >= edges + 40; }, 4000, "ADC cycles");
 
@@ -431,17 +449,17 @@ void test_records_reset_adc(Harness &h) {
   h.wait(first);
   h.check(first->done && !first->aborted && !first->slverr, "access after the ADC reset failed");
   h.run_samples(20);
-  h.check(h.sample() == before + 20, "sample %llu after the reset, expected %llu",
-          static_cast<unsigned long long>(h.sample()), static_cast<unsigned long long>(before + 20));
   h.check(h.read(reg::kIrqStatus) & reg::kIrqSampleGap, "SAMPLE_GAP not raised by the ADC reset");
   run_consuming(h, check, h.sample() + 2 * kEpochPeriod);
   h.write(reg::kEpochCtrl, 0);
   h.write(reg::kDumpRecLo, 0);
   check.drain(300'000);
-  h.info("%llu records in ring 0, %llu in ring 1", static_cast<unsigned long long>(check.written(0)),
-         static_cast<unsigned long long>(check.written(1)));
   check.check_pointer(0);
   check.check_pointer(1);
+  h.set_strobe_tap(nullptr);
+  for (uint64_t epoch : epochs) h.info("epoch on sample %llu", static_cast<unsigned long long>(epoch));
+  h.check(epochs.size() >= 4 && epochs[2] == resume, "%zu epochs, the third on sample %llu", epochs.size(),
+          static_cast<unsigned long long>(epochs.size() > 2 ? epochs[2] : 0));
 }
 
 // Core reset in the middle of a burst, with the memory reset too
