@@ -200,6 +200,22 @@ void test_records_ring_full(Harness &h) {
   fast_host(h);
   start_channel(h, 22, add_galileo(h), 1, true);
   h.check(check.setup_ring(0, kRing0Base, 40, 32), "ring 0 setup refused");
+
+  // Registers an enabled ring refuses, and undefined offsets
+  h.check(!h.write(reg::ring(0, reg::kRingSize), 64), "SIZE written while the ring is enabled");
+  h.check(!h.write(reg::ring(0, reg::kRingBaseLo), 0), "BASE_LO written while the ring is enabled");
+  h.check(!h.write(reg::ring(0, reg::kRingRead), 40), "READ of 40 accepted with SIZE 40");
+  h.check(!h.write(reg::ring(0, reg::kRingRead), 0x100005), "READ with bit 20 set accepted");
+  h.check(!h.write(reg::ring(1, reg::kRingCtrl), 1), "ring 1 enabled with SIZE 0");
+  h.check(!h.write(reg::ring(1, reg::kRingSize), 1), "SIZE of 1 accepted");
+  h.check(!h.write(reg::ring(1, reg::kRingSize), 0x100005), "SIZE with bit 20 set accepted");
+  for (uint32_t offset = 0; offset < 0x100; offset += 4) h.read(reg::kRingBase + offset);
+  h.write(reg::ring(1, reg::kRingBaseHi), 0xFFFFFFFF);
+  h.write(reg::ring(1, reg::kRingThreshold), 0xFFFFFFFF);
+  h.write(reg::kDumpRecHi, 0xFFFFFFFF);
+  for (uint32_t offset : {reg::kRingBaseHi, reg::kRingThreshold}) h.read(reg::ring(1, offset));
+  h.read(reg::kDumpRecHi);
+  h.write(reg::kDumpRecHi, 0);
   h.write(reg::kRecCtrl, reg::kRecCtrlMeas);
   busy_memory(h);
 
