@@ -292,8 +292,11 @@ Every record is rebuilt from the bursts the testbench memory answered, in
 response order, and compared byte for byte with the record the model offered
 to that ring. The checker also requires each burst to start where the rules
 of the interface specification put it and to have the length they give, and
-the bytes of a written record to be in memory at its units. ``WRITE`` is read
-back at quiet moments and compared with the records written. The memory
+the bytes of a written record to be in memory at its units. During traffic
+the tests read ``WRITE`` every 100 cycles, and each value must be the end of
+a record whose last response came before the read, no older than the records
+answered six cycles before it. At quiet moments ``WRITE`` must equal the end
+of the records written. The memory
 itself reports a burst that crosses 4 KB, a wrong ``awsize``, ``awburst`` or
 ``wlast``, a valid dropped or changed before its ready, a beat before the
 cycle after its AW handshake, more than eight bursts outstanding, and

@@ -65,8 +65,9 @@ void RecordChecker::mirror_ring(int ring, uint64_t base, uint32_t size) {
   Ring &r = rings_[ring];
   r.base = base & ~63ull;
   r.size = size;
-  r.next = r.write = r.consumed_to = 0;
+  r.next = r.write = r.consumed_to = r.moves_base = 0;
   r.history.clear();
+  r.moves.clear();
   r.stopped = false;
   r.open = false;
   h_.memory().allow(r.base, r.base + 64ull * size);
@@ -157,6 +158,11 @@ void RecordChecker::on_burst(const AxiBurst &burst) {
     ++r.written;
     r.history.emplace_back(burst.b_cycle, r.write);
     if (r.history.size() > 64) r.history.pop_front();
+    r.moves.emplace_back(burst.b_cycle, r.write);
+    if (r.moves.size() > 256) {
+      r.moves_base = r.moves.front().second;
+      r.moves.pop_front();
+    }
 
     // The bytes landed at the record's units
     size_t wrong = 0;
@@ -328,6 +334,7 @@ void RecordChecker::summary() {
             static_cast<unsigned long long>(kinds_[n][cg::kKindEvent]), static_cast<unsigned long long>(rings_[n].failed),
             static_cast<unsigned long long>(rings_[n].gaps));
   }
+  if (watches_judged_ > 0) h_.info("%llu WRITE reads judged during traffic", static_cast<unsigned long long>(watches_judged_));
 }
 
 void RecordChecker::consume(int ring) {
@@ -340,6 +347,35 @@ void RecordChecker::consume(int ring) {
   rings_[ring].consumed_to = read;
   const uint32_t block = reg::kRingBase + reg::kRingStride * static_cast<uint32_t>(ring);
   h_.check(h_.write(block + reg::kRingRead, read), "ring %d: READ %u refused", ring, read);
+}
+
+void RecordChecker::watch_pointer(int ring) {
+  watches_.emplace_back(ring, h_.post_read(reg::kRingBase + reg::kRingStride * static_cast<uint32_t>(ring) + reg::kRingWrite));
+}
+
+// WRITE moves within two cycles of a record's last response. A read answered
+// in cycle t must show every record answered six or more cycles earlier, which
+// leaves room for the register read path, and may show one answered since.
+void RecordChecker::judge_watches() {
+  constexpr uint64_t kSettle = 6;
+  while (!watches_.empty() && watches_.front().second->done) {
+    const auto [ring, access] = watches_.front();
+    watches_.pop_front();
+    if (access->aborted) continue;
+    const Ring &r = rings_[ring];
+    const uint64_t t = access->response_cycle;
+    uint32_t settled = r.moves_base;
+    for (const auto &[cycle, write] : r.moves) {
+      if (cycle + kSettle <= t) settled = write;
+    }
+    bool legal = access->rdata == settled;
+    for (const auto &[cycle, write] : r.moves) {
+      if (cycle + kSettle > t && cycle < t) legal |= access->rdata == write;
+    }
+    h_.check(legal, "ring %d: WRITE read %u in cycle %llu, the records answered by then end at %u", ring, access->rdata,
+             static_cast<unsigned long long>(t), settled);
+    ++watches_judged_;
+  }
 }
 
 void RecordChecker::check_pointer(int ring) {

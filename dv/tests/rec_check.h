@@ -46,6 +46,11 @@ class RecordChecker {
   // WRITE read back at a quiet moment must equal the records written
   void check_pointer(int ring);
 
+  // Post a WRITE read during traffic; judged once later records are known
+  void watch_pointer(int ring);
+  void judge_watches();
+  uint64_t watches_judged() const { return watches_judged_; }
+
   uint32_t expected_write(int ring) const { return rings_[ring].write; }
   uint64_t written(int ring) const { return rings_[ring].written; }
   uint64_t failed(int ring) const { return rings_[ring].failed; }
@@ -77,6 +82,8 @@ class RecordChecker {
     Rebuilt building;
     std::deque<Rebuilt> waiting;
     std::deque<std::pair<uint64_t, uint32_t>> history;  // WRITE after each record, by cycle
+    std::deque<std::pair<uint64_t, uint32_t>> moves;    // the same, kept for the watches
+    uint32_t moves_base = 0;
     bool have_seq = false;
     uint16_t last_seq = 0;
     uint64_t written = 0, failed = 0, gaps = 0, skipped = 0, model_drops = 0;
@@ -96,6 +103,8 @@ class RecordChecker {
   };
   std::deque<StreamDump> probe_;
   std::array<std::array<uint64_t, 5>, cg::kNumRings> kinds_{};
+  std::deque<std::pair<int, AccessPtr>> watches_;
+  uint64_t watches_judged_ = 0;
 };
 
 }  // namespace tb

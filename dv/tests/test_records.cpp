@@ -56,16 +56,22 @@ void program_epochs(Harness &h, uint64_t first, uint32_t period) {
   h.check(h.sample() + 64 < first, "epoch at sample %llu programmed too late", static_cast<unsigned long long>(first));
 }
 
-// Run to a sample while software empties the rings
+// Run to a sample while software empties the rings and reads WRITE
 void run_consuming(Harness &h, RecordChecker &check, uint64_t until, bool consume = true) {
   while (h.sample() < until) {
-    h.run_cycles(400);
+    for (int k = 0; k < 8; ++k) {
+      h.run_cycles(50);
+      check.watch_pointer(k % 2);
+    }
     check.poll();
+    check.judge_watches();
     if (consume) {
       check.consume(0);
       check.consume(1);
     }
   }
+  h.wait_host_idle();
+  check.judge_watches();
 }
 
 void expect_reg(Harness &h, uint32_t addr, uint32_t expected, const char *name) {
