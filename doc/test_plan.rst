@@ -178,6 +178,10 @@ Tests
    * - ``tb/records_reset_adc``
      - ADC reset while records flow: the next strobe carries an epoch, and
        an access and a mark in the first cycle after the reset
+   * - ``tb/records_source_drops``
+     - eight dumps on one sample and four marks while the memory is held:
+       the dumps and marks lost before the rings equal ``SOURCE_DROPS``,
+       and every dump still reaches the tracking loops
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
        registers read in the first cycle after it, then the next record

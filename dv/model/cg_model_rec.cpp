@@ -130,6 +130,7 @@ void RecModel::reset() {
   rec_ctrl_ = 0;
   dump_rec_ = 0;
   source_drops_ = 0;
+  emitted_.clear();
   pps_enable_ = false;
   pps_phase_ = 0;
   pps_next_ = 0;
@@ -462,13 +463,23 @@ void RecModel::meas_record(uint64_t epoch, const MeasRecord *latches, int channe
 }
 
 void RecModel::dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit) {
-  if (!dump_enabled(dump.channel)) return;
   RingRecord record;
   record.kind = kKindDump;
   record.sample = dump.sample;
   record.source = dump.channel;
   record.bytes = format_dump(dump, state, overlay_bit);
-  offer(1, std::move(record), kDumpUnits);
+  emitted_.push_back(std::move(record));
+  if (emitted_.size() > 4096) emitted_.pop_front();
+}
+
+void RecModel::dump_passed(int channel, uint64_t sample) {
+  for (auto it = emitted_.begin(); it != emitted_.end(); ++it) {
+    if (it->source != channel || it->sample != sample) continue;
+    RingRecord record = std::move(*it);
+    emitted_.erase(it);
+    if (dump_enabled(channel)) offer(1, std::move(record), kDumpUnits);
+    return;
+  }
 }
 
 }  // namespace cg

@@ -112,7 +112,11 @@ class RecModel {
   bool event_enabled() const { return (rec_ctrl_ & 2) != 0; }
   bool dump_enabled(int channel) const { return (dump_rec_ >> channel) & 1; }
   void meas_record(uint64_t epoch, const MeasRecord *latches, int channels);
+
+  // A dump is copied when it passes the dump stream, which the testbench
+  // reports, and DUMP_REC is read at that moment
   void dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit);
+  void dump_passed(int channel, uint64_t sample);
 
   // Outcomes on the memory port
   void record_done(int ring, bool okay);
@@ -137,6 +141,7 @@ class RecModel {
   uint32_t rec_ctrl_ = 0;
   uint64_t dump_rec_ = 0;
   uint32_t source_drops_ = 0;
+  std::deque<RingRecord> emitted_;  // dumps the slots emitted, not yet past the stream
 
   // PPS
   bool pps_enable_ = false;

@@ -831,6 +831,10 @@ void Harness::on_dump(const Sampled &s) {
   }
   dut_dumps_[channel].push_back(s.dump);
   if (dump_tap_) dump_tap_(s.dump, s.extra);
+
+  // The record writer copies the dump as it passes here
+  const uint64_t sample = s.dump.sample;
+  post_model_event([channel, sample](cg::Model &model) { model.rec().dump_passed(channel, sample); });
   match_dumps(channel);
 }
 

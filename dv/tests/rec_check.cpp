@@ -98,6 +98,7 @@ int RecordChecker::ring_of(uint64_t addr) const {
 // Rebuild records burst by burst, in response order
 
 void RecordChecker::on_burst(const AxiBurst &burst) {
+  last_burst_cycle_ = burst.b_cycle;
   const int n = ring_of(burst.addr);
   if (n < 0) {
     h_.error("burst to 0x%010llx lies in no ring", static_cast<unsigned long long>(burst.addr));
@@ -302,7 +303,8 @@ void RecordChecker::compare(const Rebuilt &record, const cg::RingRecord &expecte
 // Pacing and pointers
 
 void RecordChecker::drain(uint64_t max_cycles) {
-  const uint64_t limit = h_.cycle() + max_cycles;
+  const uint64_t start = h_.cycle();
+  const uint64_t limit = start + max_cycles;
   while (true) {
     h_.run_cycles(32);
     h_.sync_model();
@@ -311,6 +313,18 @@ void RecordChecker::drain(uint64_t max_cycles) {
       for (const cg::RingRecord &o : h_.model().rec().offered(n)) waiting |= !o.dropped;
     }
     if (!waiting) return;
+
+    // Records lost before the ring never show; count them once the port is quiet
+    const uint64_t since = std::max(last_burst_cycle_, start);
+    const bool quiet = poll() && h_.memory().idle() && h_.cycle() > since + 20000;
+    if (quiet && allow_source_skips) {
+      for (int n = 0; n < cg::kNumRings; ++n) {
+        auto &offered = h_.model().rec().offered(n);
+        for (const cg::RingRecord &o : offered) rings_[n].skipped += !o.dropped;
+        offered.clear();
+      }
+      return;
+    }
     if (h_.cycle() > limit) {
       for (int n = 0; n < cg::kNumRings; ++n) {
         for (const cg::RingRecord &o : h_.model().rec().offered(n)) {

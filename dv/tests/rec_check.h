@@ -105,6 +105,7 @@ class RecordChecker {
   std::array<std::array<uint64_t, 5>, cg::kNumRings> kinds_{};
   std::deque<std::pair<int, AccessPtr>> watches_;
   uint64_t watches_judged_ = 0;
+  uint64_t last_burst_cycle_ = 0;
 };
 
 }  // namespace tb

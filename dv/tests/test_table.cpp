@@ -38,6 +38,7 @@ const std::vector<TestCase> &test_table() {
       {"records_pps_events", test_records_pps_events, 1'000'000},
       {"records_reset_adc", test_records_reset_adc, 2'500'000},
       {"records_reset_core", test_records_reset_core, 2'500'000},
+      {"records_source_drops", test_records_source_drops, 2'000'000},
   };
   return table;
 }

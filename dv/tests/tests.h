@@ -64,5 +64,6 @@ void test_records_dumps(Harness &h);
 void test_records_pps_events(Harness &h);
 void test_records_reset_adc(Harness &h);
 void test_records_reset_core(Harness &h);
+void test_records_source_drops(Harness &h);
 
 }  // namespace tb
