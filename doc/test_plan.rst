@@ -226,8 +226,9 @@ Invariants
    * - No slot skips or repeats a sample
      - concurrent assertions in the engine pipeline, on in every test
    * - Every record is latched on one sample
-     - ``tb/measurements``, ``tb/epoch_drop``, and the ``MEAS_*`` reads of
-       ``engine_tb/random_mix``
+     - ``tb/measurements``, ``tb/epoch_drop``, the ``MEAS_*`` reads of
+       ``engine_tb/random_mix``, and every measurement record of the
+       ``tb/records_*`` tests, compared byte for byte
    * - The dual combination equals the composite correlation
      - planned with the tracking-loop processor
 
