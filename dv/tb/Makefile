@@ -24,7 +24,7 @@ THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/*/*.sv $(RTL_ROOT)/dv/models/*.sv)
 MODEL_SRC := $(sort $(wildcard $(ROOT)/dv/model/cg_*.cpp))
-TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp rotation.cpp) \
+TB_SRC := $(sort $(wildcard $(ROOT)/dv/tb/*.cpp)) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)
 BIN := $(BUILD)/cg_tb

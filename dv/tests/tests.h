@@ -64,4 +64,17 @@ void test_replica_snr_loss(Harness &h);
 void test_dual_combination(Harness &h);
 void test_multipath_discriminators(Harness &h);
 
+// Memory port and record rings
+void test_axi_mem_check(Harness &h);
+void test_records_meas_one(Harness &h);
+void test_records_meas_all40(Harness &h);
+void test_records_stall_state(Harness &h);
+void test_records_ring_full(Harness &h);
+void test_records_error_restart(Harness &h);
+void test_records_dumps(Harness &h);
+void test_records_pps_events(Harness &h);
+void test_records_reset_adc(Harness &h);
+void test_records_reset_core(Harness &h);
+void test_records_source_drops(Harness &h);
+
 }  // namespace tb
