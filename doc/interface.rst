@@ -702,6 +702,15 @@ An engine holds one dump per slot. A slot that dumps while its previous
 dump has not been taken drops the new dump and raises the sticky
 ``DUMP_OVERRUN`` flag of the channel and of ``IRQ_STATUS``.
 
+The arbiter passes the dumps into a queue of four dumps in front of the
+TLP, so a dump leaves its engine within a few cycles while the queue has
+room. The TLP takes at most one dump every 64 cycles and holds a second dump
+of a channel until the first has left its pipeline. A dump is therefore
+dropped only when the queue stays full from one dump of a slot to the next.
+This can happen when many channels dump on one sample and one of them dumps
+again soon after, for example after a code step back across a millisecond
+boundary, which gives a dump on two consecutive samples.
+
 Update record
 ~~~~~~~~~~~~~
 

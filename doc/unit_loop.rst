@@ -24,6 +24,10 @@ Loop chain
    * - ``dump_out``
      - ``cg_dump_t``
      - ``u_dump_arb``
+     - ``u_dump_fifo``
+   * - ``dump_queue``
+     - ``cg_dump_t``
+     - ``u_dump_fifo``
      - ``u_tlp``
    * - ``tlp_result``
      - ``cg_tlp_result_t``
@@ -39,8 +43,15 @@ Loop chain
      - the engine of the update's channel
 
 Each stream has the signals ``<name>``, ``<name>_valid`` and
-``<name>_ready``, and the testbench watches all four by hierarchical
-reference. The update record is presented to every engine, and only the
+``<name>_ready``, and the testbench watches every stream except
+``dump_queue`` by hierarchical reference. The record writer copies each
+dump at the ``dump_out`` handshake.
+
+``u_dump_fifo`` (``cg_dump_fifo``) is a queue of four dumps in flops (4 x
+808 bits). The TLP takes a dump only at the start of its 64-cycle frame, and
+each engine holds only one dump per slot, so without the queue a slot that
+dumps on two consecutive samples would lose the second dump. Its ready and
+valid outputs come from its count register. The update record is presented to every engine, and only the
 engine whose channels include ``channel`` sees ``update_valid_i`` high.
 The engine is chosen by comparing the channel with the first channel of
 each engine, so no division is needed, and ``loop_update_ready`` is that

@@ -11,4 +11,5 @@ rtl/common/cg_ram_sp.sv
 -f rtl/loop/loop.f
 -f rtl/record/record.f
 rtl/top/cg_dump_arb.sv
+rtl/top/cg_dump_fifo.sv
 rtl/top/cg_top.sv

@@ -25,6 +25,7 @@ module cg_top #(
   localparam int NumEngines = cg_pkg::NumEngines;
   localparam int NumSlots = cg_pkg::NumSlots;
   localparam int ChannelWidth = cg_pkg::ChannelWidth;
+  localparam int DumpQueueDepth = 4;
 
   import cg_pkg::IrqSampleGap;
   import cg_pkg::IrqFifoOverflow;
@@ -109,6 +110,9 @@ module cg_top #(
   dump_t dump_out;
   logic dump_out_valid;
   logic dump_out_ready;
+  dump_t dump_queue;
+  logic dump_queue_valid;
+  logic dump_queue_ready;
 
   // Waive the acquisition read port, which has no reader yet.
   // verilator lint_off UNUSEDSIGNAL
@@ -279,6 +283,23 @@ module cg_top #(
       .out_ready_i(dump_out_ready)
   );
 
+  // Queue the dumps for the TLP
+  // The TLP takes a dump only once per frame, so the queue frees the engines' single dump
+  // entries at the arbiter's rate.
+  cg_dump_fifo #(
+      .item_t(dump_t),
+      .Depth (DumpQueueDepth)
+  ) u_dump_fifo (
+      .clk        (clk_core),
+      .rst_n      (rst_core_sync_n),
+      .in_i       (dump_out),
+      .in_valid_i (dump_out_valid),
+      .in_ready_o (dump_out_ready),
+      .out_o      (dump_queue),
+      .out_valid_o(dump_queue_valid),
+      .out_ready_i(dump_queue_ready)
+  );
+
   // Run the tracking loops
   cg_tlp #(
       .dump_t   (dump_t),
@@ -288,9 +309,9 @@ module cg_top #(
   ) u_tlp (
       .clk           (clk_core),
       .rst_n         (rst_core_sync_n),
-      .dump_i        (dump_out),
-      .dump_valid_i  (dump_out_valid),
-      .dump_ready_o  (dump_out_ready),
+      .dump_i        (dump_queue),
+      .dump_valid_i  (dump_queue_valid),
+      .dump_ready_o  (dump_queue_ready),
       .result_o      (tlp_result),
       .result_valid_o(tlp_result_valid),
       .result_ready_i(tlp_result_ready),
