@@ -11,6 +11,8 @@ forwarding is needed. A pass takes six cycles from the take to a valid
 update, and the next result can be taken one cycle after the update is
 handed on, so the controller accepts a result every seven cycles against
 the 64 of the budget. Results without an update are taken every six cycles.
+The smoke bench measures both figures in its ``pass_timing`` case (``make
+-f dv/ctrl_tb/build.mk ctrl_tb_run``).
 The stream is stalled only by backpressure on the update output.
 
 The unit has three modules: ``cg_chan_ctrl`` (pass, records and update),
@@ -185,7 +187,8 @@ index off by 7 and inverted, ties between rotations and polarities,
 confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
 time-out through two pattern entries to lost and a recovery, results that
 give no update, and a core reset during a pass with a read in its first
-cycle, and register reads that meet takes on the shared read port. It runs
+cycle, register reads that meet takes on the shared read port, and the
+latency and interval of 16 results sent back to back. It runs
 in ``make test`` as ``ctrl_tb/smoke``. The reference model
 and the top-level tests of the controller are written separately from the
 interface specification.

@@ -47,6 +47,9 @@ module tb_ctrl;
   cg_update_t updates[$];
   int change_events = 0;
   int read_meets_take = 0;
+  longint cycle = 0;
+  longint take_cycles[$];
+  longint update_cycles[$];
   int lost_events = 0;
   int stall_percent = 0;
   int passed = 0;
@@ -72,12 +75,24 @@ module tb_ctrl;
   always #1 clk = ~clk;
 
   // Collect updates and events, with random backpressure
+  // Handshakes are sampled at the falling edge, where valid and ready hold the values that the
+  // next rising edge sees. The ready of the result stream depends on no valid, so the driver
+  // samples it the same way.
+  always @(negedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (update_valid && update_ready) begin
+        update_cycles.push_back(cycle);
+        updates.push_back(update);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (update_valid && update_ready) updates.push_back(update);
+      if (u_dut.take && reg_req.valid && !reg_rsp.ready) read_meets_take++;
       if (state_change_evt) change_events++;
       if (lost_evt) lost_events++;
-      if (lock_valid && lock_ready && reg_req.valid && !reg_rsp.ready) read_meets_take++;
     end
     update_ready <= $urandom_range(99) >= stall_percent;
   end
@@ -147,9 +162,15 @@ module tb_ctrl;
   endfunction
 
   task automatic send(cg_lock_result_t r);
+    logic taken;
+    @(negedge clk);
     lock <= r;
     lock_valid <= 1'b1;
-    do @(posedge clk); while (!lock_ready);
+    do begin
+      #0 taken = lock_ready;
+      if (taken) take_cycles.push_back(cycle);
+      @(negedge clk);
+    end while (!taken);
     lock_valid <= 1'b0;
     lock <= cg_lock_result_t'($urandom);
   endtask
@@ -476,6 +497,44 @@ module tb_ctrl;
     finish_test("reads_in_traffic");
   endtask
 
+  // Measure the latency and the interval of a stream without backpressure
+  task automatic test_pass_timing();
+    longint latency;
+    longint interval;
+    longint worst_latency;
+    longint worst_interval;
+    $display("pass_timing: 16 results back to back, no backpressure");
+    stall_percent = 0;
+    repeat (4) @(posedge clk);
+    take_cycles   = {};
+    update_cycles = {};
+    for (int index = 0; index < 16; index++) begin
+      send(result(index, index, CH_LOCK, 2'd3));
+    end
+    repeat (20) @(posedge clk);
+    $display("  %0d takes, %0d updates", take_cycles.size(), update_cycles.size());
+    check("updates", 64'(update_cycles.size()), 64'(16));
+    worst_latency  = 0;
+    worst_interval = 0;
+    for (int index = 0; index < take_cycles.size() && index < update_cycles.size(); index++) begin
+      latency = update_cycles[index] - take_cycles[index];
+      if (latency > worst_latency) worst_latency = latency;
+      if (index > 0) begin
+        interval = take_cycles[index] - take_cycles[index-1];
+        if (interval > worst_interval) worst_interval = interval;
+      end
+    end
+    $display("  worst latency %0d cycles, worst interval %0d cycles", worst_latency,
+             worst_interval);
+    if (worst_latency > 128 || worst_interval > 64) begin
+      $display("  FAIL latency or interval past the budget");
+      errors++;
+    end
+    updates = {};
+    stall_percent = 40;
+    finish_test("pass_timing");
+  endtask
+
   // Reset in the middle of a pass, then an access in the first cycle
   task automatic test_reset();
     cg_lock_result_t r;
@@ -519,6 +578,7 @@ module tb_ctrl;
     test_reacquisition();
     test_no_update();
     test_reads_in_traffic();
+    test_pass_timing();
     test_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
