@@ -59,5 +59,9 @@ void test_fifo_overflow(Harness &h);
 
 // Register accesses inside an engine rotation
 void test_rotation_access(Harness &h);
+// Replica performance
+void test_replica_snr_loss(Harness &h);
+void test_dual_combination(Harness &h);
+void test_multipath_discriminators(Harness &h);
 
 }  // namespace tb
