@@ -360,7 +360,15 @@ No path fails at synthesis. In the run measured above, one path of
 synchronized core reset itself, so the output sat behind the reset net of
 the whole core (about 61,000 loads on one inverter before placement). The
 output now comes from its own flop, which rises one cycle after the core
-leaves reset, and ``make synth`` has not been run again since that change.
+leaves reset.
+
+The ``cg_top`` row is from the design before the TLP, the lock estimators,
+the channel controller and the record writer were connected. ``make synth``
+on the connected design has not completed. The run was stopped after 55
+minutes, with about 110 of the design's modules technology-mapped one at a
+time, on a machine shared with other jobs. Run it alone, and expect well
+over the 901,590 cells above, since the TLP alone adds 106,008 and the
+channel controller 100,264.
 
 The tightest paths are the engine's command issue check (``u_regs``, 25
 cells from the register bus through the slot select and the apply-sample
