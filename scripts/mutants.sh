@@ -117,6 +117,10 @@ run_mutant() {
       ;;
   esac
 
+  if [ -n "$select" ] && grep -qx "$test" "$out/control_failed"; then
+    echo "BROKEN $id: the shared $suite copy fails $test with no fault selected"
+    return
+  fi
   case $(cat "$dir/state" 2>/dev/null) in
     built) ;;
     gone)
@@ -210,6 +214,28 @@ export -f build_one
 export shared_jobs=$(( jobs > 2 ? jobs / 2 : 1 ))
 build_list | xargs -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"'
 echo "mutants: builds done in $(($(date +%s) - build_start)) s"
+
+# Run each test once on its shared copy with no fault selected
+# A shared copy that fails here would make every fault in it look killed.
+: > "$out/control_failed"
+for suite in tb engine_tb tlp_tb; do
+  [ "$(cat "$out/shared_$suite/state" 2>/dev/null)" = built ] || continue
+  while read -r verdict id rest; do
+    [ "$verdict" = planted ] && awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$out/rows.tsv"
+  done < "$out/$suite.planted"
+done | sort -u > "$out/controls.txt"
+control_one() {
+  local test=$1 suite=${1%%/*} log="$out/control.${1//\//.}.log"
+  if timeout "${MUTANT_TIMEOUT:-1200}" $(bench_command "$suite" "$out/shared_$suite" "${test#*/}") > "$log" 2>&1 \
+    && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
+    echo "mutants: control $test passed on the shared copy"
+  else
+    echo "mutants: FAIL control $test on the shared copy, see $log"
+    echo "$test" >> "$out/control_failed"
+  fi
+}
+export -f control_one
+xargs -P "$jobs" -L 1 bash -c 'control_one "$0"' < "$out/controls.txt"
 
 # Run every row, each against its own test
 while IFS=$'\t' read -r id file line old new test; do

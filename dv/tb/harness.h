@@ -29,6 +29,7 @@ struct Options {
   bool verbose = false;
   int rand_reset = 2;  // Verilator initial values: 0 zeros, 2 random
   bool assertions = true;
+  std::vector<std::string> plusargs;  // handed to the design, for $value$plusargs
 };
 
 // Slot of a channel register address, or -1 for any other address
