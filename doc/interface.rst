@@ -2577,8 +2577,10 @@ placed by the cycle in which its response is raised (``bvalid`` or
      - after the slot's step for sample ``n``
 
 A response in cycle ``s + 11`` or later is in turn placed by the same rule
-against the next strobe. Each kind of channel access then behaves as
-follows.
+against the next strobe. The rule does not cover an access that the host
+interface refuses itself (an unaligned address or a write without all four
+``wstrb`` bits), which never reaches the engine, changes nothing and may be
+answered in any cycle. Each kind of channel access then behaves as follows.
 
 .. list-table::
    :header-rows: 1

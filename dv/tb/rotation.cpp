@@ -35,6 +35,9 @@ void Harness::order_rotation(const Event &strobe) {
     const int slot = rotation_slot(access.addr);
     if (slot < 0 || access.compared || later.cycle < strobe.cycle) continue;
 
+    // Pass over an access the host interface refuses, because it never reaches the engine
+    if ((access.addr & 3) != 0 || (access.write && (access.strb & 0xF) != 0xF)) continue;
+
     // Check that the engine held the access while the slot was in its step
     const uint64_t offset = later.cycle - strobe.cycle;
     const uint64_t step = static_cast<uint64_t>(slot) + kBeforeStep;
