@@ -242,7 +242,9 @@ assignment, a statement or an ``if`` condition is planted in one copy of
 the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
 once from the plusarg ``+mutant=N``. A run with ``+mutant=N`` therefore sees
 the original RTL except for fault N, and a run without the plusarg sees the
-original RTL. A fault on another kind of line (M12 on a continued
+original RTL. Before the faults run, every test of a shared copy is run once
+with no fault selected, and a row whose control run fails is reported as
+broken rather than killed. A fault on another kind of line (M12 on a continued
 expression, M18 on a list of case labels) is built alone in its own copy.
 
 A row whose test column starts with ``eqy`` or ``prove`` is proved
