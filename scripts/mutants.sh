@@ -108,7 +108,7 @@ run_mutant() {
       return
       ;;
     prove)
-      if (cd "$root" && scripts/mutants_prove.sh "$dir" "$name"); then
+      if (cd "$root" && scripts/mutants_prove.sh "$dir" "$name" > "$dir/prove.log" 2>&1); then
         echo "EQUIVALENT $id proved by SymbiYosys on $name ($(($(date +%s) - started)) s)"
       else
         echo "SURVIVED $id not proved equivalent on $name, see $dir/prove"
