@@ -40,10 +40,9 @@ the known issues of the README.
        epoch that names its epoch sample, and frees a bank only after it
        has read all 40 latches, while ``MEAS_RELEASE`` answers SLVERR.
      - the banks and epoch drops: top-level tests ``measurements`` and
-       ``epoch_drop``; planned on the verification side: a record test with
-       a state change inside the epoch window and a stalled memory, every
-       record compared with the model's latches of its epoch sample and the
-       missing epochs equal to ``EPOCH_DROPS``
+       ``epoch_drop``; ``records_stall_state`` stops one channel and
+       starts another between an epoch and its record while the memory
+       stalls, and compares every record with the model
    * - R3
      - A host overlay index or code step pending when the next loop update
        arrives is lost or applied one epoch off.
@@ -62,10 +61,10 @@ the known issues of the README.
        writer forgets its outstanding bursts in reset, keeps ``awvalid``,
        ``wvalid`` and ``bready`` low, and returns every ring register to
        its reset value.
-     - top-level test ``reset_core_mid`` for the slave; planned on the
-       verification side: a core reset in the middle of a 16-beat burst with
-       the testbench memory reset with it, then a record and a register
-       access in the first cycle after the reset
+     - top-level test ``reset_core_mid`` for the slave;
+       ``records_reset_core`` resets the core after part of a burst's beats
+       with the testbench memory reset too, then reads ring registers in
+       the first cycle after the reset and checks the next record
    * - R5
      - The dump integrated on the old replica is processed with the new
        TLP gains, or the reverse, depending on bus timing.

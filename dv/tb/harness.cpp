@@ -2,6 +2,7 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cstdarg>
 #include <cstddef>
@@ -9,6 +10,7 @@
 #include <string>
 
 #include "Vtb_top.h"
+#include "cg_model_rec.h"
 #include "regmap.h"
 #include "verilated.h"
 
@@ -79,23 +81,25 @@ struct Harness::Sampled {
   bool awready = false, wready = false, bvalid = false, arready = false, rvalid = false;
   uint32_t bresp = 0, rresp = 0, rdata = 0;
 
-  bool m_awvalid = false, m_wvalid = false, m_wlast = false, m_bready = false;
-  uint32_t m_awid = 0;
+  AxiMasterPins mem;
 
   bool strobe_valid = false;
   uint64_t strobe_index = 0;
   bool strobe_epoch = false;
   int8_t strobe_i = 0, strobe_q = 0;
 
+  bool pps = false;
   bool dump_fire = false;
   cg::DumpRecord dump;
+  DumpExtra extra;
 };
 
 Harness::Harness(const Options &options)
     : options_(options),
       context_(std::make_unique<VerilatedContext>()),
       synth_(options.seed * 7919 + 17),
-      rng_(options.seed) {
+      rng_(options.seed),
+      memory_(options.seed * 104729 + 3, [this](const std::string &text) { error("%s", text.c_str()); }) {
   // Start from random flop values and keep going past assertion failures
   context_->randReset(options.rand_reset);
   context_->randSeed(static_cast<int>(options.seed % 1000003) + 1);
@@ -262,6 +266,11 @@ void Harness::step() {
       on_axi(sampled);
       on_memory(sampled);
       on_strobe(sampled);
+      stamp_marks();
+      if (sampled.pps != pps_level_) {
+        pps_level_ = sampled.pps;
+        pps_log_.emplace_back(cycle_, pps_level_);
+      }
       on_dump(sampled);
       check_gap();
       drive_axi();
@@ -364,9 +373,8 @@ void Harness::set_core_reset(bool asserted) {
   if (asserted) {
     // The master is reset with the core, so outstanding accesses are lost
     drop_pending_host();
-    mem_bids_.clear();
-    mem_beats_ = 0;
-    m_awready_ = m_wready_ = m_bvalid_ = false;
+    memory_.reset();
+    marks_pending_.clear();
     top_->m_awready = 0;
     top_->m_wready = 0;
     top_->m_bvalid = 0;
@@ -421,12 +429,21 @@ void Harness::sample_outputs(Sampled &s) const {
   s.rresp = t.s_rresp;
   s.rdata = t.s_rdata;
 
-  s.m_awvalid = t.m_awvalid;
-  s.m_wvalid = t.m_wvalid;
-  s.m_wlast = t.m_wlast;
-  s.m_bready = t.m_bready;
-  s.m_awid = t.m_awid;
+  s.mem.awvalid = t.m_awvalid;
+  s.mem.awid = t.m_awid;
+  s.mem.awaddr = t.m_awaddr;
+  s.mem.awlen = t.m_awlen;
+  s.mem.awsize = t.m_awsize;
+  s.mem.awburst = t.m_awburst;
+  s.mem.awcache = t.m_awcache;
+  s.mem.awprot = t.m_awprot;
+  s.mem.wvalid = t.m_wvalid;
+  s.mem.wdata = t.m_wdata;
+  s.mem.wstrb = t.m_wstrb;
+  s.mem.wlast = t.m_wlast;
+  s.mem.bready = t.m_bready;
 
+  s.pps = t.pps_out;
   s.strobe_valid = t.strobe_valid;
   if (s.strobe_valid) {
     s.strobe_index = t.strobe_index;
@@ -467,6 +484,8 @@ void Harness::sample_outputs(Sampled &s) const {
   d.saturated = t.dump_saturated;
   d.restart = t.dump_restart;
   d.cmd_seq = t.dump_cmd_seq;
+  s.extra.state = t.dump_state;
+  s.extra.overlay_bit = t.dump_overlay_bit;
   for (int tap = 0; tap < cg::kNumTaps; ++tap) {
     d.acc[tap].i = sign_extend(wide_field(t.dump_acc_i.data(), tap * cg::kAccWidth, cg::kAccWidth),
                                cg::kAccWidth);
@@ -636,31 +655,24 @@ void Harness::drive_axi() {
   }
 }
 
-// Memory responder
+// Memory on the master port
 
 void Harness::on_memory(const Sampled &s) {
-  if (core_reset_) return;
-  if (s.m_awvalid && m_awready_) mem_bids_.push_back(s.m_awid);
-  if (s.m_wvalid && m_wready_ && s.m_wlast) ++mem_beats_;
-  if (m_bvalid_ && s.m_bready) m_bvalid_ = false;
+  if (core_reset_) {
+    memory_.check_quiet(s.mem);
+    return;
+  }
+  memory_.clock(s.mem, cycle_);
 }
 
 void Harness::drive_memory() {
   if (core_reset_) return;
-  std::bernoulli_distribution ready(0.7);
-  m_awready_ = ready(rng_);
-  m_wready_ = ready(rng_);
-  if (!m_bvalid_ && mem_beats_ > 0 && !mem_bids_.empty()) {
-    m_bvalid_ = true;
-    m_bid_ = mem_bids_.front();
-    mem_bids_.pop_front();
-    --mem_beats_;
-  }
-  top_->m_awready = m_awready_;
-  top_->m_wready = m_wready_;
-  top_->m_bvalid = m_bvalid_;
-  top_->m_bid = m_bid_;
-  top_->m_bresp = 0;
+  const AxiSlavePins pins = memory_.drive();
+  top_->m_awready = pins.awready;
+  top_->m_wready = pins.wready;
+  top_->m_bvalid = pins.bvalid;
+  top_->m_bid = pins.bid;
+  top_->m_bresp = pins.bresp;
 }
 
 // Strobe monitor
@@ -818,6 +830,11 @@ void Harness::on_dump(const Sampled &s) {
     return;
   }
   dut_dumps_[channel].push_back(s.dump);
+  if (dump_tap_) dump_tap_(s.dump, s.extra);
+
+  // The record writer copies the dump as it passes here
+  const uint64_t sample = s.dump.sample;
+  post_model_event([channel, sample](cg::Model &model) { model.rec().dump_passed(channel, sample); });
   match_dumps(channel);
 }
 
@@ -926,6 +943,9 @@ void Harness::process_events(bool force) {
       case EventKind::kGap:
         model_.sample_gap();
         break;
+      case EventKind::kCall:
+        event.call(model_);
+        break;
     }
     events_.pop_front();
   }
@@ -937,6 +957,7 @@ void Harness::apply_strobe(Event &event) {
     error("model expects sample %llu, the strobe carries %llu",
           static_cast<unsigned long long>(model_.next_sample()), static_cast<unsigned long long>(seen.index));
   }
+  model_.observe_epoch(seen.epoch);
   model_.strobe(event.adc.i, event.adc.q);
 
   // The strobe carries the requantized ADC sample it came from
@@ -969,17 +990,20 @@ void Harness::apply_access(Event &event) {
   Access &access = *event.access;
   bool okay = false;
   uint32_t data = 0;
+  // Bits that depend on memory timing are left to the tests
+  bool loose_response = false;
+  const uint32_t loose = model_.unpredictable(access.addr, loose_response);
   if (access.write) {
     // A write without all four strobes answers SLVERR and changes nothing
     okay = (access.strb & 0xF) == 0xF && model_.write(access.addr, access.data);
-    check(access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s", access.data,
-          access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
+    check(loose_response || access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s",
+          access.data, access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
   } else {
     okay = model_.read(access.addr, data);
     access.candidates.emplace_back(okay, data);
     bool any = false;
     for (const auto &[candidate_okay, candidate_data] : access.candidates) {
-      any |= candidate_okay == !access.slverr && candidate_data == access.rdata;
+      any |= (loose_response || candidate_okay == !access.slverr) && ((candidate_data ^ access.rdata) & ~loose) == 0;
     }
     check(any, "read of 0x%05x: design %s 0x%08x, model %s 0x%08x", access.addr,
           access.slverr ? "SLVERR" : "OKAY", access.rdata, okay ? "OKAY" : "SLVERR", data);
@@ -987,6 +1011,45 @@ void Harness::apply_access(Event &event) {
   access.compared = true;
   access.model_okay = okay;
   access.model_data = data;
+}
+
+void Harness::post_model_event(std::function<void(cg::Model &)> call) {
+  Event event{EventKind::kCall, cycle_};
+  event.call = std::move(call);
+  events_.push_back(std::move(event));
+}
+
+// Event marks
+
+void Harness::set_event_in(uint32_t bits) {
+  bits &= 3;
+  for (int input = 0; input < 2; ++input) {
+    const uint32_t bit = 1u << input;
+    if ((bits & bit) && !(event_in_ & bit) && !core_reset_) marks_pending_.emplace_back(input, cycle_ + 1);
+  }
+  event_in_ = bits;
+  top_->event_in = static_cast<uint8_t>(bits);
+}
+
+// A rise driven after edge c shows in cycle c + 1, which is stamped with
+// the last strobe seen in or before that cycle
+void Harness::stamp_marks() {
+  for (size_t n = 0; n < marks_pending_.size();) {
+    const auto [input, rise] = marks_pending_[n];
+    if (rise > cycle_) {
+      ++n;
+      continue;
+    }
+    uint64_t sample = 0;
+    uint32_t offset = 15;
+    if (strobes_since_reset_ > 0) {
+      sample = last_index_;
+      offset = static_cast<uint32_t>(std::min<uint64_t>(15, rise - last_strobe_cycle_));
+    }
+    const int which = input;
+    post_model_event([which, sample, offset](cg::Model &model) { model.rec().mark(which, sample, offset); });
+    marks_pending_.erase(marks_pending_.begin() + static_cast<std::ptrdiff_t>(n));
+  }
 }
 
 void Harness::sync_model() {

@@ -13,6 +13,7 @@
 #include <utility>
 #include <vector>
 
+#include "axi_mem.h"
 #include "cg_model.h"
 #include "synth.h"
 
@@ -106,6 +107,9 @@ class Harness {
   cg::Model &model() { return model_; }
   void sync_model();  // apply every event seen so far
 
+  // Run a step on the model in order with the strobes and accesses seen so far
+  void post_model_event(std::function<void(cg::Model &)> call);
+
   // Dumps compared with the model, per channel
   const std::vector<cg::DumpRecord> &dump_log(int channel) const { return dump_log_[channel]; }
   uint64_t dumps_matched(int channel) const { return matched_[channel]; }
@@ -119,6 +123,9 @@ class Harness {
   void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
   void info(const char *format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const;
+
+  // Memory on the AXI4 master, reset with the core
+  AxiMem &memory() { return memory_; }
 
   // Stimulus
   Synth &synth() { return synth_; }
@@ -157,10 +164,26 @@ class Harness {
   void set_adc_tap(std::function<void(const AdcSample &)> tap) { adc_tap_ = std::move(tap); }
   void set_strobe_tap(std::function<void(const StrobeSeen &)> tap) { strobe_tap_ = std::move(tap); }
 
+  // Every dump on the dump stream probe, in stream order, with the loop
+  // fields that the model's dump record does not hold
+  struct DumpExtra {
+    uint8_t state = 0;
+    bool overlay_bit = false;
+  };
+  void set_dump_tap(std::function<void(const cg::DumpRecord &, const DumpExtra &)> tap) { dump_tap_ = std::move(tap); }
+
+  // Event-mark inputs; a rising edge is stamped from the strobes seen and
+  // passed to the model as a mark
+  void set_event_in(uint32_t bits);
+  uint32_t event_in() const { return event_in_; }
+
+  // pps_out changes, each with the core cycle from which the new level shows
+  const std::vector<std::pair<uint64_t, bool>> &pps_log() const { return pps_log_; }
+
   double wall_seconds() const;
 
  private:
-  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap };
+  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap, kCall };
 
   struct Event {
     EventKind kind;
@@ -169,6 +192,7 @@ class Harness {
     bool resolved = false;
     AdcSample adc{};
     AccessPtr access;
+    std::function<void(cg::Model &)> call;
   };
 
   struct Sampled;
@@ -231,6 +255,14 @@ class Harness {
   uint64_t settle_edges_ = 0;   // ADC edges at 10:1 or slower since a faster ratio
   std::function<void(const AdcSample &)> adc_tap_;
   std::function<void(const StrobeSeen &)> strobe_tap_;
+  std::function<void(const cg::DumpRecord &, const DumpExtra &)> dump_tap_;
+
+  // Event marks and PPS
+  void stamp_marks();
+  uint32_t event_in_ = 0;
+  std::vector<std::pair<int, uint64_t>> marks_pending_;  // input, cycle of the rise
+  bool pps_level_ = false;
+  std::vector<std::pair<uint64_t, bool>> pps_log_;
 
   // Strobes
   uint64_t last_index_ = 0;
@@ -248,11 +280,8 @@ class Harness {
   bool awvalid_ = false, wvalid_ = false, arvalid_ = false, bready_ = false, rready_ = false;
   std::vector<AccessPtr> outstanding_;
 
-  // Memory responder
-  std::deque<uint32_t> mem_bids_;
-  int mem_beats_ = 0;
-  bool m_awready_ = false, m_wready_ = false, m_bvalid_ = false;
-  uint32_t m_bid_ = 0;
+  // Memory on the master port
+  AxiMem memory_;
 
   // Model events
   std::deque<Event> events_;
