@@ -251,7 +251,7 @@ AxiSlavePins AxiMem::drive() {
   if (stall_left_ > 0) --stall_left_;
 
   const bool room = static_cast<int>(bursts_.size()) < timing_.max_bursts;
-  out_.awready = !stalled && room && aw(rng_);
+  out_.awready = !stalled && room && aw(rng_) && (!timing_.aw_after_w || !early_beats_.empty());
   out_.wready = !stalled && early_beats_.size() < kMaxEarlyBeats && w(rng_);
 
   // Raise a response; one ID answers in AW order, IDs may overtake each other

@@ -56,6 +56,7 @@ struct AxiMemTiming {
   int stall_max = 600;
   int max_bursts = 8;       // bursts accepted and not yet answered
   bool reorder_ids = true;  // answer different IDs out of order
+  bool aw_after_w = false;  // awready only while a beat waits for its AW
 };
 
 // Rules of one master that go beyond AXI

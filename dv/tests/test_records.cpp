@@ -590,4 +590,86 @@ void test_records_source_drops(Harness &h) {
   h.write(reg::kDumpRecLo, 0);
 }
 
+void test_records_source_drops_both(Harness &h) {
+  RecordChecker check(h);
+  check.allow_source_skips = true;
+  check.exact_seq = false;
+  fast_host(h);
+
+  // Eight channels on one satellite dump on the same samples
+  std::vector<int> channels;
+  for (int channel = 0; channel < 8; ++channel) channels.push_back(channel * 5);
+  const int sat = add_galileo(h, 50.0);
+  for (int channel : channels) {
+    load_code(h, channel, h.synth().sat(sat));
+    h.check(write_settings(h, channel, settings_for(h.synth().sat(sat))), "channel %d: settings refused", channel);
+  }
+  const HandoffCommand handoff = plan_handoff(h, sat, 400, 1, true);
+  for (int channel : channels) h.check(issue_handoff(h, channel, handoff), "channel %d: handoff refused", channel);
+  run_dumps(h, 0, 1);
+
+  h.check(check.setup_ring(0, kRing0Base, 64, 0), "ring 0 setup refused");
+  h.check(check.setup_ring(1, kRing1Base, 64, 0), "ring 1 setup refused");
+  uint32_t enable = 0;
+  for (int channel : channels) enable |= 1u << channel;
+  h.write(reg::kDumpRecLo, enable);
+  h.write(reg::kDumpRecHi, 0);
+  h.write(reg::kEventCtrl, 3);
+  h.write(reg::kRecCtrl, reg::kRecCtrlEvent);
+  busy_memory(h, 0.0);
+
+  // Hold the memory across the next dump sample and mark both inputs together four times
+  const uint64_t dump = next_dump_sample(h, 0, h.sample() + 100);
+  h.run_until_sample(dump - 50);
+  h.memory().hold(true);
+  for (int mark = 0; mark < 4; ++mark) {
+    h.set_event_in(3);
+    h.run_cycles(3);
+    h.set_event_in(0);
+    h.run_cycles(200);
+  }
+  h.run_until_sample(dump + 200);
+  h.info("memory held from sample %llu to %llu across the dump of eight channels",
+         static_cast<unsigned long long>(dump - 50), static_cast<unsigned long long>(h.sample()));
+  h.memory().hold(false);
+  check.drain(300'000);
+
+  // Every record lost before a ring is counted in SOURCE_DROPS
+  const uint32_t drops = h.read(reg::kSourceDrops);
+  h.info("SOURCE_DROPS 0x%08x, %llu dumps and %llu marks missing from the rings", drops,
+         static_cast<unsigned long long>(check.skipped(1)), static_cast<unsigned long long>(check.skipped(0)));
+  h.check((drops & 0xFFFF) == check.skipped(1), "SOURCE_DROPS counts %u dumps, %llu missing", drops & 0xFFFF,
+          static_cast<unsigned long long>(check.skipped(1)));
+  h.check((drops >> 16) == check.skipped(0), "SOURCE_DROPS counts %u marks, %llu missing", drops >> 16,
+          static_cast<unsigned long long>(check.skipped(0)));
+  h.check(check.skipped(1) >= 1, "no dump lost with eight dumps on one sample and the memory held");
+  h.check(check.skipped(0) >= 1, "no mark lost with four marks on both inputs and the memory held");
+  h.check(h.read(reg::kIrqStatus) & reg::kIrqRecordDrop, "RECORD_DROP not raised");
+  h.write(reg::kSourceDrops, 0);
+  expect_reg(h, reg::kSourceDrops, 0, "SOURCE_DROPS after the clear");
+  h.write(reg::kDumpRecLo, 0);
+}
+
+// A memory that raises awready only once a beat of the burst has arrived, as AXI allows
+void test_records_aw_after_w(Harness &h) {
+  RecordChecker check(h);
+  fast_host(h);
+  const int sat = add_galileo(h);
+  start_channel(h, 13, sat, 1, true);
+  run_dumps(h, 13, 1);
+
+  h.check(check.setup_ring(0, kRing0Base, 100, 16), "ring 0 setup refused");
+  h.check(h.write(reg::kRecCtrl, reg::kRecCtrlMeas), "REC_CTRL refused");
+  busy_memory(h);
+  h.memory().timing().aw_after_w = true;
+  h.memory().rules().w_after_aw = false;
+  h.axi_timing() = AxiTiming();
+
+  meas_run(h, check, 4, kEpochPeriod / 2);
+  check.check_pointer(0);
+  h.check(check.written(0) == 4, "%llu measurement records written, expected 4",
+          static_cast<unsigned long long>(check.written(0)));
+  expect_reg(h, reg::kEpochDrops, 0, "EPOCH_DROPS");
+}
+
 }  // namespace tb

@@ -43,6 +43,8 @@ const std::vector<TestCase> &test_table() {
       {"records_reset_adc", test_records_reset_adc, 2'500'000},
       {"records_reset_core", test_records_reset_core, 2'500'000},
       {"records_source_drops", test_records_source_drops, 2'000'000},
+      {"records_source_drops_both", test_records_source_drops_both, 2'000'000},
+      {"records_aw_after_w", test_records_aw_after_w, 2'000'000},
   };
   return table;
 }

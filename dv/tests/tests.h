@@ -76,5 +76,7 @@ void test_records_pps_events(Harness &h);
 void test_records_reset_adc(Harness &h);
 void test_records_reset_core(Harness &h);
 void test_records_source_drops(Harness &h);
+void test_records_source_drops_both(Harness &h);
+void test_records_aw_after_w(Harness &h);
 
 }  // namespace tb
