@@ -1590,9 +1590,10 @@ ones. Otherwise it covers one unit. No burst therefore crosses a 4 KB
 boundary or the ring end.
 
 The beats of a record are sent in address order and records follow each
-other on the W channel without interleaving. The beats of a burst are never
-presented before the cycle after its AW handshake, and AW can run ahead of
-W by several bursts. At most eight bursts are outstanding, counted from
+other on the W channel without interleaving. The beats of a burst can be
+presented as soon as the burst is queued, before, with or after its AW
+handshake, because AXI lets a slave hold ``awready`` until it sees
+``wvalid``. AW can also run ahead of W by several bursts. At most eight bursts are outstanding, counted from
 their AW handshake to their B response. The writer uses one ID, so the
 responses return in order. ``wlast`` is set on the last beat of every
 burst and only there.

@@ -192,6 +192,12 @@ Tests
      - eight dumps on one sample and four marks while the memory is held:
        the dumps and marks lost before the rings equal ``SOURCE_DROPS``,
        and every dump still reaches the tracking loops
+   * - ``tb/records_source_drops_both``
+     - as ``tb/records_source_drops`` with both event inputs marking on the
+       same cycles, so that two marks are lost in one cycle
+   * - ``tb/records_aw_after_w``
+     - measurement records through a memory that raises ``awready`` only
+       once a beat of the burst has arrived
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
        registers read in the first cycle after it, then the next record
@@ -684,8 +690,8 @@ a record whose last response came before the read, no older than the records
 answered six cycles before it. At quiet moments ``WRITE`` must equal the end
 of the records written. The memory
 itself reports a burst that crosses 4 KB, a wrong ``awsize``, ``awburst`` or
-``wlast``, a valid dropped or changed before its ready, a beat before the
-cycle after its AW handshake, more than eight bursts outstanding, and
+``wlast``, a valid dropped or changed before its ready, more than eight
+bursts outstanding, and
 ``bready`` low out of reset.
 
 Memory timing decides a few things that the model cannot know, so the

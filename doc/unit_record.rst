@@ -124,8 +124,9 @@ Outstanding writes
 
 The B queue holds a burst from its split until its response, and its depth
 of eight bounds the outstanding bursts. The W channel presents the beats of
-a burst only after its AW handshake (a counter of AW handshakes not yet
-matched by a ``wlast``), and AW can run up to eight bursts ahead. All bursts
+a burst once the burst is in the W length queue, without waiting for its AW
+handshake, so a slave that holds ``awready`` until it sees ``wvalid`` does
+not deadlock. AW can run up to eight bursts ahead. All bursts
 use ID 0, so responses return in order. A response pops the B queue. An
 error marks the record failed and stops its ring through ``cg_rec_regs``.
 When the last burst of a record is answered, the record completes and moves

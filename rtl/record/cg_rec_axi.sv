@@ -85,7 +85,6 @@ module cg_rec_axi #(
   logic b_full;
 
   // Channel state
-  logic [CountWidth-1:0] aw_ahead_q;
   logic [BeatWidth-1:0] beat_q;
   logic bready_q;
   logic fail_q;
@@ -191,8 +190,8 @@ module cg_rec_axi #(
   );
 
   // Drive the write channels
-  // A burst's beats wait for its AW handshake, because some interconnects stall W data that
-  // arrives ahead of its address.
+  // A burst's beats go out as soon as the burst is queued, without waiting for its AW handshake,
+  // because AXI lets a slave hold awready until it sees wvalid.
   always_comb begin
     m_axi_req_o         = '0;
     m_axi_req_o.awid    = '0;
@@ -206,7 +205,7 @@ module cg_rec_axi #(
     m_axi_req_o.wdata   = beat_data_i;
     m_axi_req_o.wstrb   = '1;
     m_axi_req_o.wlast   = w_last;
-    m_axi_req_o.wvalid  = beat_valid_i && aw_ahead_q != '0;
+    m_axi_req_o.wvalid  = beat_valid_i && !w_empty;
     m_axi_req_o.bready  = bready_q;
   end
 
@@ -219,13 +218,11 @@ module cg_rec_axi #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_ahead_q <= '0;
-      beat_q     <= '0;
-      bready_q   <= 1'b0;
-      fail_q     <= 1'b0;
+      beat_q   <= '0;
+      bready_q <= 1'b0;
+      fail_q   <= 1'b0;
     end else begin
-      bready_q   <= 1'b1;
-      aw_ahead_q <= aw_ahead_q + CountWidth'(aw_fire) - CountWidth'(w_fire && w_last);
+      bready_q <= 1'b1;
       if (w_fire) begin
         beat_q <= w_last ? '0 : beat_q + 1'b1;
       end
@@ -260,8 +257,8 @@ module cg_rec_axi #(
     end else begin
       sva_outstanding_q <= sva_outstanding_q + (CountWidth + 1)'(aw_fire) -
           (CountWidth + 1)'(b_fire);
-      if (aw_fire) begin
-        sva_len_q.push_back(m_axi_req_o.awlen);
+      if (emit) begin
+        sva_len_q.push_back(two ? LenTwo : LenOne);
       end
       if (w_fire) begin
         sva_beats_q <= m_axi_req_o.wlast ? '0 : sva_beats_q + 1'b1;
@@ -291,13 +288,9 @@ module cg_rec_axi #(
   ))
   else $error("W withdrawn or changed before wready");
 
-  // Send W only for a burst whose AW went out, and wlast on its last beat only
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> sva_len_q.size() != 0)
-  else $error("W beat ahead of its AW");
-
+  // Set wlast on the last beat of each burst only
   assert property (@(posedge clk) disable iff (!rst_n)
-                   w_fire && sva_len_q.size() != 0 |->
-                       m_axi_req_o.wlast == (sva_beats_q == sva_len_q[0]))
+                   w_fire |-> m_axi_req_o.wlast == (sva_beats_q == sva_len_q[0]))
   else $error("wlast not on the last beat of the burst");
 
   // Cross no 4 KB boundary and no ring end
@@ -326,9 +319,9 @@ module cg_rec_axi #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rsp_i.bvalid |-> m_axi_rsp_i.bid == '0)
   else $error("write response with an ID that was never issued");
 
-  // Keep a burst length for every burst whose AW went out ahead of its beats
-  assert property (@(posedge clk) disable iff (!rst_n) aw_ahead_q != '0 |-> !w_empty)
-  else $error("W burst without its length");
+  // Send W only for a queued burst
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> sva_len_q.size() != 0)
+  else $error("W beat without a queued burst");
 
   // Take a new record only after the last one is split
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid_i && !active_q |=> load_q)

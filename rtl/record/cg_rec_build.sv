@@ -22,7 +22,7 @@ module cg_rec_build #(
     output logic                 [ UnitsWidth-1:0]               reserve_units_o,
     output logic                                                 drop_o,
     output logic                                                 drop_ring_o,
-    output logic                                                 mark_lost_o,
+    output logic                 [  NumEvents-1:0]               mark_lost_o,
     output logic                                                 rec_valid_o,
     input  logic                                                 rec_ready_i,
     output logic                                                 rec_ring_o,
@@ -209,7 +209,7 @@ module cg_rec_build #(
     end
   end
 
-  assign mark_lost_o = |(mark_arrive & pending_q & ~mark_take);
+  assign mark_lost_o = mark_arrive & pending_q & ~mark_take;
 
   // Walk the beats of the record
   assign entry_beat  = kind_q == KindMeas && beat_q >= BeatIndexWidth'(2) && !entries_done_q;

@@ -7,7 +7,8 @@ module cg_rec_regs #(
     localparam int PtrWidth = cg_pkg::RingPtrWidth,
     localparam int UnitAddrWidth = cg_pkg::UnitAddrWidth,
     localparam int UnitsWidth = cg_pkg::RecUnitsWidth,
-    localparam int NumChannels = cg_pkg::NumChannels
+    localparam int NumChannels = cg_pkg::NumChannels,
+    localparam int NumEvents = cg_pkg::NumEvents
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -19,7 +20,7 @@ module cg_rec_regs #(
     input  logic                                          drop_i,
     input  logic                                          drop_ring_i,
     input  logic                                          dump_lost_i,
-    input  logic                                          mark_lost_i,
+    input  logic     [  NumEvents-1:0]                    mark_lost_i,
     input  logic                                          meas_busy_i,
     input  logic                                          done_i,
     input  logic                                          done_ring_i,
@@ -49,6 +50,7 @@ module cg_rec_regs #(
   localparam int BaseLowWidth = DataWidth - 6;
   localparam int BaseHighWidth = UnitAddrWidth - BaseLowWidth;
   localparam int CheckDelay = 3;
+  localparam int MarkLostWidth = $clog2(NumEvents + 1);
 
   // Register offsets within a ring and in the common part
   localparam logic [5:0] RegBaseLo = 6'h00;
@@ -96,6 +98,8 @@ module cg_rec_regs #(
   logic [NumChannels-1:0] dump_enable_q;
   logic [SourceWidth-1:0] dump_lost_q;
   logic [SourceWidth-1:0] mark_lost_q;
+  logic [MarkLostWidth-1:0] mark_lost_count;
+  logic [SourceWidth:0] mark_lost_sum;
   logic [NumRings-1:0] written_q;
   logic [NumRings-1:0] threshold_q_evt;
   logic error_evt_q;
@@ -334,6 +338,16 @@ module cg_rec_regs #(
     end
   end
 
+  // Count the marks lost on every input in one cycle
+  always_comb begin
+    mark_lost_count = '0;
+    for (int k = 0; k < NumEvents; k++) begin
+      mark_lost_count = mark_lost_count + MarkLostWidth'(mark_lost_i[k]);
+    end
+  end
+
+  assign mark_lost_sum = {1'b0, mark_lost_q} + (SourceWidth + 1)'(mark_lost_count);
+
   // Update the common registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,13 +370,15 @@ module cg_rec_regs #(
 
       if (common_write && offset == RegSourceDrops) begin
         dump_lost_q <= SourceWidth'(dump_lost_i);
-        mark_lost_q <= SourceWidth'(mark_lost_i);
+        mark_lost_q <= SourceWidth'(mark_lost_count);
       end else begin
         if (dump_lost_i && dump_lost_q != '1) begin
           dump_lost_q <= dump_lost_q + 1'b1;
         end
-        if (mark_lost_i && mark_lost_q != '1) begin
-          mark_lost_q <= mark_lost_q + 1'b1;
+        if (mark_lost_sum[SourceWidth]) begin
+          mark_lost_q <= '1;
+        end else begin
+          mark_lost_q <= mark_lost_sum[SourceWidth-1:0];
         end
       end
     end
@@ -378,7 +394,7 @@ module cg_rec_regs #(
     end else begin
       written_q   <= commit;
       error_evt_q <= error_i;
-      drop_evt_q  <= drop_i | dump_lost_i | mark_lost_i;
+      drop_evt_q  <= drop_i | dump_lost_i | (|mark_lost_i);
       for (int r = 0; r < NumRings; r++) begin
         threshold_q_evt[r] <= check_q[r][CheckDelay-1] && threshold_q[r] != '0 &&
             fill_q[r] >= threshold_q[r];

@@ -61,7 +61,7 @@ module cg_rec_writer #(
   logic [RecUnitsWidth-1:0] reserve_units;
   logic drop;
   logic drop_ring;
-  logic mark_lost;
+  logic [NumEvents-1:0] mark_lost;
   logic rec_valid;
   logic rec_ready;
   logic rec_ring;
