@@ -354,6 +354,16 @@ column gives the worst path between registers.
      - 122.7
      - 884.9
      - ``make synth-cg_tlp``
+   * - ``cg_lock_est``
+     - 126,398
+     - 0
+     - 18,043.8
+     - 837.0
+     - 837.0
+     - ``make synth-cg_lock_est``
+
+The channel controller and the record writer give their figures in their
+own unit documents.
 
 No path fails at synthesis. In the run measured above, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
