@@ -919,8 +919,12 @@ the set named by ``tlp_mode``. The loop state of the channel is the rate
 integrator ``R`` (48 bits), the proportional code term ``K`` (32 bits) and
 the previous prompt. A dump flagged as a restart first clears all three, so
 the frequency words of the dump, which are the loop's frequency integrators,
-seed the loops after a handoff. With ``Fd`` and ``Cd`` the dump's carrier
-and code words:
+seed the loops after a handoff. A dump whose ``state`` is 5
+(reacquisition) that is not a restart reads ``R`` and ``K`` as 0 and keeps the
+previous prompt. The controller replaces the words of such a dump's update by
+its own coasting words, so the integrators must not carry into the update
+that ends the reacquisition. With ``Fd`` and ``Cd`` the dump's carrier and
+code words:
 
 .. code-block:: text
 

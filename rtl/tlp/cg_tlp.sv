@@ -99,6 +99,7 @@ module cg_tlp #(
   start_t loading;
   logic [ChannelWidth-1:0] loading_channel;
   logic loading_restart;
+  logic loading_coast;
   logic [TlpModeWidth-1:0] loading_mode;
   logic loading_bank;
   logic load_state;
@@ -301,6 +302,7 @@ module cg_tlp #(
   assign loading = start_q[0];
   assign loading_channel = meta_q[loading.context_index].channel;
   assign loading_restart = meta_q[loading.context_index].restart;
+  assign loading_coast = meta_q[loading.context_index].state == StateWidth'(CH_REACQ);
   assign loading_mode = meta_q[loading.context_index].tlp_mode;
   assign loading_bank = meta_q[loading.context_index].coef_bank;
   assign load_state = loading.valid && phase_q == PhaseState;
@@ -316,7 +318,19 @@ module cg_tlp #(
       .wr_state_i  (retire_state)
   );
 
-  assign start_state = loading_restart ? '0 : stored_state;
+  // Clear the integrators of a coasting channel
+  // In reacquisition the controller replaces the words of every update by its frozen words, so
+  // the rate and code integrators must not carry into the update that ends the reacquisition.
+  // The previous prompt is kept for the FLL.
+  always_comb begin
+    start_state = stored_state;
+    if (loading_restart) begin
+      start_state = '0;
+    end else if (loading_coast) begin
+      start_state.rate = '0;
+      start_state.prop = '0;
+    end
+  end
 
   // Decode the mode
   always_comb begin
