@@ -2178,7 +2178,9 @@ The common registers of the block follow the rings. They also reset to 0.
      - [0] ``meas_busy``: the writer owns a measurement bank
 
 A drop counted in the same cycle as the write that clears its counter is
-counted after the clear, so the counter then reads 1.
+counted after the clear, so the counter then reads 1, or 2 when both event
+inputs lose a mark in that cycle. Marks lost on both inputs in one cycle
+count two.
 
 Channel
 ~~~~~~~
