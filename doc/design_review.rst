@@ -8,7 +8,8 @@ against the requirements added the cases D1 to D5. Each finding below has
 its failing case, its severity, the fix now in the plan or the
 specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
-the known issues of the README.
+the known issues of the README. A review of the record writer's RTL added W1 and
+W2.
 
 .. list-table::
    :header-rows: 1
@@ -169,3 +170,17 @@ the known issues of the README.
      - top-level test ``rotation_access`` (every register kind posted on
        every cycle of a rotation), and a harness check that no response to
        a slot is raised while the slot is stepped
+   * - W1
+     - A memory that holds ``awready`` until it sees ``wvalid``, which AXI
+       allows, never gets a beat, because the writer held every beat until
+       its AW handshake. The port hangs with the ring busy.
+     - high
+     - The writer presents a burst's beats as soon as the burst is queued,
+       and the specification no longer promises W after AW.
+     - top-level test ``records_aw_after_w``
+   * - W2
+     - Both event inputs lose a mark in the same cycle, and
+       ``SOURCE_DROPS`` counts one.
+     - medium
+     - Each input's loss is counted, so such a cycle adds two.
+     - top-level test ``records_source_drops_both``
