@@ -479,6 +479,7 @@ void Bench::drive_update() {
   top_->update_code_freq = r.code_freq;
   top_->update_code_step = static_cast<uint8_t>(r.code_step);
   top_->update_carr_step = static_cast<uint32_t>(r.carr_step);
+  top_->update_overlay_step = r.overlay_step & 0x7FF;
   top_->update_dump_ms = r.dump_ms & 0x1F;
   top_->update_overlay_wipe = r.overlay_wipe;
   top_->update_state = r.state & 0xF;
@@ -661,6 +662,8 @@ void Bench::take_dump() {
   seen.saturated = top_->dump_saturated;
   seen.restart = top_->dump_restart;
   seen.cmd_seq = top_->dump_cmd_seq;
+  seen.state = top_->dump_state;
+  seen.overlay_bit = top_->dump_overlay_bit;
   for (int tap = 0; tap < cg::kNumTaps; ++tap) {
     seen.acc[tap].i = sign_extend(wide_field(top_->dump_acc_i.data(), tap * cg::kAccWidth, cg::kAccWidth), 26);
     seen.acc[tap].q = sign_extend(wide_field(top_->dump_acc_q.data(), tap * cg::kAccWidth, cg::kAccWidth), 26);
@@ -683,6 +686,11 @@ void Bench::take_dump() {
   }
   const cg::DumpRecord expected = expected_[slot].front();
   expected_[slot].pop_front();
+  // Compare state and overlay_bit only where the engine fills them
+  if (!top_->loop_fields) {
+    seen.state = expected.state;
+    seen.overlay_bit = expected.overlay_bit;
+  }
   compare_dump(seen, expected);
   ++dumps_checked_;
   if (dump_callback_) dump_callback_(expected);
@@ -707,6 +715,8 @@ void Bench::compare_dump(const cg::DumpRecord &seen, const cg::DumpRecord &expec
   field("saturated", seen.saturated, expected.saturated);
   field("restart", seen.restart, expected.restart);
   field("cmd_seq", seen.cmd_seq, expected.cmd_seq);
+  field("state", seen.state, expected.state);
+  field("overlay_bit", seen.overlay_bit, expected.overlay_bit);
   if (!(seen.settings == expected.settings)) {
     text += " settings {" + settings_text(seen.settings) + "} (model {" + settings_text(expected.settings) + "})";
   }

@@ -33,6 +33,7 @@ module tb_engine
     input logic [31:0] update_code_freq,
     input logic [TapOffsetWidth-1:0] update_code_step,
     input logic [31:0] update_carr_step,
+    input logic [OverlayIndexWidth-1:0] update_overlay_step,
     input logic [DumpMsWidth-1:0] update_dump_ms,
     input logic update_overlay_wipe,
     input logic [StateWidth-1:0] update_state,
@@ -65,6 +66,8 @@ module tb_engine
     output logic dump_saturated,
     output logic dump_restart,
     output logic [CmdSeqWidth-1:0] dump_cmd_seq,
+    output logic [StateWidth-1:0] dump_state,
+    output logic dump_overlay_bit,
     output logic [NumTaps*AccWidth-1:0] dump_acc_i,
     output logic [NumTaps*AccWidth-1:0] dump_acc_q,
 
@@ -83,7 +86,10 @@ module tb_engine
     // Event pulses
     output logic dump_overrun_evt,
     output logic late_update_evt,
-    output logic update_overrun_evt
+    output logic update_overrun_evt,
+
+    // High when the engine of this build fills the dump's state and overlay_bit
+    output logic loop_fields
 );
 
   localparam int EngineIndex = 1;
@@ -123,6 +129,7 @@ module tb_engine
   assign update.code_freq = update_code_freq;
   assign update.code_step = update_code_step;
   assign update.carr_step = update_carr_step;
+  assign update.overlay_step = update_overlay_step;
   assign update.dump_ms = update_dump_ms;
   assign update.overlay_wipe = update_overlay_wipe;
   assign update.state = update_state;
@@ -218,6 +225,9 @@ module tb_engine
   assign dump_saturated = dump.saturated;
   assign dump_restart = dump.restart;
   assign dump_cmd_seq = dump.cmd_seq;
+  assign loop_fields = 1'b0;
+  assign dump_state = dump.state;
+  assign dump_overlay_bit = dump.overlay_bit;
 
   for (genvar tap = 0; tap < NumTaps; tap++) begin : g_acc
     assign dump_acc_i[tap*AccWidth+:AccWidth] = dump.acc[tap].i;

@@ -26,6 +26,7 @@ constexpr uint32_t kVersion = 0x00010000;
 constexpr uint32_t kConfig = kNumChannels | (kNumEngines << 8) |
                              (kNumSlots << 12) | (kUpdateDelay << 16);
 constexpr uint32_t kIrqMask = 0x7F;
+constexpr uint32_t kIrqLoopMask = kIrqStateChange | kIrqChannelLost;
 
 constexpr int8_t kCos[16] = {3, 2, 2, 1, -1, -2, -2, -3,
                              -3, -2, -2, -1, 1, 2, 2, 3};
@@ -202,6 +203,9 @@ class ModelImpl {
   uint32_t epoch_drops = 0;
   uint8_t fe_scale = 16;
   uint8_t fe_gain = 32;
+  LoopHook *loops = nullptr;
+
+  uint32_t irq_mask() const { return loops ? kIrqMask | kIrqLoopMask : kIrqMask; }
 
  private:
   void process_slot(int channel, uint32_t n32, bool epoch, int bank);
@@ -324,6 +328,7 @@ void ModelImpl::reset() {
   epoch_drops = 0;
   fe_scale = 16;
   fe_gain = 32;
+  if (loops) loops->reset();
 }
 
 // Sample processing
@@ -447,6 +452,8 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
   d.saturated = s.saturated;
   d.restart = s.restart;
   d.cmd_seq = s.cmd_seq;
+  d.state = s.state;
+  d.overlay_bit = bit_of(code[channel].overlay.data(), s.prompt_overlay & 0x7FF);
   d.acc = s.acc;
 
   s.acc = {};
@@ -463,6 +470,15 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
     s.next_valid = false;
   }
   s.dump_due = false;
+
+  // Run the loop units and post the update to the slot
+  if (loops) {
+    UpdateRecord u;
+    uint32_t irq = 0;
+    const bool produced = loops->process(d, u, irq);
+    irq_status |= irq & kIrqLoopMask;
+    if (produced) update(u);
+  }
 }
 
 void ModelImpl::apply_update(SlotState &s) {
@@ -476,6 +492,8 @@ void ModelImpl::apply_update(SlotState &s) {
   s.code_freq = u.code_freq;
   carrier_step(s, u.carr_step);
   code_step(s, u.code_step);
+  const uint32_t overlay_len = std::max<uint32_t>(s.active_set.overlay_len, 1);
+  s.overlay_index = uint16_t(((s.overlay_index + uint32_t(u.overlay_step)) % overlay_len) & 0x7FF);
   s.next_dump_ms = u.dump_ms & 31;
   s.next_wipe = u.overlay_wipe;
   s.next_valid = true;
@@ -555,6 +573,7 @@ void ModelImpl::correlate(int channel, SlotState &s) {
   const int32_t wq = wipe_q[k];
 
   // Fetch overlay bits for epoch -1, 0 and +1
+  s.prompt_overlay = s.overlay_index;
   int overlay[3] = {0, 0, 0};
   if (s.overlay_wipe) {
     overlay[0] = bit_of(mem.overlay.data(), overlay_previous(s));
@@ -873,6 +892,9 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
     return true;
   }
 
+  // Loop units
+  if (loops && loops->decodes(addr)) return loops->write(addr, data);
+
   // Global, timebase and front end
   switch (addr) {
     case kRegId:
@@ -890,7 +912,7 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
       irq_status &= ~data;
       return true;
     case kRegIrqEnable:
-      irq_enable = data & kIrqMask;
+      irq_enable = data & irq_mask();
       return true;
     case kRegEpochPeriod:
       epoch_period = data;
@@ -951,6 +973,13 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
       return false;
     }
     return true;
+  }
+
+  // Loop units
+  if (loops && loops->decodes(addr)) {
+    bool ok = loops->read(addr, data);
+    if (!ok) data = 0;
+    return ok;
   }
 
   // Global, timebase and front end
@@ -1037,7 +1066,7 @@ std::deque<DumpRecord> &Model::dumps() { return impl_->dumps; }
 uint32_t Model::irq_status() const { return impl_->irq_status; }
 bool Model::irq() const { return (impl_->irq_status & impl_->irq_enable) != 0; }
 
-void Model::raise_irq(uint32_t bits) { impl_->irq_status |= bits & kIrqMask; }
+void Model::raise_irq(uint32_t bits) { impl_->irq_status |= bits & impl_->irq_mask(); }
 
 void Model::sample_gap() {
   impl_->strobe_recent = false;
@@ -1060,5 +1089,7 @@ const MeasRecord &Model::meas(int bank, int channel) const {
 }
 
 const SlotState &Model::slot(int channel) const { return impl_->slots[channel]; }
+
+void Model::attach_loops(LoopHook *hook) { impl_->loops = hook; }
 
 }  // namespace cg

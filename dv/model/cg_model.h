@@ -49,6 +49,8 @@ struct DumpRecord {
   bool saturated = false;
   bool restart = false;
   uint8_t cmd_seq = 0;
+  uint8_t state = 0;
+  bool overlay_bit = false;
   std::array<Acc, kNumTaps> acc{};
   bool operator==(const DumpRecord &) const = default;
 };
@@ -61,11 +63,13 @@ struct UpdateRecord {
   uint32_t code_freq = 0;
   int8_t code_step = 0;
   int32_t carr_step = 0;
+  uint16_t overlay_step = 0;
   uint8_t dump_ms = 1;
   bool overlay_wipe = false;
   uint8_t state = 0;
   uint8_t lock = 0;
   uint8_t cn0 = 0;
+  bool operator==(const UpdateRecord &) const = default;
 };
 
 struct MeasRecord {
@@ -90,6 +94,8 @@ enum IrqBit : uint32_t {
   kIrqUpdateOverrun = 1u << 4,
   kIrqMeasReady = 1u << 5,
   kIrqEpochDrop = 1u << 6,
+  kIrqStateChange = 1u << 7,
+  kIrqChannelLost = 1u << 8,
 };
 
 // Requantizer of one 8-bit rail with the FE_CTRL scale
@@ -171,6 +177,25 @@ struct SlotState {
 
   // CH_FLAGS
   uint32_t flags = 0;
+
+  // Overlay index of the prompt on the last correlated sample
+  uint16_t prompt_overlay = 0;
+};
+
+// Units behind the dump arbiter (TLP, lock estimators, controller). The
+// model hands every dump to an attached hook and delivers the update it
+// returns to the dump's slot at once; the slot applies it on its apply
+// sample. The hook also answers the register blocks it decodes.
+class LoopHook {
+ public:
+  virtual ~LoopHook() = default;
+  virtual bool decodes(uint32_t addr) const = 0;
+  virtual bool write(uint32_t addr, uint32_t data) = 0;
+  virtual bool read(uint32_t addr, uint32_t &data) = 0;
+  virtual void reset() = 0;
+
+  // Returns true when the dump produces an update; irq collects IRQ_STATUS bits
+  virtual bool process(const DumpRecord &dump, UpdateRecord &update, uint32_t &irq) = 0;
 };
 
 class ModelImpl;
@@ -239,6 +264,9 @@ class Model {
 
   // Slot state between strobes
   const SlotState &slot(int channel) const;
+
+  // Close the loops through a hook, or open them with nullptr
+  void attach_loops(LoopHook *hook);
 
  private:
   ModelImpl *impl_;

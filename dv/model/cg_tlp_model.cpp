@@ -138,6 +138,33 @@ int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return std::min(std::max(v, l
 
 }  // namespace tlp
 
+uint8_t effective_mode(uint8_t tlp_mode, uint8_t state) {
+  if (state != kStatePullIn && state != kStateOverlaySync && state != kStateReacquire) return tlp_mode;
+  constexpr uint8_t kCarrierField = 3u << 3;
+  return static_cast<uint8_t>((tlp_mode & ~(kCarrierField | kModeTrackSet)) | kModeAssist);
+}
+
+LoopInfo loop_info(const DumpRecord &dump) {
+  const int s = tlp::normalize_shift(dump.acc);
+  LoopInfo info;
+  info.state = dump.state;
+  info.ms_in_code = dump.ms_in_code;
+  info.overlay_index = dump.overlay_index;
+  info.overlay_bit = dump.overlay_bit;
+  info.code_ms = dump.settings.code_ms;
+  info.overlay_len = dump.settings.overlay_len;
+  info.off_ve = dump.settings.off_ve;
+  info.off_vl = dump.settings.off_vl;
+  info.saturated = dump.saturated;
+  info.ve_i = static_cast<int16_t>(dump.acc[0].i >> s);
+  info.ve_q = static_cast<int16_t>(dump.acc[0].q >> s);
+  info.p_i = static_cast<int16_t>(dump.acc[2].i >> s);
+  info.p_q = static_cast<int16_t>(dump.acc[2].q >> s);
+  info.vl_i = static_cast<int16_t>(dump.acc[4].i >> s);
+  info.vl_q = static_cast<int16_t>(dump.acc[4].q >> s);
+  return info;
+}
+
 TlpModel::TlpModel() = default;
 
 void TlpModel::reset() {}
@@ -183,7 +210,7 @@ bool TlpModel::read(uint32_t addr, uint32_t &data) const {
 
 TlpResult TlpModel::process(const DumpRecord &dump) {
   const int channel = dump.channel % kNumChannels;
-  const uint8_t mode = dump.settings.tlp_mode;
+  const uint8_t mode = effective_mode(dump.settings.tlp_mode, dump.state);
   TlpLoopState &st = state_[channel];
 
   // Clear the loop state on a restart
@@ -287,12 +314,13 @@ TlpResult TlpModel::process(const DumpRecord &dump) {
   r.carr_step = static_cast<int32_t>(step);
   r.dump_ms = dump.dump_ms;
   r.overlay_wipe = dump.overlay_wipe;
+
   return r;
 }
 
 TwinResult TlpTwin::process(const DumpRecord &dump) {
   const int channel = dump.channel % kNumChannels;
-  const uint8_t mode = dump.settings.tlp_mode;
+  const uint8_t mode = effective_mode(dump.settings.tlp_mode, dump.state);
   TwinLoopState &st = state_[channel];
 
   // Clear the loop state on a restart

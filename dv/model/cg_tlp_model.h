@@ -61,6 +61,41 @@ struct CoefWord {
 
 using CoefSet = std::array<CoefWord, kCoefWords>;
 
+// Channel states as the dump and the update carry them
+enum ChannelState : uint8_t {
+  kStateIdle = 0,
+  kStateWaiting = 1,
+  kStatePullIn = 2,
+  kStateOverlaySync = 3,
+  kStateLock = 4,
+  kStateReacquire = 5,
+  kStateLost = 6,
+};
+
+// The mode the TLP runs a dump with. Pull-in, overlay sync and
+// reacquisition force Costas with FLL assist on the pull-in set.
+uint8_t effective_mode(uint8_t tlp_mode, uint8_t state);
+
+// Dump fields carried through the TLP, as cg_loop_info_t; loop_info()
+// fills them from a dump
+struct LoopInfo {
+  uint8_t state = 0;
+  uint8_t ms_in_code = 0;
+  uint16_t overlay_index = 0;
+  bool overlay_bit = false;
+  uint8_t code_ms = 0;
+  uint16_t overlay_len = 0;
+  int8_t off_ve = 0;
+  int8_t off_vl = 0;
+  bool saturated = false;
+  int16_t ve_i = 0, ve_q = 0;
+  int16_t p_i = 0, p_q = 0;
+  int16_t vl_i = 0, vl_q = 0;
+  bool operator==(const LoopInfo &) const = default;
+};
+
+LoopInfo loop_info(const DumpRecord &dump);
+
 // One result record, field for field as cg_tlp_result_t
 struct TlpResult {
   uint8_t channel = 0;

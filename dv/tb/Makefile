@@ -10,7 +10,7 @@ SEED ?= 1
 
 FILELIST := $(ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/models/*.sv)
-MODEL_SRC := $(ROOT)/dv/model/cg_model.cpp
+MODEL_SRC := $(addprefix $(ROOT)/dv/model/,cg_model.cpp cg_tlp_model.cpp cg_loop_model.cpp cg_twin_model.cpp)
 TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)

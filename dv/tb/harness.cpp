@@ -2,6 +2,7 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cstdarg>
 #include <cstddef>
@@ -89,6 +90,13 @@ struct Harness::Sampled {
 
   bool dump_fire = false;
   cg::DumpRecord dump;
+
+  bool tlp_fire = false;
+  cg::TlpResult tlp;
+  cg::LoopInfo info;
+
+  bool update_fire = false;
+  cg::UpdateRecord update;
 };
 
 Harness::Harness(const Options &options)
@@ -96,6 +104,7 @@ Harness::Harness(const Options &options)
       context_(std::make_unique<VerilatedContext>()),
       synth_(options.seed * 7919 + 17),
       rng_(options.seed) {
+
   // Start from random flop values and keep going past assertion failures
   context_->randReset(options.rand_reset);
   context_->randSeed(static_cast<int>(options.seed % 1000003) + 1);
@@ -150,6 +159,11 @@ Harness::Harness(const Options &options)
     eval();
   }
   context_->assertOn(options.assertions);
+
+  // Close the loops in the model when the build carries the loop chain, or
+  // answer the loop blocks as reserved
+  loops_.set_enabled(options.closed_loops && top_->loop_chain);
+  model_.attach_loops(&loops_);
 
   start_time_ = now_seconds();
   next_progress_ = kProgressCycles;
@@ -263,6 +277,7 @@ void Harness::step() {
       on_memory(sampled);
       on_strobe(sampled);
       on_dump(sampled);
+      on_loop_streams(sampled);
       check_gap();
       drive_axi();
       drive_memory();
@@ -435,6 +450,57 @@ void Harness::sample_outputs(Sampled &s) const {
     s.strobe_q = static_cast<int8_t>(sign_extend(t.strobe_q, 4));
   }
 
+  s.tlp_fire = t.tlp_valid && t.tlp_ready;
+  if (s.tlp_fire) {
+    cg::TlpResult &r = s.tlp;
+    r.channel = t.tlp_channel;
+    r.sample = t.tlp_sample;
+    r.cmd_seq = t.tlp_cmd_seq;
+    r.restart = t.tlp_restart;
+    r.closed_loop = t.tlp_closed_loop;
+    r.exponent = t.tlp_exponent;
+    r.prompt_i = static_cast<int16_t>(t.tlp_prompt_i);
+    r.prompt_q = static_cast<int16_t>(t.tlp_prompt_q);
+    r.phase_error = static_cast<int32_t>(t.tlp_phase_error);
+    r.freq_error = static_cast<int32_t>(t.tlp_freq_error);
+    r.code_error = sign_extend(t.tlp_code_error, 18);
+    r.carr_freq = static_cast<int32_t>(t.tlp_carr_freq);
+    r.code_freq = t.tlp_code_freq;
+    r.carr_step = static_cast<int32_t>(t.tlp_carr_step);
+    r.dump_ms = t.tlp_dump_ms;
+    r.overlay_wipe = t.tlp_overlay_wipe;
+    cg::LoopInfo &info = s.info;
+    info.state = t.tlp_info_state;
+    info.ms_in_code = t.tlp_info_ms_in_code;
+    info.overlay_index = t.tlp_info_overlay_index;
+    info.overlay_bit = t.tlp_info_overlay_bit;
+    info.code_ms = t.tlp_info_code_ms;
+    info.overlay_len = t.tlp_info_overlay_len;
+    info.off_ve = static_cast<int8_t>(t.tlp_info_off_ve);
+    info.off_vl = static_cast<int8_t>(t.tlp_info_off_vl);
+    info.saturated = t.tlp_info_saturated;
+    int16_t *rails[6] = {&info.ve_i, &info.ve_q, &info.p_i, &info.p_q, &info.vl_i, &info.vl_q};
+    for (int n = 0; n < 6; ++n) *rails[n] = static_cast<int16_t>(wide_field(t.tlp_info_rails.data(), 16 * n, 16));
+  }
+
+  s.update_fire = t.update_valid && t.update_ready;
+  if (s.update_fire) {
+    cg::UpdateRecord &u = s.update;
+    u.channel = t.update_channel;
+    u.apply = t.update_apply;
+    u.cmd_seq = t.update_cmd_seq;
+    u.carr_freq = static_cast<int32_t>(t.update_carr_freq);
+    u.code_freq = t.update_code_freq;
+    u.code_step = static_cast<int8_t>(t.update_code_step);
+    u.carr_step = static_cast<int32_t>(t.update_carr_step);
+    u.overlay_step = t.update_overlay_step;
+    u.dump_ms = t.update_dump_ms;
+    u.overlay_wipe = t.update_overlay_wipe;
+    u.state = t.update_state;
+    u.lock = t.update_lock;
+    u.cn0 = t.update_cn0;
+  }
+
   s.dump_fire = t.dump_valid && t.dump_ready;
   if (!s.dump_fire) return;
   cg::DumpRecord &d = s.dump;
@@ -467,6 +533,8 @@ void Harness::sample_outputs(Sampled &s) const {
   d.saturated = t.dump_saturated;
   d.restart = t.dump_restart;
   d.cmd_seq = t.dump_cmd_seq;
+  d.state = t.dump_state;
+  d.overlay_bit = t.dump_overlay_bit;
   for (int tap = 0; tap < cg::kNumTaps; ++tap) {
     d.acc[tap].i = sign_extend(wide_field(t.dump_acc_i.data(), tap * cg::kAccWidth, cg::kAccWidth),
                                cg::kAccWidth);
@@ -684,6 +752,7 @@ void Harness::on_strobe(const Sampled &s) {
   }
   last_index_ = s.strobe_index;
   last_strobe_cycle_ = cycle_;
+  strobe_cycles_[s.strobe_index % strobe_cycles_.size()] = cycle_;
   ++strobes_since_reset_;
   gap_raised_ = false;
 
@@ -821,6 +890,169 @@ void Harness::on_dump(const Sampled &s) {
   match_dumps(channel);
 }
 
+// Loop streams
+
+void Harness::on_loop_streams(const Sampled &s) {
+  if (!s.tlp_fire && !s.update_fire) return;
+  if (core_reset_) {
+    error("loop stream transfer during core reset");
+    return;
+  }
+  if (s.tlp_fire) {
+    const int channel = s.tlp.channel;
+    if (channel >= cg::kNumChannels) {
+      error("TLP result for channel %d", channel);
+    } else {
+      dut_results_[channel].push_back({s.tlp, s.info});
+    }
+  }
+  if (s.update_fire) {
+    const int channel = s.update.channel;
+    if (channel >= cg::kNumChannels) {
+      error("update for channel %d", channel);
+      return;
+    }
+
+    // Time from the dump sample's strobe to the update leaving the controller
+    const uint64_t dump_sample = static_cast<uint32_t>(s.update.apply - cg::kUpdateDelay);
+    const uint64_t full = (last_index_ & ~0xFFFFFFFFull) | dump_sample;
+    const uint64_t sample = full > last_index_ ? full - (1ull << 32) : full;
+    if (last_index_ - sample < strobe_cycles_.size()) {
+      const uint64_t latency = cycle_ - strobe_cycles_[sample % strobe_cycles_.size()];
+      worst_update_cycles_ = std::max(worst_update_cycles_, latency);
+    }
+    dut_updates_[channel].push_back({s.update, cycle_});
+  }
+}
+
+void Harness::match_loops(int channel) {
+  auto &ref = model_results_[channel];
+  auto &dut = dut_results_[channel];
+  while (!ref.empty() && !dut.empty()) {
+    compare_result(dut.front().result, dut.front().info, ref.front());
+    loop_log_[channel].push_back(ref.front());
+    ++results_matched_[channel];
+    ref.pop_front();
+    dut.pop_front();
+  }
+  auto &ref_updates = model_updates_[channel];
+  auto &dut_updates = dut_updates_[channel];
+  while (!ref_updates.empty() && !dut_updates.empty()) {
+    compare_update(dut_updates.front().update, ref_updates.front());
+    ++updates_matched_[channel];
+    ref_updates.pop_front();
+    dut_updates.pop_front();
+  }
+
+  // Anything the model made that the design has not given in time
+  const uint64_t now = model_.next_sample();
+  while (!ref.empty() && ref.front().dump.sample + kDumpLag < now) {
+    error("channel %d: no TLP result for the dump of sample %llu", channel,
+          static_cast<unsigned long long>(ref.front().dump.sample));
+    loop_log_[channel].push_back(ref.front());
+    ref.pop_front();
+  }
+  while (!ref_updates.empty() &&
+         static_cast<int32_t>(static_cast<uint32_t>(now) - ref_updates.front().apply) > static_cast<int32_t>(kDumpLag)) {
+    error("channel %d: no update for apply sample %u", channel, ref_updates.front().apply);
+    ref_updates.pop_front();
+  }
+  while (!dut.empty() && ref.empty() && dut.front().result.sample < now) {
+    error("channel %d: the design gave a TLP result for sample %llu, the model did not", channel,
+          static_cast<unsigned long long>(dut.front().result.sample));
+    dut.pop_front();
+  }
+  while (!dut_updates.empty() && ref_updates.empty() &&
+         static_cast<int32_t>(dut_updates.front().update.apply - cg::kUpdateDelay - static_cast<uint32_t>(now)) < 0) {
+    error("channel %d: the design gave an update for apply sample %u, the model did not", channel,
+          dut_updates.front().update.apply);
+    dut_updates.pop_front();
+  }
+}
+
+void Harness::compare_result(const cg::TlpResult &dut, const cg::LoopInfo &info, const cg::LoopTrace &ref) {
+  const cg::TlpResult &r = ref.tlp;
+  const cg::LoopInfo &ri = ref.lock.info;
+  if (dut == r && info == ri) return;
+  std::string diff;
+  auto field = [&](const char *name, long long x, long long y) {
+    if (x == y) return;
+    char text[96];
+    std::snprintf(text, sizeof text, " %s %lld/%lld", name, x, y);
+    diff += text;
+  };
+  field("channel", dut.channel, r.channel);
+  field("sample", static_cast<long long>(dut.sample), static_cast<long long>(r.sample));
+  field("cmd_seq", dut.cmd_seq, r.cmd_seq);
+  field("restart", dut.restart, r.restart);
+  field("closed_loop", dut.closed_loop, r.closed_loop);
+  field("exponent", dut.exponent, r.exponent);
+  field("prompt_i", dut.prompt_i, r.prompt_i);
+  field("prompt_q", dut.prompt_q, r.prompt_q);
+  field("phase_error", dut.phase_error, r.phase_error);
+  field("freq_error", dut.freq_error, r.freq_error);
+  field("code_error", dut.code_error, r.code_error);
+  field("carr_freq", dut.carr_freq, r.carr_freq);
+  field("code_freq", dut.code_freq, r.code_freq);
+  field("carr_step", dut.carr_step, r.carr_step);
+  field("dump_ms", dut.dump_ms, r.dump_ms);
+  field("overlay_wipe", dut.overlay_wipe, r.overlay_wipe);
+  field("info.state", info.state, ri.state);
+  field("info.ms_in_code", info.ms_in_code, ri.ms_in_code);
+  field("info.overlay_index", info.overlay_index, ri.overlay_index);
+  field("info.overlay_bit", info.overlay_bit, ri.overlay_bit);
+  field("info.code_ms", info.code_ms, ri.code_ms);
+  field("info.overlay_len", info.overlay_len, ri.overlay_len);
+  field("info.off_ve", info.off_ve, ri.off_ve);
+  field("info.off_vl", info.off_vl, ri.off_vl);
+  field("info.saturated", info.saturated, ri.saturated);
+  field("info.ve_i", info.ve_i, ri.ve_i);
+  field("info.ve_q", info.ve_q, ri.ve_q);
+  field("info.p_i", info.p_i, ri.p_i);
+  field("info.p_q", info.p_q, ri.p_q);
+  field("info.vl_i", info.vl_i, ri.vl_i);
+  field("info.vl_q", info.vl_q, ri.vl_q);
+  error("channel %d TLP result of sample %llu differs (design/model):%s", ref.dump.channel,
+        static_cast<unsigned long long>(ref.dump.sample), diff.c_str());
+}
+
+void Harness::compare_update(const cg::UpdateRecord &dut, const cg::UpdateRecord &ref) {
+  if (dut == ref) return;
+  std::string diff;
+  auto field = [&](const char *name, long long x, long long y) {
+    if (x == y) return;
+    char text[96];
+    std::snprintf(text, sizeof text, " %s %lld/%lld", name, x, y);
+    diff += text;
+  };
+  field("channel", dut.channel, ref.channel);
+  field("apply", dut.apply, ref.apply);
+  field("cmd_seq", dut.cmd_seq, ref.cmd_seq);
+  field("carr_freq", dut.carr_freq, ref.carr_freq);
+  field("code_freq", dut.code_freq, ref.code_freq);
+  field("code_step", dut.code_step, ref.code_step);
+  field("carr_step", dut.carr_step, ref.carr_step);
+  field("overlay_step", dut.overlay_step, ref.overlay_step);
+  field("dump_ms", dut.dump_ms, ref.dump_ms);
+  field("overlay_wipe", dut.overlay_wipe, ref.overlay_wipe);
+  field("state", dut.state, ref.state);
+  field("lock", dut.lock, ref.lock);
+  field("cn0", dut.cn0, ref.cn0);
+  error("channel %d update for apply sample %u differs (design/model):%s", ref.channel, ref.apply, diff.c_str());
+}
+
+uint64_t Harness::updates_matched_total() const {
+  uint64_t total = 0;
+  for (uint64_t count : updates_matched_) total += count;
+  return total;
+}
+
+uint64_t Harness::results_matched_total() const {
+  uint64_t total = 0;
+  for (uint64_t count : results_matched_) total += count;
+  return total;
+}
+
 void Harness::match_dumps(int channel) {
   auto &ref = model_dumps_[channel];
   auto &dut = dut_dumps_[channel];
@@ -845,7 +1077,14 @@ void Harness::match_dumps(int channel) {
   }
 }
 
-void Harness::compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref) {
+void Harness::compare_dump(const cg::DumpRecord &dut_record, const cg::DumpRecord &ref) {
+  // Without the loop chain the engine of this build leaves state and
+  // overlay_bit at 0, so only a build with the chain compares them
+  cg::DumpRecord dut = dut_record;
+  if (!loops_.enabled()) {
+    dut.state = ref.state;
+    dut.overlay_bit = ref.overlay_bit;
+  }
   if (dut == ref) return;
   std::string diff;
   auto field = [&](const char *name, long long x, long long y) {
@@ -867,6 +1106,8 @@ void Harness::compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref)
   field("saturated", dut.saturated, ref.saturated);
   field("restart", dut.restart, ref.restart);
   field("cmd_seq", dut.cmd_seq, ref.cmd_seq);
+  field("state", dut.state, ref.state);
+  field("overlay_bit", dut.overlay_bit, ref.overlay_bit);
   static const char *const kTaps[cg::kNumTaps] = {"VE", "E", "P", "L", "VL", "E6", "P6", "L6", "DP"};
   for (int tap = 0; tap < cg::kNumTaps; ++tap) {
     char name[16];
@@ -914,6 +1155,15 @@ void Harness::process_events(bool force) {
       case EventKind::kCoreReset:
         model_.reset_core();
         for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+          model_results_[channel].clear();
+          model_updates_[channel].clear();
+          if (!dut_results_[channel].empty() || !dut_updates_[channel].empty()) {
+            error("channel %d: the design gave a TLP result or update the model did not", channel);
+          }
+          dut_results_[channel].clear();
+          dut_updates_[channel].clear();
+        }
+        for (int channel = 0; channel < cg::kNumChannels; ++channel) {
           model_dumps_[channel].clear();
           for (const cg::DumpRecord &dump : dut_dumps_[channel]) {
             error("channel %d: the design dumped on sample %llu, the model did not", channel,
@@ -937,6 +1187,7 @@ void Harness::apply_strobe(Event &event) {
           static_cast<unsigned long long>(model_.next_sample()), static_cast<unsigned long long>(seen.index));
   }
   model_.strobe(event.adc.i, event.adc.q);
+  if (model_strobe_tap_) model_strobe_tap_(seen.index, model_.last_i(), model_.last_q());
 
   // The strobe carries the requantized ADC sample it came from
   if (model_.last_i() != seen.i || model_.last_q() != seen.q) {
@@ -961,6 +1212,19 @@ void Harness::apply_strobe(Event &event) {
   }
   for (int channel = 0; channel < cg::kNumChannels; ++channel) {
     if ((touched >> channel) & 1 || seen.index % 64 == 0) match_dumps(channel);
+  }
+
+  // Collect what the model's loop units made of them
+  auto &trace = loops_.trace();
+  while (!trace.empty()) {
+    cg::LoopTrace &t = trace.front();
+    const int channel = t.dump.channel;
+    if (t.decision.update) model_updates_[channel].push_back(t.update);
+    model_results_[channel].push_back(t);
+    trace.pop_front();
+  }
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    if ((touched >> channel) & 1 || seen.index % 64 == 0) match_loops(channel);
   }
 }
 
@@ -990,7 +1254,10 @@ void Harness::apply_access(Event &event) {
 
 void Harness::sync_model() {
   process_events(true);
-  for (int channel = 0; channel < cg::kNumChannels; ++channel) match_dumps(channel);
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    match_dumps(channel);
+    match_loops(channel);
+  }
 }
 
 void Harness::finish() {
@@ -1003,6 +1270,16 @@ void Harness::finish() {
             static_cast<unsigned long long>(dump.sample));
     }
     dut_dumps_[channel].clear();
+    for (const SeenResult &seen : dut_results_[channel]) {
+      error("channel %d: the design gave a TLP result for sample %llu, the model did not", channel,
+            static_cast<unsigned long long>(seen.result.sample));
+    }
+    for (const SeenUpdate &seen : dut_updates_[channel]) {
+      error("channel %d: the design gave an update for apply sample %u, the model did not", channel,
+            seen.update.apply);
+    }
+    dut_results_[channel].clear();
+    dut_updates_[channel].clear();
   }
   if (context_->errorCount() > 0) {
     info("%d assertion failures in the design or wrapper", static_cast<int>(context_->errorCount()));

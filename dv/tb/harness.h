@@ -13,6 +13,7 @@
 #include <utility>
 #include <vector>
 
+#include "cg_loop_model.h"
 #include "cg_model.h"
 #include "synth.h"
 
@@ -29,6 +30,7 @@ struct Options {
   bool verbose = false;
   int rand_reset = 2;  // Verilator initial values: 0 zeros, 2 random
   bool assertions = true;
+  bool closed_loops = true;  // model the TLP, lock estimators and controller
 };
 
 // Raised when a test runs out of time or cannot go on
@@ -102,6 +104,23 @@ class Harness {
   // Reference model, a few cycles behind the design
   cg::Model &model() { return model_; }
   void sync_model();  // apply every event seen so far
+
+  // Loop units of the model, and every dump through them per channel
+  cg::LoopModel &loops() { return loops_; }
+  const std::vector<cg::LoopTrace> &loop_log(int channel) const { return loop_log_[channel]; }
+  uint64_t updates_matched(int channel) const { return updates_matched_[channel]; }
+  uint64_t updates_matched_total() const;
+  uint64_t results_matched_total() const;
+
+  // Core cycles from a dump leaving the arbiter to its update leaving the
+  // controller, worst case since the last clear
+  uint64_t worst_update_cycles() const { return worst_update_cycles_; }
+  void clear_update_timing() { worst_update_cycles_ = 0; }
+
+  // Called after the model has processed each strobe
+  void set_model_strobe_tap(std::function<void(uint64_t, int8_t, int8_t)> tap) {
+    model_strobe_tap_ = std::move(tap);
+  }
 
   // Dumps compared with the model, per channel
   const std::vector<cg::DumpRecord> &dump_log(int channel) const { return dump_log_[channel]; }
@@ -183,6 +202,10 @@ class Harness {
   void on_memory(const Sampled &s);
   void on_strobe(const Sampled &s);
   void on_dump(const Sampled &s);
+  void on_loop_streams(const Sampled &s);
+  void match_loops(int channel);
+  void compare_result(const cg::TlpResult &dut, const cg::LoopInfo &dut_info, const cg::LoopTrace &ref);
+  void compare_update(const cg::UpdateRecord &dut, const cg::UpdateRecord &ref);
   void check_gap();
   void trim_adc_queue();
   void settle_lossy();
@@ -202,6 +225,7 @@ class Harness {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   cg::Model model_;
+  cg::LoopModel loops_;
   Synth synth_;
   std::mt19937_64 rng_;
 
@@ -261,6 +285,26 @@ class Harness {
   std::array<std::vector<cg::DumpRecord>, cg::kNumChannels> dump_log_;
   std::array<uint64_t, cg::kNumChannels> matched_{};
   int dump_diffs_reported_ = 0;
+
+  // Loop streams
+  struct SeenResult {
+    cg::TlpResult result;
+    cg::LoopInfo info;
+  };
+  struct SeenUpdate {
+    cg::UpdateRecord update;
+    uint64_t cycle = 0;
+  };
+  std::array<std::deque<cg::LoopTrace>, cg::kNumChannels> model_results_;
+  std::array<std::deque<cg::UpdateRecord>, cg::kNumChannels> model_updates_;
+  std::array<std::deque<SeenResult>, cg::kNumChannels> dut_results_;
+  std::array<std::deque<SeenUpdate>, cg::kNumChannels> dut_updates_;
+  std::array<std::vector<cg::LoopTrace>, cg::kNumChannels> loop_log_;
+  std::array<uint64_t, cg::kNumChannels> results_matched_{};
+  std::array<uint64_t, cg::kNumChannels> updates_matched_{};
+  uint64_t worst_update_cycles_ = 0;
+  std::array<uint64_t, 1024> strobe_cycles_{};
+  std::function<void(uint64_t, int8_t, int8_t)> model_strobe_tap_;
 
   // Result
   int errors_ = 0;

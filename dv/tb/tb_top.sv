@@ -86,8 +86,58 @@ module tb_top
     output logic                         dump_saturated,
     output logic                         dump_restart,
     output logic [      CmdSeqWidth-1:0] dump_cmd_seq,
+    output logic [       StateWidth-1:0] dump_state,
+    output logic                         dump_overlay_bit,
     output logic [ NumTaps*AccWidth-1:0] dump_acc_i,
-    output logic [ NumTaps*AccWidth-1:0] dump_acc_q
+    output logic [ NumTaps*AccWidth-1:0] dump_acc_q,
+
+    // TLP result stream probe; loop_chain is high when the chain is probed
+    output logic                         loop_chain,
+    output logic                         tlp_valid,
+    output logic                         tlp_ready,
+    output logic [     ChannelWidth-1:0] tlp_channel,
+    output logic [      SampleWidth-1:0] tlp_sample,
+    output logic [      CmdSeqWidth-1:0] tlp_cmd_seq,
+    output logic                         tlp_restart,
+    output logic                         tlp_closed_loop,
+    output logic [                  3:0] tlp_exponent,
+    output logic [                 15:0] tlp_prompt_i,
+    output logic [                 15:0] tlp_prompt_q,
+    output logic [                 31:0] tlp_phase_error,
+    output logic [                 31:0] tlp_freq_error,
+    output logic [                 17:0] tlp_code_error,
+    output logic [                 31:0] tlp_carr_freq,
+    output logic [                 31:0] tlp_code_freq,
+    output logic [                 31:0] tlp_carr_step,
+    output logic [      DumpMsWidth-1:0] tlp_dump_ms,
+    output logic                         tlp_overlay_wipe,
+    output logic [       StateWidth-1:0] tlp_info_state,
+    output logic [    MsInCodeWidth-1:0] tlp_info_ms_in_code,
+    output logic [OverlayIndexWidth-1:0] tlp_info_overlay_index,
+    output logic                         tlp_info_overlay_bit,
+    output logic [    MsInCodeWidth-1:0] tlp_info_code_ms,
+    output logic [  OverlayLenWidth-1:0] tlp_info_overlay_len,
+    output logic [   TapOffsetWidth-1:0] tlp_info_off_ve,
+    output logic [   TapOffsetWidth-1:0] tlp_info_off_vl,
+    output logic                         tlp_info_saturated,
+    output logic [                 95:0] tlp_info_rails,
+
+    // Update stream probe
+    output logic                         update_valid,
+    output logic                         update_ready,
+    output logic [     ChannelWidth-1:0] update_channel,
+    output logic [       ApplyWidth-1:0] update_apply,
+    output logic [      CmdSeqWidth-1:0] update_cmd_seq,
+    output logic [                 31:0] update_carr_freq,
+    output logic [                 31:0] update_code_freq,
+    output logic [   TapOffsetWidth-1:0] update_code_step,
+    output logic [                 31:0] update_carr_step,
+    output logic [OverlayIndexWidth-1:0] update_overlay_step,
+    output logic [      DumpMsWidth-1:0] update_dump_ms,
+    output logic                         update_overlay_wipe,
+    output logic [       StateWidth-1:0] update_state,
+    output logic [        LockWidth-1:0] update_lock,
+    output logic [         Cn0Width-1:0] update_cn0
 );
 
   cg_axil_req_t   s_axil_req;
@@ -205,6 +255,63 @@ module tb_top
   assign dump_saturated = dump.saturated;
   assign dump_restart = dump.restart;
   assign dump_cmd_seq = dump.cmd_seq;
+  assign dump_state = dump.state;
+  assign dump_overlay_bit = dump.overlay_bit;
+
+  // Loop chain streams
+  cg_tlp_result_t tlp;
+  cg_update_t     update;
+
+  assign loop_chain = 1'b0;
+  assign tlp = '0;
+  assign tlp_valid = 1'b0;
+  assign tlp_ready = 1'b0;
+  assign update = '0;
+  assign update_valid = 1'b0;
+  assign update_ready = 1'b0;
+
+  assign tlp_channel = tlp.channel;
+  assign tlp_sample = tlp.sample;
+  assign tlp_cmd_seq = tlp.cmd_seq;
+  assign tlp_restart = tlp.restart;
+  assign tlp_closed_loop = tlp.closed_loop;
+  assign tlp_exponent = tlp.exponent;
+  assign tlp_prompt_i = tlp.prompt_i;
+  assign tlp_prompt_q = tlp.prompt_q;
+  assign tlp_phase_error = tlp.phase_error;
+  assign tlp_freq_error = tlp.freq_error;
+  assign tlp_code_error = tlp.code_error;
+  assign tlp_carr_freq = tlp.carr_freq;
+  assign tlp_code_freq = tlp.code_freq;
+  assign tlp_carr_step = tlp.carr_step;
+  assign tlp_dump_ms = tlp.dump_ms;
+  assign tlp_overlay_wipe = tlp.overlay_wipe;
+  assign tlp_info_state = tlp.info.state;
+  assign tlp_info_ms_in_code = tlp.info.ms_in_code;
+  assign tlp_info_overlay_index = tlp.info.overlay_index;
+  assign tlp_info_overlay_bit = tlp.info.overlay_bit;
+  assign tlp_info_code_ms = tlp.info.code_ms;
+  assign tlp_info_overlay_len = tlp.info.overlay_len;
+  assign tlp_info_off_ve = tlp.info.off_ve;
+  assign tlp_info_off_vl = tlp.info.off_vl;
+  assign tlp_info_saturated = tlp.info.saturated;
+  assign tlp_info_rails = {
+    tlp.info.vl_q, tlp.info.vl_i, tlp.info.p_q, tlp.info.p_i, tlp.info.ve_q, tlp.info.ve_i
+  };
+
+  assign update_channel = update.channel;
+  assign update_apply = update.apply;
+  assign update_cmd_seq = update.cmd_seq;
+  assign update_carr_freq = update.carr_freq;
+  assign update_code_freq = update.code_freq;
+  assign update_code_step = update.code_step;
+  assign update_carr_step = update.carr_step;
+  assign update_overlay_step = update.overlay_step;
+  assign update_dump_ms = update.dump_ms;
+  assign update_overlay_wipe = update.overlay_wipe;
+  assign update_state = update.state;
+  assign update_lock = update.lock;
+  assign update_cn0 = update.cn0;
 
   for (genvar tap = 0; tap < NumTaps; tap++) begin : g_tap
     assign dump_acc_i[tap*AccWidth+:AccWidth] = dump.acc[tap].i;
