@@ -102,7 +102,7 @@ Top-level ports
      - out
      - 1
      - core
-     - pulse per second (low until the timebase drives it)
+     - pulse per second, see `PPS output`_
    * - ``event_in``
      - in
      - 2
@@ -138,8 +138,9 @@ Top-level ports
 
 The bus structs and every record below are defined in the package
 ``cg_pkg``. The memory master issues no reads and has no AR or R channel.
-Until the record writer is built the master keeps ``awvalid`` and
-``wvalid`` low, and ``bready`` is high once the core has left reset.
+The master writes the record rings described in `Record rings`_, with the
+bursts given in `Bursts`_. It keeps ``bready`` high from one cycle after the
+core leaves reset.
 
 Sample path
 -----------
@@ -251,6 +252,10 @@ every strobe, in slot order, and the result equals the algorithm in
    * - ``state``, ``lock``, ``cn0``
      - 4, 2, 8
      - channel state, lock flags and C/N0 as last delivered
+   * - ``prompt_overlay``
+     - 1
+     - overlay bit ``overlay_index`` of the prompt on the last correlated
+       sample, whatever ``overlay_wipe`` is
    * - ``active_set``, ``shadow_set``, ``committed``
      - see `Channel settings`_
      - settings in use, settings written by the host, commit flag
@@ -415,7 +420,8 @@ results of the steps before it.
    ``overlay_wipe`` take ``next_dump_ms`` and ``next_wipe`` and
    ``next_valid`` is cleared. ``dump_due`` is cleared.
 2. Loop update. A pending loop update whose apply sample is ``n`` is taken
-   from the pending register (see `Loop updates`_).
+   from the pending register and applied, its phase steps and overlay step
+   included (see `Loop updates`_).
 3. Host command. A pending host command whose apply sample is ``n`` is
    executed and leaves the pending register. A pending handoff whose apply
    sample is ``n + 32`` starts arming instead and stays pending.
@@ -423,7 +429,8 @@ results of the steps before it.
    measurement latch (see `Measurements`_).
 5. Correlation. If ``active`` is set and ``arming`` is clear, the nine
    replica values are formed from the current position and each
-   accumulator adds its product with the wiped-off sample.
+   accumulator adds its product with the wiped-off sample. The overlay bit
+   ``overlay_index`` is copied into ``prompt_overlay``.
 6. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
 
    .. code-block:: text
@@ -462,6 +469,21 @@ chip: ``code_frac[31:26]`` takes the low six bits of
 ``period_count`` and ``overlay_index`` all wrap in both directions as they
 do when the NCO advances. A step is not a millisecond boundary: it never
 changes ``ms_count`` or ``dump_due``.
+
+An overlay step ``v`` (11 bits, unsigned, below ``overlay_len``) sets
+``overlay_index = (overlay_index + v) mod overlay_len``. It is applied
+before the code phase step of the same sample, and because both are
+additions modulo ``overlay_len`` the order does not change the result. A
+step of ``overlay_len`` or more gives an undefined overlay index.
+
+After a non-zero overlay step the slot refetches its overlay bits from the
+code memory. For 32 samples after the step, a correlation with
+``overlay_wipe`` set and the ``prompt_overlay`` bit are undefined for that
+channel. The code bits are not refetched, so the correlations stay exact
+while ``overlay_wipe`` is clear. The channel controller issues a non-zero
+step only while ``overlay_wipe`` is clear, together with a staged
+``next_wipe`` of 1, so the wipe starts at the next dump, at least 1 ms
+later.
 
 Channel settings
 ----------------
@@ -606,7 +628,8 @@ applies it as follows:
   have seen no dump of the new setting yet, so their frequencies and steps
   belong to the old one.
 * Otherwise ``carr_freq`` and ``code_freq`` take the update's words, the
-  carrier and code steps are added, ``next_dump_ms`` and ``next_wipe`` take
+  carrier, code and overlay steps are added (see `Phase steps`_),
+  ``next_dump_ms`` and ``next_wipe`` take
   the update's fields and ``next_valid`` is set, and ``state``, ``lock`` and
   ``cn0`` take the update's fields.
 
@@ -662,6 +685,15 @@ engine emitted them.
    * - ``cmd_seq``
      - 4
      - the slot's ``cmd_seq`` at the start of sample ``n``
+   * - ``state``
+     - 4
+     - the slot's ``state`` at the start of sample ``n``, before the loop
+       update of step 2; the first dump after a handoff carries 2
+   * - ``overlay_bit``
+     - 1
+     - ``prompt_overlay`` at the start of sample ``n``, which is the raw
+       overlay bit of the prompt's code period on sample ``n - 1``, the
+       last sample of the finished integration
    * - ``acc[0..8]``
      - 2 x 26 each
      - VE, E, P, L, VL, E6, P6, L6 and data prompt, ``i`` then ``q``
@@ -699,6 +731,9 @@ Update record
    * - ``carr_step``
      - 32
      - carrier phase step in 2^-32 cycle
+   * - ``overlay_step``
+     - 11
+     - overlay step, unsigned, below ``overlay_len``
    * - ``dump_ms``, ``overlay_wipe``
      - 5, 1
      - for the next integration
@@ -718,7 +753,8 @@ latches have two banks. An epoch fills a free bank for all 40 channels at
 once and marks it full. An epoch that finds both banks full is dropped
 whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
 the oldest full bank through the ``MEAS_*`` registers and frees it with
-``MEAS_RELEASE``.
+``MEAS_RELEASE``. With measurement records enabled the record writer reads
+and frees the banks instead, as `Measurement records`_ describes.
 
 Tracking-loop processor
 -----------------------
@@ -727,8 +763,12 @@ The tracking-loop processor (TLP) turns each dump into the frequency words and
 phase steps of a loop update. It is one time-shared datapath for all 40
 channels, and every dump takes the same steps, so the results below are
 exact and depend only on the dump record, the channel's coefficients and the
-channel's loop state. Note that the TLP is not connected in this build: the
-dump stream ends at the arbiter and no loop update reaches a slot.
+channel's loop state. The TLP takes the dumps from the dump arbiter, and
+its results pass through the lock estimators (see `Lock estimators`_) and
+the channel controller, which sends the loop update of each dump to the
+engine of its channel. Every link of this chain is a valid and ready stream
+that drops nothing, and every unit passes its results on in the order of
+the dumps.
 
 The TLP reads the mode from ``tlp_mode`` of the dump's settings:
 
@@ -757,6 +797,13 @@ The TLP reads the mode from ``tlp_mode`` of the dump's settings:
      - closed loop
      - 1 produces an update for the dump, 0 drops the dump after the loop
        state is written
+
+The channel state carried by the dump (``state``) overrides part of the
+mode. When it is pull-in (2), overlay sync (3) or reacquisition (5), the
+TLP uses the Costas discriminator, FLL assist on and coefficient set 0,
+which is ``tlp_mode[6:3] = 4'b0100``, whatever those bits hold. The code
+discriminator, combine and closed loop bits are always taken from
+``tlp_mode``. In every other state ``tlp_mode`` is used as written.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -883,6 +930,501 @@ The update for the dump carries ``carr_freq = F'``, ``code_freq = code``,
 numbers with no shift, rounding or clamping, an exact arctangent and an
 exact quotient.
 
+Loop information
+~~~~~~~~~~~~~~~~
+
+Every TLP result carries ``info`` (``cg_loop_info_t``) for the lock
+estimators and the channel controller. The TLP copies it from the dump
+unchanged, except for the rails, which are the normalized taps before any
+combination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Source
+   * - ``state``
+     - 4
+     - ``state`` of the dump, as received (before the mode override)
+   * - ``ms_in_code``, ``overlay_index``, ``overlay_bit``
+     - 4, 11, 1
+     - the dump fields of the same names
+   * - ``code_ms``, ``overlay_len``, ``off_ve``, ``off_vl``
+     - 4, 12, 8, 8
+     - the dump's settings
+   * - ``saturated``
+     - 1
+     - ``saturated`` of the dump
+   * - ``ve_i``, ``ve_q``, ``p_i``, ``p_q``, ``vl_i``, ``vl_q``
+     - 16 each
+     - ``x_VE``, ``x_P`` and ``x_VL`` of `Normalization`_, never combined
+
+Channel controller
+------------------
+
+The channel controller takes every lock estimator result, which is the TLP
+result of one dump together with its lock flags, C/N0 and PLI, in dump
+order. It runs the channel's state rules on it and issues at most one loop
+update per dump. The controller does not store the channel state. It uses
+the ``state`` field of the dump, which the slot took from the last applied
+update or from a handoff, and it keeps only its own counters per channel.
+Below, ``r`` is the TLP result, ``i = r.info``, ``lock``, ``cn0_valid``,
+``cn0`` and ``pli`` are the lock estimator's fields, and names in capitals
+are the register fields of `Lock estimators and channel controller`_ and
+`Channel loop registers`_.
+
+.. list-table:: Channel states
+   :header-rows: 1
+
+   * - State
+     - Name
+     - Integration staged by the controller
+     - Updates
+   * - 0
+     - idle
+     - none
+     - none
+   * - 1
+     - waiting for the handoff start
+     - none
+     - none
+   * - 2
+     - pull-in
+     - 1 ms, overlay wipe off
+     - every processed dump
+   * - 3
+     - overlay sync
+     - ``i.code_ms``, overlay wipe off
+     - every processed dump
+   * - 4
+     - lock
+     - ``TRACK_MS``, overlay wipe on
+     - every processed dump
+   * - 5
+     - reacquisition
+     - 1 ms, overlay wipe off
+     - every processed dump
+   * - 6
+     - lost
+     - none
+     - none
+
+A handoff puts the channel in pull-in. You should issue it with a dump
+period of 1 ms and overlay wipe off in ``CMD_DUMP``, and with the overlay
+index in ``CMD_OVERLAY`` when you know it. States 7 to 15 behave as idle.
+
+Dumps that are processed
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every result, in any state, writes ``lock``, ``cn0`` and ``pli`` to the
+channel's ``LOCK_STATUS``. A result is processed only when ``i.state`` is 2
+to 5 and ``r.closed_loop`` is 1. A result that is not processed changes
+nothing else and gives no update, even when it is a restart. Channels in
+idle, waiting and lost therefore keep their counters and the words of the
+last update until the next handoff, and a closed-loop bit of 0 freezes the
+controller for that channel.
+
+The controller keeps the fields below for every channel. A core reset
+clears all of them, and so does a processed result with ``r.restart`` set,
+before anything else is done with it.
+
+.. list-table:: Controller state of one channel
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``pull_count``
+     - 16
+     - dumps in pull-in and overlay sync, saturating
+   * - ``qual``
+     - 8
+     - consecutive pull-in dumps with ``lock`` = 3, saturating
+   * - ``loss``
+     - 8
+     - consecutive lock dumps with ``lock`` not 3, saturating
+   * - ``early``, ``late``
+     - 8 each
+     - bump-jump counters, 0 to 255
+   * - ``ovl_count``, ``ovl_agree``
+     - 8 each
+     - overlay periods collected and, in confirmation, sign agreements
+   * - ``ovl_signs``, ``ovl_bits``
+     - 32 each
+     - collected prompt signs and overlay bits, bit ``k`` from period ``k``
+   * - ``next_entry``, ``dwell``
+     - 4, 8
+     - next reacquisition pattern entry and dumps spent on the current one
+   * - ``good_carr``, ``good_code``
+     - 32 each
+     - last good frequency words
+   * - ``last_state``
+     - 4
+     - state of the last update issued
+   * - statistics
+     - see `Channel loop registers`_
+     - ``STATE_ENTRIES``, jump counts and the last overlay decision
+
+A state change clears ``qual``, ``loss``, ``early``, ``late`` and the four
+overlay fields. It also clears ``pull_count``, except between pull-in and
+overlay sync, so the pull-in time limit covers failed overlay attempts.
+``next_entry`` is cleared on entry to lock.
+
+Every processed result is handled in this order:
+
+.. code-block:: text
+
+   if r.restart: clear the channel's controller state
+   if r.restart or (i.state in 2..4 and lock == 3):
+       good_carr = r.carr_freq, good_code = r.code_freq
+   u = base update
+   run the rules of state i.state, which set the new state and may change u
+   u.state = new state
+   u.dump_ms, u.overlay_wipe = the integration of the new state (table above)
+
+The base update is:
+
+.. code-block:: text
+
+   channel = r.channel            apply = r.sample[31:0] + 512 (modulo 2^32)
+   cmd_seq = r.cmd_seq            lock = lock, cn0 = cn0
+   carr_freq = r.carr_freq        code_freq = r.code_freq
+   carr_step = r.carr_step        code_step = 0, overlay_step = 0
+
+Sums and comparisons below are exact integers unless they are marked
+modulo 2^32. Counters named saturating stop at their largest value.
+
+Pull-in
+~~~~~~~
+
+Pull-in waits for both lock flags and then aligns the dumps to the code
+epoch before the dump period grows. This alignment is the bit sync, because
+E1 and L1C symbols start on the primary code epoch.
+
+.. code-block:: text
+
+   pull_count += 1 (saturating), qual = (lock == 3) ? qual + 1 (saturating) : 0
+   if qual >= PULL_QUAL and i.ms_in_code == i.code_ms - 1:
+       new state 3
+   else if pull_count >= PULL_TIMEOUT:
+       enter reacquisition
+   else:
+       stay in 2
+
+The condition on ``i.ms_in_code`` makes the next dump fall on a code epoch,
+which is where the staged period of one code period starts.
+
+Overlay sync
+~~~~~~~~~~~~
+
+The first overlay sync dump still holds a 1 ms integration. The controller
+uses only dumps of exactly one code period without overlay wipe, so a dump
+with ``r.dump_ms != i.code_ms`` or ``r.overlay_wipe = 1`` counts in
+``pull_count`` and otherwise only repeats the update of state 3. For a used
+dump, the sign ``s = (r.prompt_i < 0)`` of the prompt's in-phase rail is
+compared with ``b = i.overlay_bit``, the overlay bit the slot used for the
+period. An overlay bit of 1 is the chip value -1, so ``s == b`` is an
+agreement.
+
+.. code-block:: text
+
+   pull_count += 1 (saturating)
+   if r.dump_ms != i.code_ms or r.overlay_wipe: stay in 3
+   else if OVERLAY_SEARCH and i.overlay_len <= 32:        (search)
+       ovl_signs[ovl_count] = s, ovl_bits[ovl_count] = b, ovl_count += 1
+       if ovl_count >= i.overlay_len: decide over rotations 0 .. overlay_len - 1
+       else stay in 3
+   else:                                                   (confirmation)
+       ovl_count += 1, ovl_agree += (s == b)
+       if ovl_count >= OVL_CONFIRM: decide over rotation 0
+       else stay in 3
+
+A search collects ``n = overlay_len`` periods and a confirmation
+``n = ovl_count`` periods. A sign or bit at ``ovl_count`` 32 or above is
+not stored, which only happens when ``OVERLAY_SEARCH`` is changed during a
+collection. An overlay longer than 32 bits is always
+confirmed, whatever ``OVERLAY_SEARCH`` says. For rotation ``d`` the
+agreement count is
+
+.. code-block:: text
+
+   search:        a_d = #{ k < n : ovl_signs[k] == ovl_bits[(k + d) mod n] }
+   confirmation:  a_0 = ovl_agree
+
+Every rotation gives two candidates: in phase with ``n - a_d`` errors and
+inverted with ``a_d`` errors. The winner is the candidate with the fewest
+errors. On equal errors an in-phase candidate wins over an inverted one,
+and then the smaller rotation wins. The decision succeeds when the winner
+has at most ``OVL_ERRORS`` errors.
+
+On success the new state is 4, ``u.overlay_step = d`` of the winner (0 in
+confirmation) and, for an inverted winner, ``u.carr_step = r.carr_step +
+2^31`` modulo 2^32. The step moves the slot's overlay index to the incoming
+overlay, and the half-cycle step moves the carrier out of the Costas
+ambiguity before the four-quadrant PLL of the lock state starts. The slot
+applies both 512 samples after the dump, and the overlay wipe only starts
+at the next dump, one code period later. ``LOCK_ENTRIES`` is incremented.
+
+On failure the new state is 2 and ``OVL_FAILS`` is incremented. Both
+outcomes write the winner, its errors, ``n`` and the outcome to
+``OVERLAY_STATUS``.
+
+Lock
+~~~~
+
+.. code-block:: text
+
+   if lock != 3: loss += 1 (saturating) else: loss = 0
+   if lock != 3 and loss >= LOSS_COUNT:
+       enter reacquisition
+   else:
+       stay in 4, then run the bump-jump test
+
+The bump-jump test compares the powers of the normalized pilot taps
+``pE = i.ve_i^2 + i.ve_q^2``, ``pP = i.p_i^2 + i.p_q^2`` and
+``pL = i.vl_i^2 + i.vl_q^2`` (exact, unsigned):
+
+.. code-block:: text
+
+   if pE > pP and pE > pL:   early += 1 (saturating), late = max(late - 1, 0)
+   elif pL > pP and pL > pE: late += 1 (saturating), early = max(early - 1, 0)
+   else:                     early = max(early - 1, 0), late = max(late - 1, 0)
+   if BUMP_THRESH != 0 and early >= BUMP_THRESH:
+       u.code_step = i.off_ve, early = 0, late = 0, EARLY_JUMPS += 1
+   elif BUMP_THRESH != 0 and late >= BUMP_THRESH:
+       u.code_step = i.off_vl, early = 0, late = 0, LATE_JUMPS += 1
+
+The step moves the prompt onto the position of the winning tap, so a
+channel that locked on a side peak moves to the main peak. A
+``BUMP_THRESH`` of 0 turns the test off, and the counters then still count.
+
+Reacquisition
+~~~~~~~~~~~~~
+
+Reacquisition coasts on the last good words and tries the entries of the
+pattern ``REACQ_PAT`` in order, each for ``REACQ_DWELL`` dumps. Each entry
+has a code step, issued once when the entry starts, and a carrier offset
+added to ``good_carr`` for as long as the entry lasts. The controller
+enters reacquisition from pull-in or lock, and from a result in state 5
+whose ``next_entry`` is 0, by starting an entry:
+
+.. code-block:: text
+
+   start an entry:
+       if next_entry >= REACQ_LEN:
+           new state 6, CHANNEL_LOST
+           u.carr_freq = good_carr, u.code_freq = good_code, u.carr_step = 0
+       else:
+           new state 5, dwell = 0
+           u.code_step = step[next_entry]
+           u.carr_freq = good_carr + offset[next_entry] (modulo 2^32)
+           u.code_freq = good_code, u.carr_step = 0
+           next_entry += 1
+
+   enter reacquisition (from 2 or 4):
+       REACQ_ENTRIES += 1, start an entry
+
+   state 5:
+       if cn0_valid and lock[1]:
+           new state 2, RECOVERIES += 1                (the base update is kept)
+       else:
+           dwell += 1 (saturating)
+           if dwell >= REACQ_DWELL or next_entry == 0: start an entry
+           else:
+               stay in 5, u.code_step = 0
+               u.carr_freq = good_carr + offset[next_entry - 1] (modulo 2^32)
+               u.code_freq = good_code, u.carr_step = 0
+
+A C/N0 computed in reacquisition that reaches ``cn0_thresh`` ends it, and
+the channel pulls in again from the TLP's words. ``next_entry`` is kept
+through such a recovery, so a channel that fails pull-in again goes on with
+the next entry, and every path ends in lock or lost after at most
+``REACQ_LEN`` entries. Choose ``REACQ_DWELL`` at least ``cn0_dumps`` so that
+every entry gets a C/N0 of its own. The code steps are relative moves and
+add up, so an entry that searches both sides of the last position steps back
+past it. Note that the TLP keeps its own loop state through reacquisition.
+
+Lost and interrupts
+~~~~~~~~~~~~~~~~~~~
+
+A lost channel runs on at ``good_carr`` and ``good_code`` and gets no
+update until you hand it off again.
+
+Every update whose state differs from ``i.state`` sets the channel's bit in
+``STATE_CHANGE`` and raises ``IRQ_STATUS.STATE_CHANGE``. An update with
+state 6 also sets the channel's bit in ``CHANNEL_LOST`` and raises
+``IRQ_STATUS.CHANNEL_LOST``. Both are raised when the update is handed on,
+and both bits are set on the same handshake.
+
+Lock estimators
+---------------
+
+The lock estimators take every TLP result in the order of the dumps and add
+the channel's phase lock indicator (PLI), its C/N0 and its two lock flags
+before the result goes on to the channel controller. Every result is
+processed in the same way, whatever the channel's state and ``tlp_mode``
+are, and the arithmetic below is exact.
+
+The settings are common to every channel and are held in the common
+register block of the lock estimators and the channel controller.
+
+.. list-table:: Lock estimator settings (``cg_lock_cfg_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``cn0_dumps``
+     - 8, unsigned
+     - dumps per C/N0 value (``K``)
+   * - ``pli_shift``
+     - 4, unsigned
+     - shift of the PLI filter
+   * - ``pli_thresh``
+     - 16, Q15
+     - phase lock threshold
+   * - ``cn0_thresh``
+     - 8, unsigned
+     - code lock threshold in dB-Hz
+
+A result uses the settings as they stand in the cycle in which the lock
+estimators take it. A settings write that meets a result in that cycle may
+be seen by it or not.
+
+Every channel keeps the state below. A core reset clears it.
+
+.. list-table:: Lock estimator state of one channel
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - ``sum_i``, ``sum_q``
+     - 34 each
+     - sums of the prompt rails over the window
+   * - ``wbp``
+     - 59, unsigned
+     - wideband power, the sum of the prompt powers over the window
+   * - ``count``
+     - 8, unsigned
+     - dumps in the window
+   * - ``window_ms``
+     - 5, unsigned
+     - dump period of the dumps in the window
+   * - ``pli``
+     - 16, Q15
+     - filtered PLI
+   * - ``cn0``
+     - 8, unsigned
+     - last C/N0 in dB-Hz
+
+Processing of one result
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prompt is taken from the result's ``prompt_i`` and ``prompt_q``
+(``y_i``, ``y_q``) and ``exponent`` (``e``). The exponent never exceeds 10,
+because the accumulators have 26 bits, so the denormalized prompt
+``I = y_i << e``, ``Q = y_q << e`` fits 26 bits. With ``restart``,
+``dump_ms`` and ``channel`` from the result, the channel's state changes as
+follows:
+
+.. code-block:: text
+
+   if restart:
+       sum_i = sum_q = wbp = count = 0, pli = 0, cn0 = 0
+   else if count != 0 and dump_ms != window_ms:
+       sum_i = sum_q = wbp = count = 0
+
+   p_i = y_i * y_i, p_q = y_q * y_q                  (31 bits, unsigned)
+   sum_i += y_i << e, sum_q += y_q << e
+   wbp   += (p_i + p_q) << 2e
+   count += 1, window_ms = dump_ms
+
+   a = p_i - p_q, b = p_i + p_q                      (32 bits)
+   inst = 0 if b == 0
+          -floor(-a * 2^15 / b) if a < 0
+          min(floor(a * 2^15 / b), 32767) otherwise
+   pli  = pli + ((inst - pli) >>> pli_shift)         (17-bit difference)
+
+   cn0_valid = (count >= cn0_dumps)
+   if cn0_valid:
+       NBP = sum_i^2 + sum_q^2                       (67 bits, unsigned)
+       N   = NBP - wbp                               (68 bits)
+       D   = count * wbp - NBP                       (67 bits, never negative)
+       cn0 = 0 if N <= 0, else 255 if D == 0, else ratio_db(N, D, window_ms)
+       sum_i = sum_q = wbp = count = 0
+
+   lock[0] = (pli > pli_thresh)
+   lock[1] = (cn0 >= cn0_thresh)
+
+``>>>`` is an arithmetic shift, so it rounds toward minus infinity, and the
+filtered ``pli`` always lies between its old value and ``inst``. A window
+therefore holds up to ``cn0_dumps`` dumps of one dump period. A change of
+the dump period starts a new window without a C/N0 value and keeps ``pli``
+and ``cn0``. A ``cn0_dumps`` of 0 or 1 gives a C/N0 value on every dump,
+and that value is 0 because ``N`` is 0. A ``cn0_dumps`` lowered below
+``count`` gives a value on the next dump.
+
+The ratio ``N / D`` is converted to dB with a leading-zero normalization,
+one division and a logarithm table:
+
+.. code-block:: text
+
+   bN, bD = bit lengths of N and D
+   mN = N << (32 - bN) if bN <= 32, else N >> (bN - 32)    (2^31 <= mN < 2^32)
+   mD = D << (32 - bD) if bD <= 32, else D >> (bD - 32)
+   q  = floor(mN * 2^16 / mD)                              (2^15 <= q < 2^17)
+   if q >= 2^16:  E = bN - bD,      f = q - 2^16
+   else:          E = bN - bD - 1,  f = 2 q - 2^16
+   x  = 3083 * E + LOG[f >> 8] + OFFSET[window_ms]         (2^-10 dB)
+   ratio_db = clamp((x + 512) >>> 10, 0, 255)
+
+The right shifts of ``mN`` and ``mD`` truncate. The tables are
+
+.. code-block:: text
+
+   LOG[j]    = round(10240 * log10(1 + (2 j + 1) / 512))   for j = 0 .. 255
+   OFFSET[m] = round(10240 * log10(1000 / m))              for m = 1 .. 20
+   OFFSET[m] = 0                                           for m = 0 and 21 .. 31
+
+and 3083 is ``round(1024 * 10 log10(2))``. ``x`` is thus
+``10 log10(N / D) + 10 log10(1000 / window_ms)`` in units of 2^-10 dB, and
+``ratio_db`` is ``x`` rounded to whole dB-Hz, halves rounded up. Every
+exact table value lies at least 0.0008 from a rounding tie, so double
+precision gives the tables.
+
+Result
+~~~~~~
+
+The lock estimators pass ``cg_lock_result_t`` to the channel controller.
+Its ``tlp`` field is the TLP result unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``lock``
+     - 2
+     - bit 0 phase lock, bit 1 code lock, as computed above
+   * - ``cn0_valid``
+     - 1
+     - a new C/N0 value was computed on this dump
+   * - ``cn0``
+     - 8
+     - the channel's ``cn0`` after this dump: the new value when
+       ``cn0_valid`` is set, otherwise the value held since the last
+       computation, or 0 after a restart or a reset
+   * - ``pli``
+     - 16
+     - the channel's filtered ``pli`` after this dump, Q15
+
+Between two C/N0 values the code lock flag follows the held ``cn0`` and the
+current ``cn0_thresh``. After a restart it is clear until the first C/N0
+value unless ``cn0_thresh`` is 0.
+
 Acquisition search rules
 ------------------------
 
@@ -902,6 +1444,326 @@ The coherent length can reach the code period: ``M`` runs from 1 to ``K``
 through a partial-sum buffer, and the engine keeps the code spectra of every
 block of the search. A search whose blocks do not fit the snapshot is
 refused when it is started.
+
+PPS output
+----------
+
+``pps_out`` rises on a sample that you set, delayed by a phase of whole
+core cycles (2.44 ns each), and stays high for a set number of core cycles.
+While ``PPS_CTRL.enable`` is set, the strobe whose index equals
+``PPS_NEXT`` starts a pulse, and ``PPS_NEXT`` then advances by
+``PPS_PERIOD``. With a period of 0 the enable clears after that strobe.
+
+If the strobe of the pulse's sample is on the strobe observation point in
+core cycle ``s``, ``pps_out`` is high from cycle ``s + 1 + phase`` for
+``PPS_WIDTH`` cycles. At the 10:1 clock ratio a phase of 0 to 9 places the
+edge on each core cycle of the sample. A pulse that starts while the output
+is still high keeps it high for ``PPS_WIDTH`` cycles from the new start. A
+second start while the phase delay of the first still runs replaces the
+first. Clearing the enable stops further pulses, and a pulse already
+started completes. For a pulse per second at 40.92 Msps you set
+``PPS_PERIOD`` to 40,920,000.
+
+Event marks
+-----------
+
+Each input ``event_in[k]`` passes two synchronizer flops in the core. While
+``EVENT_CTRL`` bit ``k`` is set, every rising edge that the synchronizer
+shows is a mark. The mark is time-stamped with the core cycle in which
+``event_in`` rose, which is two cycles before the synchronizer shows it, so
+the timebase subtracts this fixed delay. A change inside the setup and hold
+window of a clock edge can be stamped one cycle late. An input must stay
+high and low for at least two core cycles each to give one mark per rising
+edge.
+
+The stamp is the pair (``n``, ``p``). ``n`` is the index of the last strobe
+that was on the strobe observation point in or before the mark's cycle, and
+``p`` is the number of core cycles from that strobe's cycle to the mark's
+cycle, which saturates at 15. A mark in the cycle of a strobe therefore has
+``p`` = 0 and the strobe's index. Before the first strobe after a core
+reset, ``n`` is 0 and ``p`` is 15.
+
+Each mark increments the 16-bit mark count of its input, which wraps, and
+replaces the input's stamp in the ``EVENTk_*`` registers. It raises
+``EVENT_MARK`` and, with event records enabled, offers an event record to
+ring 0. Both inputs can mark on the same cycle, and each is stamped. You
+read a stamp with ``EVENTk_SAMPLE_LO`` first: that read captures the high
+half, the cycle and the count of the same mark, so the three reads form one
+stamp even if a new mark arrives between them.
+
+Record rings
+------------
+
+The record writer copies records into two rings in memory through the AXI4
+write master. Ring 0 takes measurement, event and acquisition records, and
+ring 1 takes dump records. A ring is a region of ``SIZE`` units of 64 bytes
+that starts at ``BASE``, which is 64-byte aligned, and unit ``u`` lies at
+``BASE + 64 u``. Addresses wrap modulo 2^40.
+
+The writer owns ``WRITE``, the unit at which the next record will start,
+and the host owns ``READ``, the first unit it has not yet consumed. Both run
+from 0 to ``SIZE - 1`` and wrap to 0. The ring holds
+``fill = (WRITE - READ) mod SIZE`` units, and at most ``SIZE - 1`` units are
+ever in use, so ``WRITE == READ`` means empty. You read records from
+``READ`` up to ``WRITE`` and then write ``READ`` past them. Every record is
+a whole number of units and starts with its header, and a record can wrap,
+so its units after ``SIZE - 1`` continue at unit 0.
+
+Writing a record
+~~~~~~~~~~~~~~~~
+
+The writer takes one record at a time and first checks its ring. The record
+is dropped when the ring is disabled, or when its length is larger than
+``SIZE - 1 - used``, where ``used = (next - READ) mod SIZE`` and ``next`` is
+the unit after the last record reserved. ``used`` therefore counts records
+still in flight as well as written ones. A dropped record increments
+``RINGn_DROPS``, raises ``RECORD_DROP`` and writes nothing. Otherwise the
+writer reserves the record's units and writes them with the bursts below.
+
+``WRITE`` moves past a record, by its length modulo ``SIZE``, within two
+core cycles after the last B response of the record, and only if every B
+response of the record was OKAY. ``RINGn_WRITTEN`` is raised at the same
+time, and ``RINGn_THRESHOLD`` as well when ``THRESHOLD`` is not 0 and the
+fill after the move is at least ``THRESHOLD``. Records of one ring complete
+in the order they were reserved, so ``WRITE`` only ever passes whole,
+written records.
+
+Each ring counts the records offered to it in a 16-bit sequence number,
+which is 0 after a core reset and wraps. A record takes the next number
+whether it is written or dropped, and the header carries it, so a gap in the
+numbers of a ring shows the records it dropped.
+
+A ``READ`` write is used by the checks from at most four core cycles after
+its response. A ``READ`` that has not been moved past a record only makes
+the check stricter, so software that only moves ``READ`` forward over read
+records never loses one.
+
+Bursts
+~~~~~~
+
+Every burst is INCR with ``awsize`` 3 (8 bytes), ``awid`` 0, ``awcache``
+0b0010, ``awprot`` 0b000 and every ``wstrb`` bit set. A burst covers one
+unit (``awlen`` 7) or two units (``awlen`` 15). From unit ``u`` of a record
+with ``r`` units left, the burst covers two units when ``r`` is at least 2,
+``u`` is not ``SIZE - 1`` and address bits [11:6] of unit ``u`` are not all
+ones. Otherwise it covers one unit. No burst therefore crosses a 4 KB
+boundary or the ring end.
+
+The beats of a record are sent in address order and records follow each
+other on the W channel without interleaving. The beats of a burst are never
+presented before the cycle after its AW handshake, and AW can run ahead of
+W by several bursts. At most eight bursts are outstanding, counted from
+their AW handshake to their B response. The writer uses one ID, so the
+responses return in order. ``wlast`` is set on the last beat of every
+burst and only there.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A B response other than OKAY (SLVERR, DECERR, and EXOKAY as well) stops the
+ring of its record. ``RINGn_CTRL.enable`` clears, ``RINGn_STATUS.error``
+sets and ``RING_ERROR`` is raised, all within two core cycles of the
+response.
+Neither the record that contains the failing burst nor any later record of
+that ring moves ``WRITE``, and new records for the ring are dropped and
+counted. Bursts that are already reserved still go out and complete, as AXI
+requires. The other ring carries on.
+
+The units of a failed record may hold part of its data. Because ``WRITE``
+has not passed them, you never read them as a record. To restart the ring
+you wait until ``RINGn_STATUS.busy`` reads 0 and write 1 to
+``RINGn_CTRL.enable``, which clears the error. Writing then resumes at
+``WRITE``.
+
+Record order
+~~~~~~~~~~~~
+
+Records of one source are written in the order the source produced them:
+measurement records in epoch order, dump records in the order of the dump
+stream and event records of one input in mark order. The order between
+sources, and between the two rings, is free, and software must not rely on
+it.
+
+Measurement records
+~~~~~~~~~~~~~~~~~~~
+
+While ``REC_CTRL.meas`` is set, the writer owns the measurement banks. When
+a bank becomes readable (``MEAS_STATUS`` shows it full, 32 core cycles after
+its epoch), the writer offers one measurement record for the epoch to ring
+0, and when the record is reserved it reads the 40 latches of the bank into
+it. It then frees the bank itself, as ``MEAS_RELEASE`` would, after the last
+latch has been read, or at once when the record is dropped. The bank is
+therefore free before the record's B responses return, and a record is
+never mixed from two epochs. Banks are taken oldest first, so the records
+follow the epochs. Which epochs find both banks full, and are dropped and
+counted in ``EPOCH_DROPS``, depends on the speed of the memory. Every record
+names its epoch sample, so you can tell which epochs are missing.
+
+While the writer owns the banks, a ``MEAS_RELEASE`` write answers SLVERR
+and changes nothing. The writer owns them while ``REC_CTRL.meas`` is set and
+until it has freed the bank it started, which ``REC_STATUS.meas_busy``
+shows. You can still read the ``MEAS_*`` registers, which show the oldest
+readable bank, but the writer can free that bank between two of your reads.
+A host read of a ``MEAS_*`` channel register that meets a read of the
+writer in the same engine waits one cycle, and both see the same bank.
+
+Setting ``REC_CTRL.meas`` while a bank is readable hands that bank to the
+writer. Clearing it lets the writer finish the bank it has started, and
+later banks wait for ``MEAS_RELEASE`` as without records.
+
+Dump records
+~~~~~~~~~~~~
+
+Every dump that passes the dump stream observation point (valid and ready
+high in one cycle) for a channel whose bit is set in ``DUMP_REC`` is copied
+into the writer's dump FIFO, which holds four records. The copy never
+stalls the dump stream. A dump that finds the FIFO full is lost, increments
+the dump count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``. Records leave
+the FIFO in order and are offered to ring 1. A ``DUMP_REC`` write applies to
+every dump that passes after its B response.
+
+Event records
+~~~~~~~~~~~~~
+
+While ``REC_CTRL.event`` is set, every mark gives an event record for ring
+0. The writer holds one waiting mark per input. A mark that arrives while
+the previous mark of its input is still waiting is lost as a record: it
+increments the event count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``,
+and its ``EVENTk_*`` registers and ``EVENT_MARK`` are still updated. A
+waiting mark, and a dump in the FIFO, are written even if their enable is
+cleared in the meantime.
+
+Record formats
+~~~~~~~~~~~~~~
+
+Byte ``k`` of a beat is ``wdata[8k+7:8k]`` and lies at the beat address plus
+``k``. Multi-byte fields are little-endian and reserved bytes are 0. Every
+record starts with the same eight bytes.
+
+.. list-table:: Header
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0
+     - kind: 1 measurement, 2 dump, 3 event, 4 acquisition
+   * - 1
+     - length in units
+   * - 2 to 3
+     - sequence number in the ring
+   * - 4 to 7
+     - given by the kind
+
+The acquisition record (kind 4) goes to ring 0 and is reserved for the
+acquisition engine, which gives its layout.
+
+.. list-table:: Measurement record, kind 1, 16 units
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - number of channels, 40
+   * - 8 to 15
+     - epoch sample
+   * - ``16 + 24 c``
+     - channel ``c`` (0 to 39), 24 bytes, as below
+   * - 976 to 1,023
+     - reserved
+
+.. list-table:: Channel entry of a measurement record
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0 to 3
+     - ``code_frac``
+   * - 4 to 7
+     - ``period_count``
+   * - 8 to 11
+     - ``carr_phase``
+   * - 12 to 15
+     - ``carr_cycles``
+   * - 16 to 17
+     - [13:0] ``chip``
+   * - 18
+     - ``cn0``
+   * - 19
+     - [3:0] ``state``, [5:4] ``lock``, [7] ``active``
+   * - 20 to 23
+     - reserved
+
+.. list-table:: Dump record, kind 2, 2 units
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - ``channel``
+   * - 5
+     - [4:0] ``dump_ms``, [5] ``overlay_wipe``, [6] ``saturated``,
+       [7] ``restart``
+   * - 6
+     - [3:0] ``cmd_seq``, [7:4] ``ms_in_code``
+   * - 7
+     - [3:0] ``state``, [4] ``overlay_bit``
+   * - 8 to 15
+     - ``sample``
+   * - 16 to 19
+     - ``period_count``
+   * - 20 to 21
+     - [10:0] ``overlay_index``
+   * - 24 to 27
+     - ``carr_freq``
+   * - 28 to 31
+     - ``code_freq``
+   * - 32
+     - [1:0] ``pilot_sel``, [2] ``b6_blank``, [3] ``b6_invert``,
+       [7:4] ``code_ms``
+   * - 33
+     - ``tlp_mode``
+   * - 34
+     - [0] ``coef_bank``
+   * - 36 to 39
+     - ``rho``, then ``beta``, 16 bits each
+   * - ``40 + 8 t``
+     - tap ``t`` in dump-record order (VE to data prompt): ``i`` then
+       ``q``, each sign-extended to 32 bits
+   * - 112 to 127
+     - reserved
+
+All fields come from the dump record of the dump stream.
+
+.. list-table:: Event record, kind 3, 1 unit
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - input ``k``
+   * - 5
+     - cycle ``p``
+   * - 6 to 7
+     - mark count of the input, this mark included
+   * - 8 to 15
+     - sample ``n``
+   * - 16 to 63
+     - reserved
+
+Reset of the memory port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_core_n`` is the ARESETn of the memory port. A core reset abandons any
+burst in flight. While the core is in reset ``awvalid``, ``wvalid`` and
+``bready`` are low, and the writer forgets its outstanding bursts. Every
+ring register returns to its reset value, so both rings are disabled with
+their pointers at 0, the dump FIFO is empty and waiting marks are lost. The
+interconnect and the memory on the port must be reset with the core, so
+that no beat or response is owed after the reset, because AXI has no way to
+abandon a burst. Units written in part before the reset are not covered by
+a record. After the reset the writer issues nothing until you enable a
+ring, and it takes a response in the first cycle after reset only for a
+burst it has issued since.
 
 Register map
 ------------
@@ -1081,6 +1943,7 @@ Timebase and measurements
      - ``MEAS_RELEASE``
      - WO
      - any write frees the oldest full bank; SLVERR when no bank is full
+       or while the record writer owns the banks
    * - ``0x120``
      - ``MEAS_SAMPLE_LO``
      - RO
@@ -1093,6 +1956,44 @@ Timebase and measurements
      - ``EPOCH_DROPS``
      - RO
      - dropped epochs, saturating
+   * - ``0x12C``
+     - ``PPS_CTRL``
+     - RW
+     - [0] enable, [7:4] phase in core cycles
+   * - ``0x130``
+     - ``PPS_NEXT_LO``
+     - RW
+     - sample index of the next pulse [31:0]
+   * - ``0x134``
+     - ``PPS_NEXT_HI``
+     - RW
+     - sample index of the next pulse [63:32]
+   * - ``0x138``
+     - ``PPS_PERIOD``
+     - RW
+     - samples between pulses; 0 gives a single pulse
+   * - ``0x13C``
+     - ``PPS_WIDTH``
+     - RW
+     - pulse width in core cycles; 0 acts as 1
+   * - ``0x140``
+     - ``EVENT_CTRL``
+     - RW
+     - [0] input 0 enable, [1] input 1 enable
+   * - ``0x144``, ``0x150``
+     - ``EVENT0_SAMPLE_LO``, ``EVENT1_SAMPLE_LO``
+     - RO
+     - sample ``n`` of the latest mark of the input [31:0]; the read also
+       captures the mark's ``SAMPLE_HI`` and ``INFO``
+   * - ``0x148``, ``0x154``
+     - ``EVENT0_SAMPLE_HI``, ``EVENT1_SAMPLE_HI``
+     - RO
+     - sample ``n`` [63:32] as captured by the last ``SAMPLE_LO`` read
+   * - ``0x14C``, ``0x158``
+     - ``EVENT0_INFO``, ``EVENT1_INFO``
+     - RO
+     - as captured by the last ``SAMPLE_LO`` read: [3:0] cycle ``p``,
+       [31:16] mark count of the input
 
 While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
 ``EPOCH_NEXT`` carries the epoch flag, and ``EPOCH_NEXT`` then advances by
@@ -1105,6 +2006,11 @@ full, although it already counts as full for the next epoch. A dropped epoch rai
 on its strobe, and ``EPOCH_NEXT`` still advances.
 ``MEAS_SAMPLE_*`` read 0 and ``MEAS_*`` channel registers answer SLVERR when
 no bank is full.
+
+The PPS and event-mark registers and their reset values of 0 are described
+in `PPS output`_ and `Event marks`_. Like the epoch registers, they are
+written between two strobes, so a ``PPS_NEXT`` write is compared with every
+strobe after its response.
 
 Front end
 ~~~~~~~~~
@@ -1131,6 +2037,107 @@ Front end
 
 A ``FE_GAIN`` write reaches ``agc_gain`` within eight ``clk_adc`` cycles.
 A write made while the previous value is still crossing is sent after it.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring ``n`` (0 or 1) has the registers below at offset ``0x300 + 0x40 n``
+plus the offset in the table. Pointers, sizes and thresholds count 64-byte
+units. All of them reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``RINGn_BASE_LO``
+     - RW
+     - [31:6] base address [31:6]; [5:0] read 0
+   * - ``0x04``
+     - ``RINGn_BASE_HI``
+     - RW
+     - [7:0] base address [39:32]
+   * - ``0x08``
+     - ``RINGn_SIZE``
+     - RW
+     - [19:0] ring size, 2 to 1,048,575
+   * - ``0x0C``
+     - ``RINGn_WRITE``
+     - RO
+     - [19:0] write pointer
+   * - ``0x10``
+     - ``RINGn_READ``
+     - RW
+     - [19:0] read pointer
+   * - ``0x14``
+     - ``RINGn_THRESHOLD``
+     - RW
+     - [19:0] fill that raises ``RINGn_THRESHOLD``; 0 disables it
+   * - ``0x18``
+     - ``RINGn_CTRL``
+     - RW
+     - [0] enable
+   * - ``0x1C``
+     - ``RINGn_STATUS``
+     - RO
+     - [0] error, [1] busy
+   * - ``0x20``
+     - ``RINGn_DROPS``
+     - RW
+     - records dropped by the ring, saturating; any write clears it
+
+A ring is busy while it has a reserved record whose last B response has not
+returned. A write to ``BASE_LO``, ``BASE_HI`` or ``SIZE`` answers SLVERR and
+changes nothing while the ring is enabled or busy, and an accepted one also
+sets ``WRITE`` and ``READ`` to 0. A ``SIZE`` outside 2 to 1,048,575 and a
+``READ`` not below ``SIZE`` answer SLVERR and change nothing. A ring whose
+size is smaller than a record's length plus one drops every such record.
+
+Writing 1 to ``CTRL.enable`` of a disabled ring answers SLVERR while the
+ring is busy or its ``SIZE`` is 0. Otherwise it enables the ring, clears
+``STATUS.error`` and resumes at ``WRITE``. Writing 1 to an enabled ring
+changes nothing. Writing 0 disables the ring, records already reserved still
+complete and move ``WRITE``, and later records are dropped. An error
+response in the same cycle as a ``CTRL`` write wins, so the ring ends
+disabled.
+
+The common registers of the block follow the rings. They also reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x380``
+     - ``REC_CTRL``
+     - RW
+     - [0] ``meas`` measurement records, [1] ``event`` event records
+   * - ``0x384``
+     - ``DUMP_REC_LO``
+     - RW
+     - bit ``c`` enables dump records of channel ``c``, channels 0 to 31
+   * - ``0x388``
+     - ``DUMP_REC_HI``
+     - RW
+     - bit ``c - 32`` for channels 32 to 39, [7:0]
+   * - ``0x38C``
+     - ``SOURCE_DROPS``
+     - RW
+     - [15:0] dumps lost at the full dump FIFO, [31:16] marks lost while
+       the previous mark of the input waited, each saturating; any write
+       clears both
+   * - ``0x390``
+     - ``REC_STATUS``
+     - RO
+     - [0] ``meas_busy``: the writer owns a measurement bank
+
+A drop counted in the same cycle as the write that clears its counter is
+counted after the clear, so the counter then reads 1.
 
 Channel
 ~~~~~~~
@@ -1284,8 +2291,9 @@ Loop coefficients
 Each channel has two banks of two coefficient sets. Word ``k`` of set ``t``
 in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
 the mantissa and [21:16] the shift. The host writes the bank that the
-channel does not use and switches ``coef_bank`` with a commit. This block
-answers SLVERR while the TLP is not connected.
+channel does not use and switches ``coef_bank`` with a commit. An access
+waits at most seven cycles while the TLP reads its coefficients. A slot of
+10 to 15 or an offset above ``0x7C`` answers SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1317,6 +2325,157 @@ answers SLVERR while the TLP is not connected.
    * - 7
      - reserved
      -
+
+Lock estimators and channel controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers are common to all channels. The first two hold the lock
+estimator settings (``cg_lock_cfg_t``), and the lock estimators use the
+values in force when they process a dump. Writes answer SLVERR and change
+nothing when ``cn0_dumps`` is 0 or ``REACQ_LEN`` is above 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x400``
+     - ``LOCK_CFG``
+     - RW
+     - [7:0] ``cn0_dumps``, dumps per C/N0 value, reset 20; [11:8]
+       ``pli_shift``, reset 4; [23:16] ``cn0_thresh`` in dB-Hz, reset 30
+   * - ``0x404``
+     - ``PLI_THRESH``
+     - RW
+     - [15:0] ``pli_thresh``, signed Q15, reset ``0x6666`` (0.8)
+   * - ``0x408``
+     - ``PULL_CFG``
+     - RW
+     - [7:0] ``PULL_QUAL``, reset 50; [31:16] ``PULL_TIMEOUT``, reset 2000
+   * - ``0x40C``
+     - ``OVERLAY_CFG``
+     - RW
+     - [7:0] ``OVL_CONFIRM``, reset 8; [12:8] ``OVL_ERRORS``, reset 2
+   * - ``0x410``
+     - ``TRACK_CFG``
+     - RW
+     - [7:0] ``LOSS_COUNT``, reset 20; [15:8] ``BUMP_THRESH``, reset 8
+   * - ``0x414``
+     - ``REACQ_CFG``
+     - RW
+     - [3:0] ``REACQ_LEN``, 0 to 8, reset 4; [15:8] ``REACQ_DWELL``, reset
+       50
+   * - ``0x420``
+     - ``STATE_CHANGE_LO``
+     - W1C
+     - bit ``c``: channel ``c`` (0 to 31) changed state
+   * - ``0x424``
+     - ``STATE_CHANGE_HI``
+     - W1C
+     - [7:0]: channels 32 to 39 changed state
+   * - ``0x428``
+     - ``CHANNEL_LOST_LO``
+     - W1C
+     - bit ``c``: channel ``c`` (0 to 31) was declared lost
+   * - ``0x42C``
+     - ``CHANNEL_LOST_HI``
+     - W1C
+     - [7:0]: channels 32 to 39 were declared lost
+   * - ``0x440 + 4 p``
+     - ``REACQ_PAT``
+     - RW
+     - entry ``p`` (0 to 7): [7:0] ``step[p]``, code step in 1/64 chip;
+       [31:8] ``offset[p]``, signed carrier word offset; reset 0
+
+The carrier offset is in the unit of the carrier word, 2^-32 cycle per
+sample (about 0.0095 Hz). A status bit that is set in the same cycle as a
+write clears it stays set. The sticky words feed ``IRQ_STATUS`` only
+through their events, so clearing them does not clear ``IRQ_STATUS``.
+
+Channel loop registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a block at ``0x40000 + 0x1000 * e + 0x100 * s``. A write
+to ``CTRL_CFG`` with ``TRACK_MS`` outside 1 to 20 answers SLVERR and
+changes nothing. ``TRACK_MS`` must be a multiple of the channel's
+``code_ms``, otherwise the dumps in lock lose the code epoch. The read-only
+registers show the controller state of `Channel controller`_ and are
+cleared by a core reset and by a processed restart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``CTRL_CFG``
+     - RW
+     - [4:0] ``TRACK_MS``, track dump period in ms, reset 4; [8]
+       ``OVERLAY_SEARCH``, 1 searches the overlay rotation, 0 confirms the
+       handoff's index, reset 0
+   * - ``0x10``
+     - ``CTRL_STATE``
+     - RO
+     - [3:0] ``last_state``
+   * - ``0x14``
+     - ``LOCK_STATUS``
+     - RO
+     - of the channel's last result: [1:0] ``lock``, [15:8] ``cn0``,
+       [31:16] ``pli``
+   * - ``0x18``
+     - ``CTRL_COUNTS``
+     - RO
+     - [15:0] ``pull_count``, [23:16] ``qual``, [31:24] ``loss``
+   * - ``0x1C``
+     - ``BUMP_STATUS``
+     - RO
+     - [7:0] ``early``, [15:8] ``late``, [23:16] ``EARLY_JUMPS``, [31:24]
+       ``LATE_JUMPS``
+   * - ``0x20``
+     - ``OVERLAY_STATUS``
+     - RO
+     - last decision: [4:0] rotation, [5] inverted, [7:6] outcome (0 none,
+       1 success, 2 failure), [15:8] errors, [23:16] ``n``
+   * - ``0x24``
+     - ``OVERLAY_COLLECT``
+     - RO
+     - [7:0] ``ovl_count``, [15:8] ``ovl_agree``
+   * - ``0x28``
+     - ``OVERLAY_SIGNS``
+     - RO
+     - ``ovl_signs``
+   * - ``0x2C``
+     - ``OVERLAY_BITS``
+     - RO
+     - ``ovl_bits``
+   * - ``0x30``
+     - ``REACQ_STATUS``
+     - RO
+     - [3:0] ``next_entry``, [15:8] ``dwell``
+   * - ``0x34``
+     - ``STATE_ENTRIES``
+     - RO
+     - [7:0] ``LOCK_ENTRIES``, [15:8] ``REACQ_ENTRIES``, [23:16]
+       ``OVL_FAILS``, [31:24] ``RECOVERIES``
+   * - ``0x38``
+     - ``GOOD_CARR``
+     - RO
+     - ``good_carr``
+   * - ``0x3C``
+     - ``GOOD_CODE``
+     - RO
+     - ``good_code``
+
+The jump and entry counts saturate at 255. ``LOCK_STATUS`` is written by
+every result and is cleared only by a core reset. A register access to a
+channel may be ordered before or after a result of that channel that is
+processed at the same time, and software must not rely on the order. A
+settings write that lands while the controller processes a result may act
+on that result or only on the next one.
 
 Code memory
 ~~~~~~~~~~~
@@ -1367,8 +2526,31 @@ applied on that sample or, as a late update, on the next one.
 Internal observation points
 ---------------------------
 
-The testbench watches two internal streams of ``cg_top``: the sample
-strobe that leaves the timebase (``cg_strobe_t``) and the dump stream that
-leaves the dump arbiter (``cg_dump_t`` with valid and ready). These are
-unit boundaries of the design and are reached by hierarchical reference from
-the testbench wrapper.
+The testbench watches these internal streams of ``cg_top``. They are unit
+boundaries of the design and are reached by hierarchical reference from the
+testbench wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Signals in ``cg_top``
+     - Type
+   * - sample strobe leaving the timebase
+     - ``strobe``
+     - ``cg_strobe_t``
+   * - dumps leaving the dump arbiter
+     - ``dump_out``, ``dump_out_valid``, ``dump_out_ready``
+     - ``cg_dump_t``
+   * - TLP results
+     - ``tlp_result``, ``tlp_result_valid``, ``tlp_result_ready``
+     - ``cg_tlp_result_t``
+   * - lock estimator results
+     - ``lock_result``, ``lock_result_valid``, ``lock_result_ready``
+     - ``cg_lock_result_t``
+   * - loop updates leaving the channel controller
+     - ``loop_update``, ``loop_update_valid``, ``loop_update_ready``
+     - ``cg_update_t``
+
+A record passes a stream in the cycle in which its valid and ready are both
+high.
