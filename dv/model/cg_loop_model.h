@@ -15,15 +15,32 @@ constexpr uint32_t kLockBase = 0x00400;
 constexpr uint32_t kCtrlBase = 0x40000;
 constexpr int kReacqSteps = 8;
 
-// Register offsets of the common block and of a channel's block
+// Registers of the common block (offsets from 0x00000) and of a channel's block
 enum LoopRegister : uint32_t {
-  kRegLockCfg = 0x00,
-  kRegLockPli = 0x04,
-  kRegCtrlPull = 0x00,
-  kRegCtrlSync = 0x04,
-  kRegCtrlTrack = 0x08,
-  kRegCtrlReacq = 0x0C,
-  kRegCtrlReacqStep = 0x10,
+  kRegLockCfg = 0x400,
+  kRegPliThresh = 0x404,
+  kRegPullCfg = 0x408,
+  kRegOverlayCfg = 0x40C,
+  kRegTrackCfg = 0x410,
+  kRegReacqCfg = 0x414,
+  kRegStateChangeLo = 0x420,
+  kRegStateChangeHi = 0x424,
+  kRegChannelLostLo = 0x428,
+  kRegChannelLostHi = 0x42C,
+  kRegReacqPat = 0x440,
+  kRegCtrlCfg = 0x00,
+  kRegCtrlState = 0x10,
+  kRegLockStatus = 0x14,
+  kRegCtrlCounts = 0x18,
+  kRegBumpStatus = 0x1C,
+  kRegOverlayStatus = 0x20,
+  kRegOverlayCollect = 0x24,
+  kRegOverlaySigns = 0x28,
+  kRegOverlayBits = 0x2C,
+  kRegReacqStatus = 0x30,
+  kRegStateEntries = 0x34,
+  kRegGoodCarr = 0x38,
+  kRegGoodCode = 0x3C,
 };
 
 inline uint32_t ctrl_address(int channel, uint32_t offset) {
@@ -32,10 +49,10 @@ inline uint32_t ctrl_address(int channel, uint32_t offset) {
 
 // Lock estimator settings, common to every channel (cg_lock_cfg_t)
 struct LockConfig {
-  uint8_t cn0_dumps = 0;
-  uint8_t pli_shift = 0;
-  int16_t pli_thresh = 0;
-  uint8_t cn0_thresh = 0;
+  uint8_t cn0_dumps = 20;
+  uint8_t pli_shift = 4;
+  int16_t pli_thresh = 0x6666;
+  uint8_t cn0_thresh = 30;
 };
 
 // Result of the lock estimators for one dump (cg_lock_result_t)
@@ -50,19 +67,21 @@ struct LockResult {
 };
 
 struct LockState {
-  int64_t wide = 0;
   int64_t sum_i = 0;
   int64_t sum_q = 0;
+  unsigned __int128 wbp = 0;
   int count = 0;
+  int window_ms = 0;
   int32_t pli = 0;
   uint8_t cn0 = 0;
-  uint8_t dump_ms = 0;
 };
 
 namespace lock {
 
-int16_t pli_instant(int64_t i, int64_t q);
-uint8_t cn0_from_ratio(int64_t numerator, int64_t denominator, int dump_ms);
+int32_t pli_instant(int64_t y_i, int64_t y_q);
+uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms);
+int log_table(int j);
+int offset_table(int m);
 
 }  // namespace lock
 
@@ -76,41 +95,53 @@ class LockModel {
   std::array<LockState, kNumChannels> state_{};
 };
 
-// Per-channel controller settings written by the host
-struct ReacqStep {
-  int8_t code_step = 0;
-  int32_t doppler = 0;  // carrier word offset
+// Controller settings common to every channel
+struct ReacqEntry {
+  int8_t step = 0;
+  int32_t offset = 0;  // 24 bits, signed
 };
 
 struct CtrlConfig {
-  uint8_t pull_lock_dumps = 0;
-  uint16_t pull_max_dumps = 0;
-  bool overlay_known = false;
-  uint8_t sync_periods = 0;
-  uint8_t track_dump_ms = 0;
-  uint8_t bump_thresh = 0;
-  uint8_t loss_dumps = 0;
-  uint8_t reacq_dwell = 0;
-  uint8_t reacq_count = 0;
-  std::array<ReacqStep, kReacqSteps> reacq{};
+  uint8_t pull_qual = 50;
+  uint16_t pull_timeout = 2000;
+  uint8_t ovl_confirm = 8;
+  uint8_t ovl_errors = 2;
+  uint8_t loss_count = 20;
+  uint8_t bump_thresh = 8;
+  uint8_t reacq_len = 4;
+  uint8_t reacq_dwell = 50;
+  std::array<ReacqEntry, kReacqSteps> pattern{};
 };
 
-// Controller counters of one channel
+// Per-channel settings
+struct ChannelConfig {
+  uint8_t track_ms = 4;
+  bool overlay_search = false;
+};
+
+// Controller state of one channel
 struct CtrlState {
-  uint16_t dumps = 0;
-  uint8_t lock_run = 0;
-  uint8_t loss_run = 0;
-  uint8_t periods = 0;
-  uint8_t agree = 0;
-  uint32_t signs = 0;
-  uint32_t bits = 0;
-  uint8_t bump_early = 0;
-  uint8_t bump_late = 0;
-  uint8_t reacq_index = 0;
-  uint8_t reacq_dumps = 0;
-  bool last_on_epoch = false;
+  uint16_t pull_count = 0;
+  uint8_t qual = 0;
+  uint8_t loss = 0;
+  uint8_t early = 0;
+  uint8_t late = 0;
+  uint8_t ovl_count = 0;
+  uint8_t ovl_agree = 0;
+  uint32_t ovl_signs = 0;
+  uint32_t ovl_bits = 0;
+  uint8_t next_entry = 0;
+  uint8_t dwell = 0;
   int32_t good_carr = 0;
   uint32_t good_code = 0;
+  uint8_t last_state = 0;
+  uint32_t overlay_status = 0;
+  uint8_t lock_entries = 0;
+  uint8_t reacq_entries = 0;
+  uint8_t ovl_fails = 0;
+  uint8_t recoveries = 0;
+  uint8_t early_jumps = 0;
+  uint8_t late_jumps = 0;
 };
 
 // Decision of the controller beside the update, for the twin and the tests
@@ -131,14 +162,22 @@ class CtrlModel {
 
   CtrlDecision process(const LockResult &lock, UpdateRecord &update);
 
-  LockConfig &lock_config() { return lock_cfg_; }
-  CtrlConfig &config(int channel) { return cfg_[channel]; }
+  const LockConfig &lock_config() const { return lock_cfg_; }
+  const CtrlConfig &config() const { return cfg_; }
+  const ChannelConfig &channel_config(int channel) const { return channel_cfg_[channel]; }
   const CtrlState &state(int channel) const { return state_[channel]; }
 
  private:
+  void enter_reacquisition(CtrlState &st, UpdateRecord &u, uint8_t &next, CtrlDecision &d);
+  void start_entry(CtrlState &st, UpdateRecord &u, uint8_t &next, CtrlDecision &d);
+
   LockConfig lock_cfg_;
-  std::array<CtrlConfig, kNumChannels> cfg_{};
+  CtrlConfig cfg_;
+  std::array<ChannelConfig, kNumChannels> channel_cfg_{};
   std::array<CtrlState, kNumChannels> state_{};
+  std::array<uint32_t, kNumChannels> lock_status_{};
+  uint64_t state_change_ = 0;
+  uint64_t channel_lost_ = 0;
 };
 
 // One dump through the chain, kept for the harness and the twin

@@ -1,5 +1,6 @@
 // Closed-loop run of the model and its twin
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -40,9 +41,11 @@ struct Run {
   std::vector<cg::ChannelTwin> twins;
   uint64_t n = 0;
 
-  explicit Run(uint64_t seed) : synth(seed), twins(cg::kNumChannels) {
+  Run(uint64_t seed, int cn0_dumps) : synth(seed), twins(cg::kNumChannels) {
     model.attach_loops(&loops);
-    for (const tb::RegWrite &w : tb::lock_writes(tb::lock_plan())) model.write(w.first, w.second);
+    tb::CommonPlan common = tb::common_plan();
+    common.lock.cn0_dumps = static_cast<uint8_t>(cn0_dumps);
+    for (const tb::RegWrite &w : tb::common_writes(common)) model.write(w.first, w.second);
   }
 
   void write(uint32_t addr, uint32_t data) {
@@ -94,7 +97,7 @@ struct Run {
     write(b + 0x34, p.chip_in_ms | (uint32_t{p.ms_in_code} << 10));
     write(b + 0x3C, p.overlay_index);
     write(b + 0x40, p.period);
-    write(b + 0x44, 1u | (1u << 8));
+    write(b + 0x44, 1u);
     write(b + 0x48, 1);
   }
 
@@ -120,12 +123,14 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   const bool galileo = kind == tb::SignalKind::kGalileoE1;
   std::printf("%s pilot at %.0f dB-Hz, handoff %.3f chip and %.0f Hz off\n", galileo ? "Galileo" : "L1C", cn0,
               code_error, doppler_error);
-  Run run(seed);
+  Run run(seed, galileo ? 4 : 5);
   const int sat = run.synth.add_satellite(kind, galileo ? 4 : 10, galileo ? 25 : 64);
   tb::Satellite &s = run.synth.sat(sat);
   s.cn0_dbhz = cn0;
   s.doppler_hz = 2345.0;
-  s.code_phase_chips = 1234.5;
+  // Start the code period on the handoff, so that C/N0 windows of 1 ms dumps
+  // hold whole code periods
+  s.code_phase_chips = 0.3 - s.code_rate() * 200 / tb::kSampleRate;
   s.carrier_phase_cycles = 0.3;
   s.first_period = 777;
 
@@ -140,7 +145,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   settings.off_vl = 24;
   settings.off_e6 = -6;
   settings.off_l6 = 6;
-  const tb::LoopPlan plan = tb::loop_plan(20, true, galileo ? 4 : 3);
+  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, 20, false);
   settings.tlp_mode = plan.tlp_mode;
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, code_error, doppler_error);
@@ -148,7 +153,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   // Run and follow the state
   int state = -1;
   uint64_t lock_sample = 0;
-  double sum_code = 0, sum_carr = 0, sum_code_twin = 0, sum_carr_twin = 0;
+  double sum_code = 0, sum_carr = 0, sum_code_twin = 0, sum_carr_twin = 0, mean_carr = 0;
   int count = 0;
   const uint64_t end = 200 * kSamplesPerMs;
   while (run.n < end) {
@@ -194,6 +199,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
       const cg::TwinPhase tw = run.twins[channel].phase();
       sum_code += code * code;
       sum_carr += carr * carr;
+      mean_carr += carr;
       sum_code_twin += (hw.code_chips - tw.code_chips) * (hw.code_chips - tw.code_chips);
       sum_carr_twin += (hw.carr_cycles - tw.carr_cycles) * (hw.carr_cycles - tw.carr_cycles);
       ++count;
@@ -202,10 +208,14 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   }
   check(lock_sample != 0, "channel reaches lock");
   if (count == 0) return;
-  const double code_rms = std::sqrt(sum_code / count), carr_rms = std::sqrt(sum_carr / count);
+  // The carrier error is taken about its mean, because the pilot's phase in
+  // the composite signal need not be the synthesizer's carrier phase
+  mean_carr /= count;
+  const double code_rms = std::sqrt(sum_code / count);
+  const double carr_rms = std::sqrt(std::max(0.0, sum_carr / count - mean_carr * mean_carr));
   const double code_twin = std::sqrt(sum_code_twin / count), carr_twin = std::sqrt(sum_carr_twin / count);
-  std::printf("  lock at %.1f ms; over 50 ms: signal error %.4f chip, %.4f cycle RMS; twin difference %.4f chip, %.4f cycle RMS\n",
-              lock_sample / 40920.0, code_rms, carr_rms, code_twin, carr_twin);
+  std::printf("  lock at %.1f ms; over 50 ms: signal error %.4f chip, %.4f cycle RMS about %.3f; twin difference %.4f chip, %.4f cycle RMS\n",
+              lock_sample / 40920.0, code_rms, carr_rms, mean_carr, code_twin, carr_twin);
   check(code_rms < 0.05, "code tracks the signal");
   check(carr_rms < 0.05, "carrier tracks the signal");
 }

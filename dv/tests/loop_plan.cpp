@@ -11,16 +11,17 @@ namespace {
 constexpr double kSamplesPerMs = 40920.0;
 constexpr double kChipSlope = 6.0 * 65536;  // e_c per chip of a BOC(1,1) dot product near zero
 
-// Third-order PLL and second-order DLL with carrier aiding, from the noise
-// bandwidths and the dump period
+// Second-order PLL and DLL with carrier aiding, from the noise bandwidths
+// and the dump period. The rate integrator stays unused, because it carries
+// a rate learnt on 1 ms dumps into the longer dumps of the lock state.
 cg::CoefSet gains(double pll_hz, double dll_hz, double fll_gain, double dump_ms) {
   const double t = dump_ms * 1e-3;
   const double samples = kSamplesPerMs * dump_ms;
-  const double w = pll_hz / 0.7845 * t;
+  const double w = pll_hz / 0.53 * t;
   cg::CoefSet c{};
-  c[cg::kCoefP] = gain_word(2.4 * w);
-  c[cg::kCoefF] = gain_word(1.1 * w * w / samples);
-  c[cg::kCoefR] = gain_word(w * w * w * 65536 / samples);
+  c[cg::kCoefP] = gain_word(1.414 * w);
+  c[cg::kCoefF] = gain_word(w * w / samples);
+  c[cg::kCoefR] = gain_word(0);
   c[cg::kCoefFf] = gain_word(fll_gain / samples);
   c[cg::kCoefFr] = gain_word(0);
   const double k1 = 4.0 * dll_hz * t;
@@ -46,35 +47,38 @@ cg::CoefWord gain_word(double gain) {
   return w;
 }
 
-LoopPlan loop_plan(int track_dump_ms, bool overlay_known, int sync_periods) {
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search) {
   LoopPlan plan;
-  plan.pull_in = gains(15.0, 2.0, 0.02, 1.0);
-  plan.track = gains(8.0, 0.5, 0.0, track_dump_ms);
+  plan.pull_in = gains(10.0, 1.0, 0.002 * code_ms, code_ms);
+  plan.track = gains(8.0, 0.5, 0.0, track_ms);
   plan.tlp_mode = cg::tlp_mode(cg::kCodeDot, false, cg::kCarrierPll, false, true, true);
-
-  cg::CtrlConfig &c = plan.ctrl;
-  c.pull_lock_dumps = 6;
-  c.pull_max_dumps = 400;
-  c.overlay_known = overlay_known;
-  c.sync_periods = static_cast<uint8_t>(sync_periods);
-  c.track_dump_ms = static_cast<uint8_t>(track_dump_ms);
-  c.bump_thresh = 6;
-  c.loss_dumps = 3;
-  c.reacq_dwell = 20;
-  c.reacq_count = 4;
-  c.reacq[1] = {16, 0};
-  c.reacq[2] = {-32, 0};
-  c.reacq[3] = {16, 0};
+  plan.channel.track_ms = static_cast<uint8_t>(track_ms);
+  plan.channel.overlay_search = overlay_search;
   return plan;
 }
 
-cg::LockConfig lock_plan() {
-  cg::LockConfig l;
-  l.cn0_dumps = 10;
+CommonPlan common_plan() {
+  CommonPlan plan;
+  cg::LockConfig &l = plan.lock;
+  l.cn0_dumps = 20;
   l.pli_shift = 2;
   l.pli_thresh = 16384;
   l.cn0_thresh = 30;
-  return l;
+
+  cg::CtrlConfig &c = plan.ctrl;
+  c.pull_qual = 20;
+  c.pull_timeout = 400;
+  c.ovl_confirm = 3;
+  c.ovl_errors = 1;
+  c.loss_count = 3;
+  c.bump_thresh = 6;
+  c.reacq_len = 4;
+  c.reacq_dwell = 20;
+  c.pattern[0] = {0, 0};
+  c.pattern[1] = {16, 0};
+  c.pattern[2] = {-32, 0};
+  c.pattern[3] = {16, 0};
+  return plan;
 }
 
 std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan) {
@@ -83,23 +87,28 @@ std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan) {
     w.emplace_back(cg::TlpModel::address(channel, 0, 0, k), coef_data(plan.pull_in[k]));
     w.emplace_back(cg::TlpModel::address(channel, 0, 1, k), coef_data(plan.track[k]));
   }
-  const cg::CtrlConfig &c = plan.ctrl;
-  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlPull), c.pull_lock_dumps | (uint32_t{c.pull_max_dumps} << 16));
-  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlSync),
-                 c.sync_periods | (c.overlay_known ? 1u << 8 : 0) | (uint32_t{c.track_dump_ms} << 16));
-  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlTrack), c.bump_thresh | (uint32_t{c.loss_dumps} << 8));
-  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlReacq), c.reacq_dwell | (uint32_t{c.reacq_count} << 8));
-  for (int j = 0; j < cg::kReacqSteps; ++j) {
-    const uint32_t offset = cg::kRegCtrlReacqStep + 8 * static_cast<uint32_t>(j);
-    w.emplace_back(cg::ctrl_address(channel, offset), static_cast<uint8_t>(c.reacq[j].code_step));
-    w.emplace_back(cg::ctrl_address(channel, offset + 4), static_cast<uint32_t>(c.reacq[j].doppler));
-  }
+  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlCfg),
+                 plan.channel.track_ms | (plan.channel.overlay_search ? 1u << 8 : 0));
   return w;
 }
 
-std::vector<RegWrite> lock_writes(const cg::LockConfig &l) {
-  return {{cg::kLockBase + cg::kRegLockCfg, l.cn0_dumps | (uint32_t{l.pli_shift} << 8) | (uint32_t{l.cn0_thresh} << 16)},
-          {cg::kLockBase + cg::kRegLockPli, static_cast<uint16_t>(l.pli_thresh)}};
+std::vector<RegWrite> common_writes(const CommonPlan &plan) {
+  const cg::LockConfig &l = plan.lock;
+  const cg::CtrlConfig &c = plan.ctrl;
+  std::vector<RegWrite> w = {
+      {cg::kRegLockCfg, l.cn0_dumps | (uint32_t{l.pli_shift} << 8) | (uint32_t{l.cn0_thresh} << 16)},
+      {cg::kRegPliThresh, static_cast<uint16_t>(l.pli_thresh)},
+      {cg::kRegPullCfg, c.pull_qual | (uint32_t{c.pull_timeout} << 16)},
+      {cg::kRegOverlayCfg, c.ovl_confirm | (uint32_t{c.ovl_errors} << 8)},
+      {cg::kRegTrackCfg, c.loss_count | (uint32_t{c.bump_thresh} << 8)},
+      {cg::kRegReacqCfg, c.reacq_len | (uint32_t{c.reacq_dwell} << 8)},
+  };
+  for (int p = 0; p < cg::kReacqSteps; ++p) {
+    const cg::ReacqEntry &e = c.pattern[p];
+    w.emplace_back(cg::kRegReacqPat + 4 * static_cast<uint32_t>(p),
+                   static_cast<uint8_t>(e.step) | (static_cast<uint32_t>(e.offset) << 8));
+  }
+  return w;
 }
 
 }  // namespace tb

@@ -16,20 +16,25 @@ using RegWrite = std::pair<uint32_t, uint32_t>;
 struct LoopPlan {
   cg::CoefSet pull_in{};
   cg::CoefSet track{};
-  cg::CtrlConfig ctrl;
   uint8_t tlp_mode = 0;
+  cg::ChannelConfig channel;
 };
 
-// Gains for 1 ms pull-in dumps and the track dump period, in the terms of
-// the coefficient words
-LoopPlan loop_plan(int track_dump_ms, bool overlay_known, int sync_periods);
+// Gains for the pull-in set, which also runs overlay sync on dumps of one
+// code period, and for the track dump period, as coefficient words
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search);
 
-// Lock estimator settings shared by every channel of the tests
-cg::LockConfig lock_plan();
+// Lock estimator and controller settings shared by every channel
+struct CommonPlan {
+  cg::LockConfig lock;
+  cg::CtrlConfig ctrl;
+};
+CommonPlan common_plan();
 
 // Register writes that program a plan into a channel (coefficient bank 0)
+// and the common block
 std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan);
-std::vector<RegWrite> lock_writes(const cg::LockConfig &config);
+std::vector<RegWrite> common_writes(const CommonPlan &plan);
 
 // Coefficient word of a real gain, with the largest mantissa that fits
 cg::CoefWord gain_word(double gain);
