@@ -281,7 +281,7 @@ void test_registers() {
   write_reg(model, 0x208, 0xFFFFFFFF);
   CHECK_EQ(read_reg(model, 0x208), 63);
   write_reg(model, kIrqEnableReg, 0xFFFFFFFF);
-  CHECK_EQ(read_reg(model, kIrqEnableReg), 0x7F);
+  CHECK_EQ(read_reg(model, kIrqEnableReg), 0x7FFFF);
   write_reg(model, channel_base(4) + kCmdCodePos, 0xFFFFFFFF);
   CHECK_EQ(read_reg(model, channel_base(4) + kCmdCodePos), 0x3FFF);
   write_reg(model, channel_base(4) + kCmdDump, 0xFFFFFFFF);
