@@ -28,6 +28,17 @@ const std::vector<TestCase> &test_table() {
       {"epoch_drop", test_epoch_drop, 2'000'000},
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
+      {"loops_galileo_lock", test_loops_galileo_lock, 70'000'000},
+      {"loops_l1c_lock", test_loops_l1c_lock, 70'000'000},
+      {"loops_large_doppler", test_loops_large_doppler, 70'000'000},
+      {"loops_half_cycle", test_loops_half_cycle, 70'000'000},
+      {"loops_overlay_search", test_loops_overlay_search, 120'000'000},
+      {"loops_bump_jump", test_loops_bump_jump, 90'000'000},
+      {"loops_loss_reacq", test_loops_loss_reacq, 150'000'000},
+      {"loops_all40_latency", test_loops_all40_latency, 8'000'000},
+      {"loops_mode_change", test_loops_mode_change, 10'000'000},
+      {"loops_accuracy_45", test_loops_accuracy_45, 110'000'000},
+      {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000},
   };
   return table;
 }

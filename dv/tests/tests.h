@@ -53,4 +53,17 @@ void test_meas_read_during_stall(Harness &h);
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
 
+// Closed tracking loops
+void test_loops_galileo_lock(Harness &h);
+void test_loops_l1c_lock(Harness &h);
+void test_loops_large_doppler(Harness &h);
+void test_loops_half_cycle(Harness &h);
+void test_loops_overlay_search(Harness &h);
+void test_loops_bump_jump(Harness &h);
+void test_loops_loss_reacq(Harness &h);
+void test_loops_all40_latency(Harness &h);
+void test_loops_mode_change(Harness &h);
+void test_loops_accuracy_45(Harness &h);
+void test_loops_accuracy_35(Harness &h);
+
 }  // namespace tb

@@ -1,0 +1,526 @@
+// Closed-loop tracking tests
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "cg_twin_model.h"
+#include "host_ops.h"
+#include "loop_plan.h"
+#include "regmap.h"
+#include "test_util.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kHalfCycle = 0x80000000u;
+constexpr uint64_t kUpdateBoundCycles = 5120;
+constexpr double kCodeTarget = 0.002;
+constexpr double kCarrierTarget = 0.005;
+
+// Refuse to run without the loop chain, because every check here needs it
+void require_loops(Harness &h) {
+  if (!h.loops().enabled()) throw TestAbort("the loop chain is not probed in this build");
+}
+
+void write_all(Harness &h, const std::vector<RegWrite> &writes) {
+  for (const RegWrite &w : writes) h.check(h.write(w.first, w.second), "write 0x%05x refused", w.first);
+}
+
+// Program the common lock estimator and controller settings
+void program_common(Harness &h, int cn0_dumps, const CommonPlan *plan = nullptr) {
+  CommonPlan common = plan ? *plan : common_plan();
+  common.lock.cn0_dumps = static_cast<uint8_t>(cn0_dumps);
+  write_all(h, common_writes(common));
+}
+
+struct LoopChannel {
+  int channel = 0;
+  int sat = 0;
+  HandoffCommand handoff;
+  LoopPlan plan;
+};
+
+// Load a channel, write its loop settings and hand it off onto a satellite
+// with the given errors; pull-in starts on 1 ms dumps without overlay wipe
+LoopChannel start_loop(Harness &h, int channel, int sat, uint64_t apply, int track_ms, bool overlay_search,
+                       double code_error = 0, int32_t carr_phase_error = 0, int overlay_error = 0) {
+  const Satellite &s = h.synth().sat(sat);
+  LoopChannel c;
+  c.channel = channel;
+  c.sat = sat;
+  c.plan = loop_plan(s.code_ms, track_ms, overlay_search);
+
+  cg::Settings settings = settings_for(s);
+  settings.off_ve = -32;
+  settings.off_vl = 32;
+  settings.tlp_mode = c.plan.tlp_mode;
+  load_code(h, channel, s);
+  h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
+  write_all(h, loop_writes(channel, c.plan));
+
+  // Shift the handoff by the errors asked for
+  HandoffPosition p = h.synth().position_at(sat, h.synth_index_of(apply));
+  const double length = s.code_length();
+  double chips = p.ms_in_code * 1023.0 + p.chip_in_ms + std::ldexp(p.code_frac, -32) + code_error;
+  chips -= length * std::floor(chips / length);
+  const double whole = std::floor(chips);
+  p.code_frac = static_cast<uint32_t>(std::ldexp(chips - whole, 32));
+  p.ms_in_code = static_cast<uint8_t>(static_cast<int>(whole) / 1023);
+  p.chip_in_ms = static_cast<uint16_t>(static_cast<int>(whole) % 1023);
+  p.carr_phase += static_cast<uint32_t>(carr_phase_error);
+  const int len = static_cast<int>(s.overlay.size());
+  p.overlay_index = static_cast<uint16_t>(((p.overlay_index + overlay_error) % len + len) % len);
+
+  c.handoff.position = p;
+  c.handoff.apply = static_cast<uint32_t>(apply);
+  c.handoff.dump_ms = 1;
+  c.handoff.overlay_wipe = false;
+  h.check(issue_handoff(h, channel, c.handoff), "channel %d: handoff refused", channel);
+  return c;
+}
+
+// Handoff sample a little ahead, with the satellite's code period starting
+// on it, so that C/N0 windows of 1 ms dumps hold whole code periods
+uint64_t aligned_start(Harness &h, int sat, uint64_t lead) {
+  const uint64_t apply = h.sample() + lead;
+  place_at_chip(h, sat, apply, 0.3);
+  return apply;
+}
+
+const char *state_name(int state) {
+  static const char *const kNames[] = {"idle", "waiting", "pull-in", "overlay sync", "lock", "reacquisition", "lost"};
+  return state >= 0 && state <= 6 ? kNames[state] : "other";
+}
+
+// Run until the model's slot of a channel holds a state, reporting changes
+void run_to_state(Harness &h, int channel, uint8_t state, uint64_t max_ms) {
+  uint8_t last = 0xFF;
+  h.run_until(
+      [&] {
+        const uint8_t now = h.model().slot(channel).state;
+        if (now != last) {
+          h.info("channel %d: %s at sample %llu", channel, state_name(now),
+                 static_cast<unsigned long long>(h.model().next_sample()));
+          last = now;
+        }
+        return now == state;
+      },
+      max_ms * kSamplesPerMs * 10 + 200'000, state_name(state));
+}
+
+// Last model trace entry of a channel whose update matches a condition
+template <typename Match>
+const cg::LoopTrace *find_trace(Harness &h, int channel, Match match) {
+  const auto &log = h.loop_log(channel);
+  for (auto it = log.rbegin(); it != log.rend(); ++it) {
+    if (it->decision.update && match(*it)) return &*it;
+  }
+  return nullptr;
+}
+
+void report_loops(Harness &h) {
+  h.info("%llu TLP results and %llu updates compared, worst dump-to-update time %llu core cycles",
+         static_cast<unsigned long long>(h.results_matched_total()),
+         static_cast<unsigned long long>(h.updates_matched_total()),
+         static_cast<unsigned long long>(h.worst_update_cycles()));
+}
+
+// Pull-in to lock on one satellite, every dump and update compared
+void lock_one(Harness &h, bool galileo) {
+  require_loops(h);
+  const int sat = galileo ? add_galileo(h, 45.0) : add_l1c(h, 45.0);
+  const Satellite &s = h.synth().sat(sat);
+  h.info("%s pilot at %.0f dB-Hz and %.1f Hz", galileo ? "Galileo CBOC" : "L1C TMBOC", s.cn0_dbhz, s.doppler_hz);
+  program_common(h, galileo ? 4 : 5);
+  const int channel = galileo ? 3 : 27;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  start_loop(h, channel, sat, apply, 2 * s.code_ms, false);
+  run_to_state(h, channel, cg::kStateLock, 150);
+  run_dumps(h, channel, 4);
+  h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
+  read_channel_state(h, channel);
+  h.read(cg::ctrl_address(channel, cg::kRegLockStatus));
+  h.read(cg::ctrl_address(channel, cg::kRegStateEntries));
+  report_loops(h);
+}
+
+// Code and carrier difference between a slot and its twin, per channel
+struct TwinCompare {
+  std::vector<cg::ChannelTwin> twins = std::vector<cg::ChannelTwin>(cg::kNumChannels);
+  std::vector<uint64_t> start = std::vector<uint64_t>(cg::kNumChannels, 0);
+  std::vector<double> code_sq = std::vector<double>(cg::kNumChannels, 0);
+  std::vector<double> carr_sq = std::vector<double>(cg::kNumChannels, 0);
+  std::vector<int> count = std::vector<int>(cg::kNumChannels, 0);
+  std::vector<bool> left_lock = std::vector<bool>(cg::kNumChannels, false);
+};
+
+void run_accuracy(Harness &h, double cn0) {
+  require_loops(h);
+
+  // Eight Galileo satellites, five channels on each
+  std::vector<int> sats;
+  for (int n = 0; n < 8; ++n) sats.push_back(add_galileo(h, cn0));
+  program_common(h, 4);
+  h.axi_timing().max_valid_delay = 1;
+  h.axi_timing().ready_prob = 0.9;
+  const uint64_t apply = h.sample() + 40 * 120 + 20000;
+  for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    start_loop(h, channel, sats[channel % 8], apply, 4, false);
+    if (channel % 8 == 7) h.info("started channels up to %d", channel);
+  }
+  h.check(h.sample() + 64 < apply, "handoffs issued too late");
+
+  // Start each twin from its slot once the channel is in lock
+  auto compare = std::make_shared<TwinCompare>();
+  const uint64_t window = 50 * kSamplesPerMs;
+  h.set_model_strobe_tap([&h, compare, &sats, window](uint64_t n, int8_t i, int8_t q) {
+    for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+      cg::ChannelTwin &twin = compare->twins[channel];
+      const cg::SlotState &slot = h.model().slot(channel);
+      if (!twin.active()) {
+        if (compare->start[channel] != 0 || slot.state != cg::kStateLock || slot.update_pending) continue;
+        const Satellite &s = h.synth().sat(sats[channel % 8]);
+        cg::CoefSet track;
+        for (int k = 0; k < cg::kCoefWords; ++k) track[k] = h.loops().tlp().coef(channel, 0, 1, k);
+        twin.set_code(s.pilot_code, s.overlay);
+        twin.start(slot, h.loops().tlp().state(channel), track);
+        compare->start[channel] = n + 1;
+        continue;
+      }
+      if (slot.state != cg::kStateLock) compare->left_lock[channel] = true;
+      if (n + 1 - compare->start[channel] > window) {
+        twin.stop();
+        continue;
+      }
+      twin.strobe(n, i, q);
+      if ((n + 1 - compare->start[channel]) % 4092 != 0) continue;
+      const cg::TwinPhase hw = cg::slot_phase(slot);
+      const cg::TwinPhase tw = twin.phase();
+      compare->code_sq[channel] += (hw.code_chips - tw.code_chips) * (hw.code_chips - tw.code_chips);
+      compare->carr_sq[channel] += (hw.carr_cycles - tw.carr_cycles) * (hw.carr_cycles - tw.carr_cycles);
+      ++compare->count[channel];
+    }
+  });
+
+  // Run until every channel has had its 50 ms beside the twin
+  const uint64_t samples_needed = window + kSamplesPerMs;
+  uint64_t next_report = 0;
+  h.run_until(
+      [&] {
+        int done = 0;
+        int locked = 0;
+        for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+          if (compare->start[channel] != 0) ++locked;
+          if (compare->start[channel] != 0 && h.model().next_sample() > compare->start[channel] + samples_needed) ++done;
+        }
+        if (h.cycle() >= next_report) {
+          h.info("%d channels in lock, %d done, %.0f core cycles/s", locked, done,
+                 static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
+          next_report = h.cycle() + 4'000'000;
+        }
+        return done == cg::kNumChannels;
+      },
+      260 * kSamplesPerMs * 10, "50 ms of lock on every channel");
+  h.set_model_strobe_tap(nullptr);
+
+  // Report every channel and the worst
+  double worst_code = 0, worst_carr = 0;
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    const int n = compare->count[channel];
+    const double code = n ? std::sqrt(compare->code_sq[channel] / n) : 1e9;
+    const double carr = n ? std::sqrt(compare->carr_sq[channel] / n) : 1e9;
+    h.info("channel %2d: %.5f chip, %.5f cycle RMS against the twin over %d points%s", channel, code, carr, n,
+           compare->left_lock[channel] ? ", left lock" : "");
+    h.check(!compare->left_lock[channel], "channel %d left lock during the comparison", channel);
+    worst_code = std::max(worst_code, code);
+    worst_carr = std::max(worst_carr, carr);
+  }
+  h.info("worst of 40 channels at %.0f dB-Hz: %.5f chip (target %.3f), %.5f cycle (target %.3f)", cn0, worst_code,
+         kCodeTarget, worst_carr, kCarrierTarget);
+  h.check(worst_code <= kCodeTarget, "code phase %.5f chip RMS from the twin, target %.3f", worst_code, kCodeTarget);
+  h.check(worst_carr <= kCarrierTarget, "carrier phase %.5f cycle RMS from the twin, target %.3f", worst_carr,
+          kCarrierTarget);
+  h.info("simulation speed %.0f core cycles/s", static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
+  report_loops(h);
+}
+
+}  // namespace
+
+void test_loops_galileo_lock(Harness &h) { lock_one(h, true); }
+
+void test_loops_l1c_lock(Harness &h) { lock_one(h, false); }
+
+// Handoff at about +3.2 kHz: the first update starts from the handoff's words
+void test_loops_large_doppler(Harness &h) {
+  require_loops(h);
+  const int sat = add_galileo(h, 45.0);
+  h.synth().sat(sat).doppler_hz = 3212.5;
+  program_common(h, 4);
+  const int channel = 14;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  const LoopChannel c = start_loop(h, channel, sat, apply, 8, false);
+  h.info("handoff at %.1f Hz, carrier word %d", h.synth().sat(sat).doppler_hz, c.handoff.position.carr_freq);
+
+  run_dumps(h, channel, 3);
+  h.sync_model();
+  const auto &log = h.loop_log(channel);
+  h.check(!log.empty() && log.front().dump.restart, "the first dump after the handoff is not a restart");
+  if (!log.empty()) {
+    const int32_t first = log.front().update.carr_freq;
+    const double hz = std::ldexp(static_cast<double>(first - c.handoff.position.carr_freq), -32) * kSampleRate;
+    h.info("first update %d, %.2f Hz from the handoff", first, hz);
+    h.check(std::fabs(hz) < 20.0, "the first update moves the carrier %.1f Hz from the handoff", hz);
+  }
+  run_to_state(h, channel, cg::kStateLock, 150);
+  run_dumps(h, channel, 3);
+  report_loops(h);
+}
+
+// Pull-in settles half a cycle off; the overlay confirmation finds the
+// inversion and the update steps the carrier by 2^31
+void test_loops_half_cycle(Harness &h) {
+  require_loops(h);
+  const int sat = add_galileo(h, 45.0);
+  program_common(h, 4);
+  const int channel = 21;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  start_loop(h, channel, sat, apply, 8, false, 0.0, static_cast<int32_t>(kHalfCycle));
+
+  // Latch measurements once a millisecond to compare the accumulated phase
+  h.write(reg::kEpochPeriod, static_cast<uint32_t>(kSamplesPerMs));
+  h.write(reg::kEpochNextLo, static_cast<uint32_t>(apply + 500));
+  h.write(reg::kEpochNextHi, static_cast<uint32_t>((apply + 500) >> 32));
+  h.write(reg::kEpochCtrl, 1);
+
+  uint8_t last = 0xFF;
+  h.run_until(
+      [&] {
+        const cg::SlotState &slot = h.model().slot(channel);
+        if (h.model().meas_full(0) || h.model().meas_full(1)) {
+          const uint32_t base = reg::channel(channel);
+          for (uint32_t offset : {reg::kMeasCycles, reg::kMeasCarrFrac, reg::kMeasState}) h.read(base + offset);
+          h.write(reg::kMeasRelease, 1);
+          h.sync_model();
+        }
+        if (slot.state != last) {
+          h.info("channel %d: %s", channel, state_name(slot.state));
+          last = slot.state;
+        }
+        return slot.state == cg::kStateLock;
+      },
+      150 * kSamplesPerMs * 10, "lock");
+  h.write(reg::kEpochCtrl, 0);
+
+  h.sync_model();
+  const cg::LoopTrace *t = find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.state == cg::kStateLock; });
+  h.check(t != nullptr, "no update entered lock");
+  if (t) {
+    h.info("lock entered with carr_step %d, TLP step %d, half cycle %d", t->update.carr_step, t->tlp.carr_step,
+           t->decision.half_cycle);
+    h.check(t->decision.half_cycle, "the overlay confirmation did not find the half cycle");
+    h.check(static_cast<uint32_t>(t->update.carr_step) == static_cast<uint32_t>(t->tlp.carr_step) + kHalfCycle,
+            "carrier step %d is not the TLP's %d plus 2^31", t->update.carr_step, t->tlp.carr_step);
+  }
+  run_dumps(h, channel, 3);
+  report_loops(h);
+}
+
+// Overlay search on the 25-bit Galileo code from a handoff with a wrong index
+void test_loops_overlay_search(Harness &h) {
+  require_loops(h);
+  const int sat = add_galileo(h, 45.0);
+  program_common(h, 4);
+  const int channel = 36;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  start_loop(h, channel, sat, apply, 4, true, 0.0, 0, 7);
+  run_to_state(h, channel, cg::kStateLock, 250);
+  h.sync_model();
+  const cg::LoopTrace *t = find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.state == cg::kStateLock; });
+  h.check(t != nullptr, "no update entered lock");
+  if (t) {
+    h.info("search decided rotation %u, half cycle %d", t->update.overlay_step, t->decision.half_cycle);
+    h.check(t->update.overlay_step == 25 - 7, "overlay step %u, expected %d", t->update.overlay_step, 25 - 7);
+  }
+  h.read(cg::ctrl_address(channel, cg::kRegOverlayStatus));
+  run_dumps(h, channel, 4);
+  h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock after the overlay step", channel);
+  report_loops(h);
+}
+
+// Handoff on the side peak half a chip off; bump-jump moves to the main peak
+void test_loops_bump_jump(Harness &h) {
+  require_loops(h);
+  const int sat = add_galileo(h, 48.0);
+  CommonPlan common = common_plan();
+  common.ctrl.bump_thresh = 3;
+  program_common(h, 4, &common);
+  const int channel = 9;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  start_loop(h, channel, sat, apply, 4, false, 0.5);
+  run_to_state(h, channel, cg::kStateLock, 150);
+  h.run_until([&] { return h.model().slot(channel).state != cg::kStateLock ||
+                           find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.code_step != 0; }); },
+              60 * kSamplesPerMs * 10, "a bump-jump step");
+  h.sync_model();
+  const cg::LoopTrace *t = find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.code_step != 0; });
+  h.check(t != nullptr, "no bump-jump step");
+  if (t) h.info("bump-jump step %d/64 chip at dump sample %llu", t->update.code_step, static_cast<unsigned long long>(t->dump.sample));
+  h.read(cg::ctrl_address(channel, cg::kRegBumpStatus));
+  run_dumps(h, channel, 4);
+  report_loops(h);
+}
+
+// Loss of lock: one satellite stays off until the channel is lost, the
+// other comes back during reacquisition and is recovered
+void test_loops_loss_reacq(Harness &h) {
+  require_loops(h);
+  const int lost_sat = add_galileo(h, 48.0);
+  const int back_sat = add_galileo(h, 48.0);
+  CommonPlan common = common_plan();
+  common.ctrl.loss_count = 2;
+  common.ctrl.reacq_len = 3;
+  common.ctrl.reacq_dwell = 4;
+  program_common(h, 4, &common);
+  h.write(reg::kIrqEnable, (1u << 7) | (1u << 8));
+  const uint64_t apply = h.sample() + 4000;
+  place_at_chip(h, lost_sat, apply, 0.3);
+  place_at_chip(h, back_sat, apply, 0.3);
+  start_loop(h, 5, lost_sat, apply, 4, false);
+  start_loop(h, 6, back_sat, apply, 4, false);
+  run_to_state(h, 5, cg::kStateLock, 150);
+  run_to_state(h, 6, cg::kStateLock, 150);
+
+  // Switch both satellites off
+  h.info("both satellites off");
+  h.synth().sat(lost_sat).enabled = false;
+  h.synth().sat(back_sat).enabled = false;
+  run_to_state(h, 6, cg::kStateReacquire, 100);
+  h.info("satellite of channel 6 back");
+  h.synth().sat(back_sat).enabled = true;
+  run_to_state(h, 5, cg::kStateLost, 150);
+  h.read(reg::kIrqStatus);
+  h.read(cg::kRegChannelLostLo);
+  h.read(cg::kRegStateChangeLo);
+  h.check(h.irq(), "irq low after a channel was lost");
+  h.run_until([&] { return h.model().slot(6).state == cg::kStatePullIn || h.model().slot(6).state == cg::kStateLost; },
+              100 * kSamplesPerMs * 10, "recovery of channel 6");
+  h.check(h.model().slot(6).state == cg::kStatePullIn, "channel 6 was not recovered");
+  for (int channel : {5, 6}) h.read(cg::ctrl_address(channel, cg::kRegStateEntries));
+  run_dumps(h, 6, 3);
+  report_loops(h);
+}
+
+// All 40 channels dump on the same sample; no update is late
+void test_loops_all40_latency(Harness &h) {
+  require_loops(h);
+  std::vector<int> sats;
+  for (int n = 0; n < 4; ++n) sats.push_back(add_galileo(h, 45.0));
+  program_common(h, 4);
+  h.axi_timing().max_valid_delay = 1;
+  h.axi_timing().ready_prob = 0.9;
+  const uint64_t apply = h.sample() + 40 * 120 + 20000;
+  for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) start_loop(h, channel, sats[channel % 4], apply, 4, false);
+  h.check(h.sample() + 64 < apply, "handoffs issued too late");
+  h.run_until_sample(apply);
+  h.clear_update_timing();
+
+  // Eight rounds of 40 simultaneous dumps
+  for (int round = 0; round < 8; ++round) run_dumps(h, 0, 1);
+  h.sync_model();
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    h.check(h.dumps_matched(channel) >= 8, "channel %d gave %llu dumps", channel,
+            static_cast<unsigned long long>(h.dumps_matched(channel)));
+    h.read(reg::channel(channel) + reg::kChFlags);
+  }
+  const uint32_t irq = h.read(reg::kIrqStatus);
+  h.check((irq & reg::kIrqLateUpdate) == 0, "LATE_UPDATE set");
+  const uint64_t worst = h.worst_update_cycles();
+  h.info("worst dump-to-update time %llu core cycles (%.2f us), bound %llu cycles (512 samples), target 20 us",
+         static_cast<unsigned long long>(worst), worst / 409.2, static_cast<unsigned long long>(kUpdateBoundCycles));
+  h.check(worst > 0 && worst <= kUpdateBoundCycles, "worst dump-to-update time %llu cycles",
+          static_cast<unsigned long long>(worst));
+  report_loops(h);
+}
+
+// Replica and mode change committed next to a dump: the TLP result of the
+// first dump with the new set is one candidate, never a mix
+void test_loops_mode_change(Harness &h) {
+  require_loops(h);
+  const int sat = add_l1c(h, 48.0);
+  program_common(h, 5);
+  const int channel = 18;
+  const uint64_t apply = aligned_start(h, sat, 3000);
+  LoopChannel c = start_loop(h, channel, sat, apply, 10, false);
+
+  // Second bank with other gains, and the new set in the shadow registers
+  LoopPlan other = loop_plan(10, 10, false);
+  for (int k = 0; k < cg::kCoefWords - 1; ++k) {
+    other.pull_in[k].mantissa = static_cast<int16_t>(other.pull_in[k].mantissa / 2);
+    h.write(cg::TlpModel::address(channel, 1, 0, k),
+            static_cast<uint16_t>(other.pull_in[k].mantissa) | (uint32_t{other.pull_in[k].shift} << 16));
+  }
+  cg::Settings next = settings_for(h.synth().sat(sat));
+  next.off_ve = -32;
+  next.off_vl = 32;
+  next.pilot_sel = 2;
+  next.rho = 0x3800;
+  next.beta = 0x0C00;
+  next.tlp_mode = cg::tlp_mode(cg::kCodeEmlPower, true, cg::kCarrierPll, false, true, true);
+  next.coef_bank = true;
+  run_dumps(h, channel, 3);
+  h.check(write_settings(h, channel, next, false), "shadow set refused");
+
+  // Commit a few samples before a dump, so the commit meets the dump
+  const uint64_t dump = next_dump_sample(h, channel, h.sample() + 200);
+  h.run_until_sample(dump - 6);
+  h.write(reg::channel(channel) + reg::kSetCommit, 1);
+  run_dumps(h, channel, 3);
+  h.sync_model();
+
+  // Recompute the first dump with the new set under both sets
+  const auto &log = h.loop_log(channel);
+  size_t first = log.size();
+  for (size_t n = 0; n < log.size(); ++n) {
+    if (log[n].dump.settings.coef_bank) {
+      first = n;
+      break;
+    }
+  }
+  h.check(first < log.size() && first > 0, "no dump with the new set");
+  if (first >= log.size() || first == 0) return;
+  h.info("new set from the dump of sample %llu", static_cast<unsigned long long>(log[first].dump.sample));
+
+  cg::TlpModel tlp;
+  for (int b = 0; b < 2; ++b) {
+    for (int t = 0; t < 2; ++t) {
+      for (int k = 0; k < cg::kCoefWords; ++k) tlp.coef(channel, b, t, k) = h.loops().tlp().coef(channel, b, t, k);
+    }
+  }
+  for (size_t n = 0; n < first; ++n) tlp.process(log[n].dump);
+  cg::TlpModel old_tlp = tlp;
+  cg::DumpRecord as_old = log[first].dump;
+  as_old.settings = log[first - 1].dump.settings;
+  const cg::TlpResult new_result = tlp.process(log[first].dump);
+  const cg::TlpResult old_result = old_tlp.process(as_old);
+  h.check(new_result == log[first].tlp, "recomputed result with the new set differs from the model's");
+  h.check(!(old_result == new_result), "both candidates give the same result, the test proves nothing");
+  h.info("candidates: new set carr_freq %d code_error %d, old set carr_freq %d code_error %d", new_result.carr_freq,
+         new_result.code_error, old_result.carr_freq, old_result.code_error);
+  read_channel_state(h, channel);
+  report_loops(h);
+  (void)c;
+}
+
+void test_loops_accuracy_45(Harness &h) { run_accuracy(h, 45.0); }
+
+void test_loops_accuracy_35(Harness &h) { run_accuracy(h, 35.0); }
+
+}  // namespace tb
