@@ -135,7 +135,35 @@ Storage
      - ``lock``, ``cn0`` and ``pli`` of the last result
 
 Every array is a flop array under 4,096 bits with an asynchronous reset.
-The register block reads them through a second read port.
+The pass and the register block share one read port. The pass has priority,
+so a register access that meets a take waits one cycle.
+
+Synthesis
+---------
+
+The figures below come from ``make synth-cg_chan_ctrl
+CG_FILE_LIST=rtl/loop/ctrl_elab.f``, which synthesizes the unit alone and
+times it at the slow corner before placement, on data pins only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 100,264, of which 15,054 flops
+   * - area
+     - 13,834 um2
+   * - worst setup slack, WC
+     - +364 ps (``update_ready_i`` to the event outputs)
+   * - worst register-to-register slack, WC
+     - +409 ps (the matcher's ranking)
+
+The flop arrays and their read and write multiplexers make up most of the
+cells. The unit is past the 40,000 cells that one layout run takes, so it
+has not been placed and routed. Moving the records into a 64 x 256 SRAM
+macro would remove most of them, but the RAM wrapper maps only the
+2048 x 39 macro today.
 
 Checks
 ------
@@ -156,6 +184,7 @@ epoch, an overlay search with the index off by 7 and inverted,
 confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
 time-out through two pattern entries to lost and a recovery, results that
 give no update, and a core reset during a pass with a read in its first
-cycle. It runs in ``make test`` as ``ctrl_tb/smoke``. The reference model
+cycle, and register reads that meet takes on the shared read port. It runs
+in ``make test`` as ``ctrl_tb/smoke``. The reference model
 and the top-level tests of the controller are written separately from the
 interface specification.
