@@ -26,8 +26,10 @@ the known issues of the README.
      - TLP latency at most 256 cycles with four contexts in flight,
        lock estimators and controller inside the budget, 3,072 cycles for
        40 dumps against 5,120.
-     - planned: 40-channel same-sample dump test with the late-update flag
-       and the worst dump-to-apply time (tracking loops not built)
+     - top-level test ``loops_all40_latency``: 40 channels dump on one
+       sample eight times, ``LATE_UPDATE`` must stay clear and the worst
+       time from the dump sample's strobe to the update leaving the
+       controller is printed against 5,120 cycles
    * - R2
      - A channel reacquired while the record writer is stalled is recorded
        as locked next to a phase from the search, and one latch lets the
@@ -73,16 +75,21 @@ the known issues of the README.
      - Discriminator mode, weights and coefficient bank are shadowed with
        the replica settings and switch at the dump.
      - top-level test ``commit_protocol`` checks that every dump carries the
-       set it was integrated with; the TLP side is planned
+       set it was integrated with; ``loops_mode_change`` commits a new
+       replica, mode, weights and bank a few samples before a dump and
+       checks that the TLP result of the first new dump is the candidate of
+       the new set and differs from that of the old set
    * - R6
      - A handoff at +3,200 Hz finds the TLP integrator stale, and the first
        update pulls the carrier 3.2 kHz away.
      - high
      - The dump carries the frequency words in force, which seed the loop
        integrators, and a restart flag clears the rest of the loop state.
-     - the dump fields: every top-level test; the loop side is planned;
-       the controller's restart clear and its capture of the seeded words
-       as the reacquisition words: smoke bench ``ctrl_tb/smoke``
+     - the dump fields: every top-level test; the loop side: top-level test
+       ``loops_large_doppler`` (handoff at 3,212.5 Hz, first update within
+       20 Hz of the handoff word, then lock) and ``loops_loss_reacq``; the
+       controller's restart clear and its capture of the seeded words as the
+       reacquisition words: smoke bench ``ctrl_tb/smoke``
    * - R7
      - Acquisition summed coherently across a code epoch cancels the peak.
      - high
@@ -96,8 +103,12 @@ the known issues of the README.
        step in the update.
      - the carrier step path: engine test ``update_basic``; the inverted
        rotation match, the overlay step and the half-cycle step in the
-       update: smoke bench ``ctrl_tb/smoke``; the pull-in run seeded at half
-       a cycle is planned for the top level
+       update: smoke bench ``ctrl_tb/smoke``; top-level test
+       ``loops_half_cycle`` hands off half a cycle off, checks that the
+       update entering lock carries the TLP step plus 2^31, and compares the
+       accumulated carrier phase of the measurement latches with the model;
+       ``loops_overlay_search`` finds the Galileo overlay rotation from a
+       handoff seven periods off
    * - R9
      - A data prompt after a two-chip back step needs a dropped word, and an
        edge tap at an overlay word boundary or at the overlay wrap needs a
@@ -117,8 +128,11 @@ the known issues of the README.
      - major
      - Handoff with the overlay index, levels in parallel jobs, overlay sync
        tested alone.
-     - planned (tracking loops not built); the measured simulation speed is
-       in the README
+     - top-level tests ``loops_galileo_lock`` and ``loops_l1c_lock`` start
+       from a handoff with the overlay index, overlay sync has its own tests
+       (above), and the two accuracy levels are the separate tests
+       ``loops_accuracy_45`` and ``loops_accuracy_35``, each printing the
+       simulation speed
    * - D1
      - A loop update in flight after a host handoff restores the old
        satellite's frequency at its apply sample.

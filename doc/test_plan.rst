@@ -171,6 +171,69 @@ Tests
        values are worked by hand, and the controller's model tests are
        written separately.
 
+   * - ``model/loop_selftest``
+     - the model's closed loops (TLP, lock estimators, controller) from a
+       handoff to lock on a Galileo and an L1C pilot at 45 dB-Hz and a
+       Galileo pilot at 35 dB-Hz, with the twin started in lock beside the
+       model for 50 ms
+   * - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``
+     - a Galileo CBOC and an L1C TMBOC pilot from a handoff with the overlay
+       index through pull-in and overlay confirmation to lock, every dump,
+       TLP result and update bit-exact
+   * - ``tb/loops_large_doppler``
+     - a handoff at 3,212.5 Hz seeds the loops: the first update stays
+       within 20 Hz of the handoff word
+   * - ``tb/loops_half_cycle``
+     - a handoff half a cycle off; the update entering lock carries the
+       TLP step plus 2^31, and the measurement latches follow the model
+   * - ``tb/loops_overlay_search``
+     - the 25-bit overlay searched from a handoff seven periods off, and
+       the overlay step of 18 that corrects it
+   * - ``tb/loops_bump_jump``
+     - a handoff half a chip off on the BOC side peak, and the bump-jump
+       step that follows in lock
+   * - ``tb/loops_loss_reacq``
+     - two channels lose their satellites in lock; one runs through the
+       reacquisition pattern to lost with ``CHANNEL_LOST``, the other is
+       recovered to pull-in when its satellite returns
+   * - ``tb/loops_all40_latency``
+     - 40 channels dump on one sample eight times; ``LATE_UPDATE`` stays
+       clear and the worst time from the dump sample to the update is
+       printed against the 5,120 cycles of 512 samples
+   * - ``tb/loops_mode_change``
+     - replica, mode, weights and coefficient bank committed six samples
+       before a dump; the TLP result of the first dump with the new set
+       is checked against the candidates of both sets
+   * - ``tb/loops_accuracy_45``, ``tb/loops_accuracy_35``
+     - 40 channels on eight Galileo pilots from handoff to lock, then 50 ms
+       per channel beside the double-precision twin; the worst RMS
+       difference must stay within 0.002 chip and 0.005 cycle
+
+The harness compares every TLP result (its loop information included) and
+every update record with the model's at the observation points of the
+specification, in the order of each channel. The model runs the TLP, the
+lock estimators and the controller on each of its own dumps and posts the
+update to the slot at once, and the slot applies it on its apply sample.
+The design may deliver an update at any time before that sample, so a read
+of ``CH_STATUS`` while an update is in flight can differ in the pending bit.
+The closed-loop tests do not make such reads.
+
+The twin (``dv/model/cg_twin_model.*``) starts from a slot in lock and its
+TLP loop state, and then runs on its own on the same requantized samples:
+an exact carrier wipeoff, replica signs from its own code phase, unrounded
+sums and the loop equations on real numbers, with the same dump rule and
+the update applied 512 samples after its own dumps. It compares code phase
+(chips since the handoff's period 0) and accumulated carrier phase with the
+slot once per code period. It does not model the controller, so it is only
+compared while the channel stays in lock, which the accuracy tests check.
+
+The closed-loop tests program the gains of ``dv/tests/loop_plan.cpp``: a
+second-order PLL of 10 Hz and a DLL of 1 Hz for the pull-in set, which also
+runs overlay sync on dumps of one code period, and a PLL of 8 Hz and a DLL of
+0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
+windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
+Galileo and 5 for L1C.
+
 A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
 wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
 ``accum_saturation`` therefore stops the code NCO so that one integration
@@ -209,7 +272,7 @@ Corner cases of the requirements
    * - An overlay bit transition
      - ``tb/overlay``, ``engine_tb/code_step_window``
    * - Side-peak lock
-     - planned with the channel controller
+     - ``tb/loops_bump_jump``
    * - Accumulator saturation under a strong jammer
      - ``tb/accum_saturation``
 
@@ -255,11 +318,7 @@ as not in CI, and ``make mutants MUTANTS=all`` runs them. CI runs the other
 Planned
 -------
 
-These need units that are not built yet: the 40-channel same-sample dump
-test with the late-update flag and the dump-to-apply time, tracking from
-handoff to lock against the double-precision twin at 45 and 35 dB-Hz,
-overlay sync and the half-cycle correction, bump-jump, reacquisition, the
-record rings with a stalled and failing memory, PPS and event marks, and the
+These need units that are not built yet: the record rings with a stalled and failing memory, PPS and event marks, and the
 acquisition trials with a code epoch and an overlay transition inside the
 coherent span. The acquisition trials include an L1C search with a coherent
 length of 10 ms and one with two non-coherent blocks of 4 ms, each block

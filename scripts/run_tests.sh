@@ -14,6 +14,7 @@ rm -f "$logs"/*.log
 echo "test: building with $jobs jobs"
 build_jobs=$(( jobs > 3 ? jobs / 3 : 1 ))
 (make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
+  "$build/model/loop_model_selftest" \
   > "$logs/build_model.txt" 2>&1; echo $? > "$logs/build_model.rc") &
 (make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=$build_jobs engine_tb \
   > "$logs/build_engine_tb.txt" 2>&1; echo $? > "$logs/build_engine_tb.rc") &
@@ -40,6 +41,7 @@ fi
 # List the tests of every suite
 : > "$logs/tests.txt"
 echo "model selftest" >> "$logs/tests.txt"
+echo "model loop_selftest" >> "$logs/tests.txt"
 echo "tlp_model selftest" >> "$logs/tests.txt"
 "$build/tlp_tb/Vtb_tlp" --list | awk '{print "tlp_tb " $1}' >> "$logs/tests.txt"
 "$build/engine_tb/Vtb_engine" --list | awk '{print "engine_tb " $1}' >> "$logs/tests.txt"
@@ -52,7 +54,12 @@ echo "test: running $total tests on $jobs jobs"
 run_one() {
   local suite=$1 name=$2 log="$logs/$1.$2.log"
   case $suite in
-    model) timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1 ;;
+    model)
+      if [ "$name" = loop_selftest ]; then
+        timeout "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
+      else
+        timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1
+      fi ;;
     engine_tb) timeout "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;

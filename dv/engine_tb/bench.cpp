@@ -686,11 +686,6 @@ void Bench::take_dump() {
   }
   const cg::DumpRecord expected = expected_[slot].front();
   expected_[slot].pop_front();
-  // Compare state and overlay_bit only where the engine fills them
-  if (!top_->loop_fields) {
-    seen.state = expected.state;
-    seen.overlay_bit = expected.overlay_bit;
-  }
   compare_dump(seen, expected);
   ++dumps_checked_;
   if (dump_callback_) dump_callback_(expected);

@@ -86,10 +86,7 @@ module tb_engine
     // Event pulses
     output logic dump_overrun_evt,
     output logic late_update_evt,
-    output logic update_overrun_evt,
-
-    // High when the engine of this build fills the dump's state and overlay_bit
-    output logic loop_fields
+    output logic update_overrun_evt
 );
 
   localparam int EngineIndex = 1;
@@ -132,7 +129,6 @@ module tb_engine
   assign update.overlay_step = update_overlay_step;
   assign update.dump_ms = update_dump_ms;
   assign update.overlay_wipe = update_overlay_wipe;
-  assign update.overlay_step = '0;
   assign update.state = update_state;
   assign update.lock = update_lock;
   assign update.cn0 = update_cn0;
@@ -234,7 +230,6 @@ module tb_engine
   assign dump_saturated = dump.saturated;
   assign dump_restart = dump.restart;
   assign dump_cmd_seq = dump.cmd_seq;
-  assign loop_fields = 1'b0;
   assign dump_state = dump.state;
   assign dump_overlay_bit = dump.overlay_bit;
 

@@ -117,23 +117,31 @@ void LockModel::reset() { state_.fill(LockState{}); }
 
 LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const LockConfig &cfg) {
   LockState &st = state_[tlp.channel % kNumChannels];
+  auto clear_window = [&st] {
+    st.sum_i = st.sum_q = 0;
+    st.block_wbp = 0;
+    st.block_count = 0;
+    st.acc_n = st.acc_d = 0;
+    st.count = 0;
+  };
 
   // Clear on a restart, open a new window on a new dump period
   if (tlp.restart) {
-    st = LockState{};
+    clear_window();
+    st.pli = 0;
+    st.cn0 = 0;
   } else if (st.count != 0 && tlp.dump_ms != st.window_ms) {
-    st.sum_i = st.sum_q = 0;
-    st.wbp = 0;
-    st.count = 0;
+    clear_window();
   }
 
-  // Sum the denormalized prompt and its power
+  // Sum the denormalized prompt and its power into the open block
   const int64_t y_i = tlp.prompt_i;
   const int64_t y_q = tlp.prompt_q;
   const int e = tlp.exponent;
   st.sum_i += y_i * (int64_t{1} << e);
   st.sum_q += y_q * (int64_t{1} << e);
-  st.wbp += static_cast<unsigned __int128>(y_i * y_i + y_q * y_q) << (2 * e);
+  st.block_wbp += static_cast<unsigned __int128>(y_i * y_i + y_q * y_q) << (2 * e);
+  st.block_count = std::min(st.block_count + 1, 255);
   st.count = std::min(st.count + 1, 255);
   st.window_ms = tlp.dump_ms;
 
@@ -141,23 +149,34 @@ LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const 
   const int32_t instant = lock::pli_instant(y_i, y_q);
   st.pli += (instant - st.pli) >> cfg.pli_shift;
 
+  // Close the block on a code epoch while the overlay wipe is off
+  const bool window_end = st.count >= cfg.cn0_dumps;
+  const bool block_end = window_end || (!tlp.overlay_wipe && info.ms_in_code == 0);
+  if (block_end) {
+    const __int128 nbp = static_cast<__int128>(st.sum_i) * st.sum_i + static_cast<__int128>(st.sum_q) * st.sum_q;
+    const __int128 wbp = static_cast<__int128>(st.block_wbp);
+    st.acc_n += nbp - wbp;
+    st.acc_d += st.block_count * wbp - nbp;
+    st.sum_i = st.sum_q = 0;
+    st.block_wbp = 0;
+    st.block_count = 0;
+  }
+
   // C/N0 at the end of a window
   LockResult r;
-  r.cn0_valid = st.count >= cfg.cn0_dumps;
+  r.cn0_valid = window_end && (st.acc_n != 0 || st.acc_d != 0);
   if (r.cn0_valid) {
-    const __int128 nbp = static_cast<__int128>(st.sum_i) * st.sum_i + static_cast<__int128>(st.sum_q) * st.sum_q;
-    const __int128 wbp = static_cast<__int128>(st.wbp);
-    const __int128 n = nbp - wbp;
-    const __int128 d = st.count * wbp - nbp;
-    if (n <= 0) {
+    if (st.acc_n <= 0) {
       st.cn0 = 0;
-    } else if (d == 0) {
+    } else if (st.acc_d == 0) {
       st.cn0 = 255;
     } else {
-      st.cn0 = lock::ratio_db(static_cast<unsigned __int128>(n), static_cast<unsigned __int128>(d), st.window_ms);
+      st.cn0 = lock::ratio_db(static_cast<unsigned __int128>(st.acc_n), static_cast<unsigned __int128>(st.acc_d),
+                              st.window_ms);
     }
-    st.sum_i = st.sum_q = 0;
-    st.wbp = 0;
+  }
+  if (window_end) {
+    st.acc_n = st.acc_d = 0;
     st.count = 0;
   }
 

@@ -69,7 +69,10 @@ struct LockResult {
 struct LockState {
   int64_t sum_i = 0;
   int64_t sum_q = 0;
-  unsigned __int128 wbp = 0;
+  unsigned __int128 block_wbp = 0;
+  int block_count = 0;
+  __int128 acc_n = 0;
+  __int128 acc_d = 0;
   int count = 0;
   int window_ms = 0;
   int32_t pli = 0;

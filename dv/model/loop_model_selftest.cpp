@@ -153,6 +153,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   // Run and follow the state
   int state = -1;
   uint64_t lock_sample = 0;
+  bool left_lock = false;
   double sum_code = 0, sum_carr = 0, sum_code_twin = 0, sum_carr_twin = 0, mean_carr = 0;
   int count = 0;
   const uint64_t end = 200 * kSamplesPerMs;
@@ -191,8 +192,8 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
       std::printf("    %5.0f ms state %d code %+.4f carr %+.4f twin %+.5f %+.5f\n", run.n / 40920.0, slot.state, code,
                   carr, hw.code_chips - tw.code_chips, hw.carr_cycles - tw.carr_cycles);
     }
-    if (lock_sample != 0 && (run.n - lock_sample) % 4092 == 0 && run.n - lock_sample >= 20 * kSamplesPerMs &&
-        run.n - lock_sample <= 70 * kSamplesPerMs) {
+    if (lock_sample != 0 && run.n - lock_sample <= 50 * kSamplesPerMs && slot.state != cg::kStateLock) left_lock = true;
+    if (lock_sample != 0 && (run.n - lock_sample) % 4092 == 0 && run.n - lock_sample <= 50 * kSamplesPerMs) {
       double code = 0, carr = 0;
       run.errors(channel, sat, code, carr);
       const cg::TwinPhase hw = cg::slot_phase(slot);
@@ -204,7 +205,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
       sum_carr_twin += (hw.carr_cycles - tw.carr_cycles) * (hw.carr_cycles - tw.carr_cycles);
       ++count;
     }
-    if (lock_sample != 0 && run.n - lock_sample > 70 * kSamplesPerMs) break;
+    if (lock_sample != 0 && run.n - lock_sample > 50 * kSamplesPerMs) break;
   }
   check(lock_sample != 0, "channel reaches lock");
   if (count == 0) return;
@@ -216,8 +217,9 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   const double code_twin = std::sqrt(sum_code_twin / count), carr_twin = std::sqrt(sum_carr_twin / count);
   std::printf("  lock at %.1f ms; over 50 ms: signal error %.4f chip, %.4f cycle RMS about %.3f; twin difference %.4f chip, %.4f cycle RMS\n",
               lock_sample / 40920.0, code_rms, carr_rms, mean_carr, code_twin, carr_twin);
-  check(code_rms < 0.05, "code tracks the signal");
-  check(carr_rms < 0.05, "carrier tracks the signal");
+  check(!left_lock, "channel stays in lock beside the twin");
+  check(code_twin <= 0.002, "code phase within 0.002 chip RMS of the twin");
+  check(carr_twin <= 0.005, "carrier phase within 0.005 cycle RMS of the twin");
 }
 
 }  // namespace

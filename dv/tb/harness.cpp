@@ -1077,14 +1077,7 @@ void Harness::match_dumps(int channel) {
   }
 }
 
-void Harness::compare_dump(const cg::DumpRecord &dut_record, const cg::DumpRecord &ref) {
-  // Without the loop chain the engine of this build leaves state and
-  // overlay_bit at 0, so only a build with the chain compares them
-  cg::DumpRecord dut = dut_record;
-  if (!loops_.enabled()) {
-    dut.state = ref.state;
-    dut.overlay_bit = ref.overlay_bit;
-  }
+void Harness::compare_dump(const cg::DumpRecord &dut, const cg::DumpRecord &ref) {
   if (dut == ref) return;
   std::string diff;
   auto field = [&](const char *name, long long x, long long y) {

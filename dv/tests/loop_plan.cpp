@@ -50,7 +50,7 @@ cg::CoefWord gain_word(double gain) {
 LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search) {
   LoopPlan plan;
   plan.pull_in = gains(10.0, 1.0, 0.002 * code_ms, code_ms);
-  plan.track = gains(8.0, 0.5, 0.0, track_ms);
+  plan.track = gains(5.0, 0.5, 0.0, track_ms);
   plan.tlp_mode = cg::tlp_mode(cg::kCodeDot, false, cg::kCarrierPll, false, true, true);
   plan.channel.track_ms = static_cast<uint8_t>(track_ms);
   plan.channel.overlay_search = overlay_search;
