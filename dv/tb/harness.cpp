@@ -95,6 +95,9 @@ struct Harness::Sampled {
   cg::TlpResult tlp;
   cg::LoopInfo info;
 
+  bool lock_fire = false;
+  cg::LockResult lock;
+
   bool update_fire = false;
   cg::UpdateRecord update;
 };
@@ -481,6 +484,15 @@ void Harness::sample_outputs(Sampled &s) const {
     info.saturated = t.tlp_info_saturated;
     int16_t *rails[6] = {&info.ve_i, &info.ve_q, &info.p_i, &info.p_q, &info.vl_i, &info.vl_q};
     for (int n = 0; n < 6; ++n) *rails[n] = static_cast<int16_t>(wide_field(t.tlp_info_rails.data(), 16 * n, 16));
+  }
+
+  s.lock_fire = t.lock_valid && t.lock_ready;
+  if (s.lock_fire) {
+    s.lock.tlp.channel = t.lock_channel;
+    s.lock.lock = t.lock_flags;
+    s.lock.cn0_valid = t.lock_cn0_valid;
+    s.lock.cn0 = t.lock_cn0;
+    s.lock.pli = static_cast<int16_t>(t.lock_pli);
   }
 
   s.update_fire = t.update_valid && t.update_ready;
@@ -893,7 +905,7 @@ void Harness::on_dump(const Sampled &s) {
 // Loop streams
 
 void Harness::on_loop_streams(const Sampled &s) {
-  if (!s.tlp_fire && !s.update_fire) return;
+  if (!s.tlp_fire && !s.update_fire && !s.lock_fire) return;
   if (core_reset_) {
     error("loop stream transfer during core reset");
     return;
@@ -904,6 +916,14 @@ void Harness::on_loop_streams(const Sampled &s) {
       error("TLP result for channel %d", channel);
     } else {
       dut_results_[channel].push_back({s.tlp, s.info});
+    }
+  }
+  if (s.lock_fire) {
+    const int channel = s.lock.tlp.channel;
+    if (channel >= cg::kNumChannels) {
+      error("lock estimator result for channel %d", channel);
+    } else {
+      dut_locks_[channel].push_back(s.lock);
     }
   }
   if (s.update_fire) {
@@ -935,6 +955,26 @@ void Harness::match_loops(int channel) {
     ref.pop_front();
     dut.pop_front();
   }
+  // Lock flags, C/N0 and PLI of every result
+  auto &ref_locks = model_locks_[channel];
+  auto &dut_locks = dut_locks_[channel];
+  while (!ref_locks.empty() && !dut_locks.empty()) {
+    const cg::LockResult &d = dut_locks.front();
+    const cg::LockResult &r = ref_locks.front();
+    check(d.lock == r.lock && d.cn0_valid == r.cn0_valid && d.cn0 == r.cn0 && d.pli == r.pli,
+          "channel %d lock estimator result of sample %llu differs (design/model): lock %d/%d cn0_valid %d/%d "
+          "cn0 %d/%d pli %d/%d",
+          channel, static_cast<unsigned long long>(r.tlp.sample), d.lock, r.lock, d.cn0_valid, r.cn0_valid, d.cn0,
+          r.cn0, d.pli, r.pli);
+    ref_locks.pop_front();
+    dut_locks.pop_front();
+  }
+  while (!ref_locks.empty() && ref_locks.front().tlp.sample + kDumpLag < model_.next_sample()) {
+    error("channel %d: no lock estimator result for the dump of sample %llu", channel,
+          static_cast<unsigned long long>(ref_locks.front().tlp.sample));
+    ref_locks.pop_front();
+  }
+
   auto &ref_updates = model_updates_[channel];
   auto &dut_updates = dut_updates_[channel];
   while (!ref_updates.empty() && !dut_updates.empty()) {
@@ -1150,6 +1190,8 @@ void Harness::process_events(bool force) {
         for (int channel = 0; channel < cg::kNumChannels; ++channel) {
           model_results_[channel].clear();
           model_updates_[channel].clear();
+          model_locks_[channel].clear();
+          dut_locks_[channel].clear();
           if (!dut_results_[channel].empty() || !dut_updates_[channel].empty()) {
             error("channel %d: the design gave a TLP result or update the model did not", channel);
           }
@@ -1213,6 +1255,7 @@ void Harness::apply_strobe(Event &event) {
     cg::LoopTrace &t = trace.front();
     const int channel = t.dump.channel;
     if (t.decision.update) model_updates_[channel].push_back(t.update);
+    model_locks_[channel].push_back(t.lock);
     model_results_[channel].push_back(t);
     trace.pop_front();
   }
@@ -1271,8 +1314,13 @@ void Harness::finish() {
       error("channel %d: the design gave an update for apply sample %u, the model did not", channel,
             seen.update.apply);
     }
+    if (!dut_locks_[channel].empty()) {
+      error("channel %d: the design gave %zu lock estimator results the model did not", channel,
+            dut_locks_[channel].size());
+    }
     dut_results_[channel].clear();
     dut_updates_[channel].clear();
+    dut_locks_[channel].clear();
   }
   if (context_->errorCount() > 0) {
     info("%d assertion failures in the design or wrapper", static_cast<int>(context_->errorCount()));

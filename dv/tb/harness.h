@@ -299,6 +299,8 @@ class Harness {
   std::array<std::deque<cg::UpdateRecord>, cg::kNumChannels> model_updates_;
   std::array<std::deque<SeenResult>, cg::kNumChannels> dut_results_;
   std::array<std::deque<SeenUpdate>, cg::kNumChannels> dut_updates_;
+  std::array<std::deque<cg::LockResult>, cg::kNumChannels> dut_locks_;
+  std::array<std::deque<cg::LockResult>, cg::kNumChannels> model_locks_;
   std::array<std::vector<cg::LoopTrace>, cg::kNumChannels> loop_log_;
   std::array<uint64_t, cg::kNumChannels> results_matched_{};
   std::array<uint64_t, cg::kNumChannels> updates_matched_{};

@@ -122,6 +122,15 @@ module tb_top
     output logic                         tlp_info_saturated,
     output logic [                 95:0] tlp_info_rails,
 
+    // Lock estimator result probe, beside the TLP result it carries
+    output logic                    lock_valid,
+    output logic                    lock_ready,
+    output logic [ChannelWidth-1:0] lock_channel,
+    output logic [   LockWidth-1:0] lock_flags,
+    output logic                    lock_cn0_valid,
+    output logic [    Cn0Width-1:0] lock_cn0,
+    output logic [            15:0] lock_pli,
+
     // Update stream probe
     output logic                         update_valid,
     output logic                         update_ready,
@@ -259,13 +268,17 @@ module tb_top
   assign dump_overlay_bit = dump.overlay_bit;
 
   // Loop chain streams
-  cg_tlp_result_t tlp;
-  cg_update_t     update;
+  cg_tlp_result_t  tlp;
+  cg_lock_result_t lock;
+  cg_update_t      update;
 
   assign loop_chain = 1'b0;
   assign tlp = '0;
   assign tlp_valid = 1'b0;
   assign tlp_ready = 1'b0;
+  assign lock = '0;
+  assign lock_valid = 1'b0;
+  assign lock_ready = 1'b0;
   assign update = '0;
   assign update_valid = 1'b0;
   assign update_ready = 1'b0;
@@ -298,6 +311,12 @@ module tb_top
   assign tlp_info_rails = {
     tlp.info.vl_q, tlp.info.vl_i, tlp.info.p_q, tlp.info.p_i, tlp.info.ve_q, tlp.info.ve_i
   };
+
+  assign lock_channel = lock.tlp.channel;
+  assign lock_flags = lock.lock;
+  assign lock_cn0_valid = lock.cn0_valid;
+  assign lock_cn0 = lock.cn0;
+  assign lock_pli = lock.pli;
 
   assign update_channel = update.channel;
   assign update_apply = update.apply;

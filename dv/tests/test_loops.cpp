@@ -46,10 +46,8 @@ struct LoopChannel {
   LoopPlan plan;
 };
 
-// Load a channel, write its loop settings and hand it off onto a satellite
-// with the given errors; pull-in starts on 1 ms dumps without overlay wipe
-LoopChannel start_loop(Harness &h, int channel, int sat, uint64_t apply, int track_ms, bool overlay_search,
-                       double code_error = 0, int32_t carr_phase_error = 0, int overlay_error = 0) {
+// Load a channel and write its settings and loop settings
+LoopChannel prepare_loop(Harness &h, int channel, int sat, int track_ms, bool overlay_search) {
   const Satellite &s = h.synth().sat(sat);
   LoopChannel c;
   c.channel = channel;
@@ -63,8 +61,16 @@ LoopChannel start_loop(Harness &h, int channel, int sat, uint64_t apply, int tra
   load_code(h, channel, s);
   h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
   write_all(h, loop_writes(channel, c.plan));
+  return c;
+}
 
-  // Shift the handoff by the errors asked for
+// Hand a prepared channel off onto its satellite with the given errors;
+// pull-in starts on 1 ms dumps without overlay wipe
+void handoff_loop(Harness &h, LoopChannel &c, uint64_t apply, double code_error = 0, int32_t carr_phase_error = 0,
+                  int overlay_error = 0) {
+  const int channel = c.channel;
+  const int sat = c.sat;
+  const Satellite &s = h.synth().sat(sat);
   HandoffPosition p = h.synth().position_at(sat, h.synth_index_of(apply));
   const double length = s.code_length();
   double chips = p.ms_in_code * 1023.0 + p.chip_in_ms + std::ldexp(p.code_frac, -32) + code_error;
@@ -82,7 +88,6 @@ LoopChannel start_loop(Harness &h, int channel, int sat, uint64_t apply, int tra
   c.handoff.dump_ms = 1;
   c.handoff.overlay_wipe = false;
   h.check(issue_handoff(h, channel, c.handoff), "channel %d: handoff refused", channel);
-  return c;
 }
 
 // Handoff sample a little ahead, with the satellite's code period starting
@@ -139,8 +144,8 @@ void lock_one(Harness &h, bool galileo) {
   h.info("%s pilot at %.0f dB-Hz and %.1f Hz", galileo ? "Galileo CBOC" : "L1C TMBOC", s.cn0_dbhz, s.doppler_hz);
   program_common(h, galileo ? 4 : 5);
   const int channel = galileo ? 3 : 27;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  start_loop(h, channel, sat, apply, 2 * s.code_ms, false);
+  LoopChannel c = prepare_loop(h, channel, sat, 2 * s.code_ms, false);
+  handoff_loop(h, c, aligned_start(h, sat, 1000));
   run_to_state(h, channel, cg::kStateLock, 150);
   run_dumps(h, channel, 4);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
@@ -169,12 +174,14 @@ void run_accuracy(Harness &h, double cn0) {
   program_common(h, 4);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
-  const uint64_t apply = h.sample() + 40 * 120 + 20000;
-  for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
+  std::vector<LoopChannel> channels;
   for (int channel = 0; channel < cg::kNumChannels; ++channel) {
-    start_loop(h, channel, sats[channel % 8], apply, 4, false);
-    if (channel % 8 == 7) h.info("started channels up to %d", channel);
+    channels.push_back(prepare_loop(h, channel, sats[channel % 8], 4, false));
+    if (channel % 8 == 7) h.info("loaded channels up to %d", channel);
   }
+  const uint64_t apply = h.sample() + 40 * 150 + 2000;
+  for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
+  for (LoopChannel &c : channels) handoff_loop(h, c, apply);
   h.check(h.sample() + 64 < apply, "handoffs issued too late");
 
   // Start each twin from its slot once the channel is in lock
@@ -264,8 +271,8 @@ void test_loops_large_doppler(Harness &h) {
   h.synth().sat(sat).doppler_hz = 3212.5;
   program_common(h, 4);
   const int channel = 14;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  const LoopChannel c = start_loop(h, channel, sat, apply, 8, false);
+  LoopChannel c = prepare_loop(h, channel, sat, 8, false);
+  handoff_loop(h, c, aligned_start(h, sat, 1000));
   h.info("handoff at %.1f Hz, carrier word %d", h.synth().sat(sat).doppler_hz, c.handoff.position.carr_freq);
 
   run_dumps(h, channel, 3);
@@ -290,8 +297,9 @@ void test_loops_half_cycle(Harness &h) {
   const int sat = add_galileo(h, 45.0);
   program_common(h, 4);
   const int channel = 21;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  start_loop(h, channel, sat, apply, 8, false, 0.0, static_cast<int32_t>(kHalfCycle));
+  LoopChannel c = prepare_loop(h, channel, sat, 8, false);
+  const uint64_t apply = aligned_start(h, sat, 1000);
+  handoff_loop(h, c, apply, 0.0, static_cast<int32_t>(kHalfCycle));
 
   // Latch measurements once a millisecond to compare the accumulated phase
   h.write(reg::kEpochPeriod, static_cast<uint32_t>(kSamplesPerMs));
@@ -338,8 +346,8 @@ void test_loops_overlay_search(Harness &h) {
   const int sat = add_galileo(h, 45.0);
   program_common(h, 4);
   const int channel = 36;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  start_loop(h, channel, sat, apply, 4, true, 0.0, 0, 7);
+  LoopChannel c = prepare_loop(h, channel, sat, 4, true);
+  handoff_loop(h, c, aligned_start(h, sat, 1000), 0.0, 0, 7);
   run_to_state(h, channel, cg::kStateLock, 250);
   h.sync_model();
   const cg::LoopTrace *t = find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.state == cg::kStateLock; });
@@ -362,8 +370,8 @@ void test_loops_bump_jump(Harness &h) {
   common.ctrl.bump_thresh = 3;
   program_common(h, 4, &common);
   const int channel = 9;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  start_loop(h, channel, sat, apply, 4, false, 0.5);
+  LoopChannel c = prepare_loop(h, channel, sat, 4, false);
+  handoff_loop(h, c, aligned_start(h, sat, 1000), 0.5);
   run_to_state(h, channel, cg::kStateLock, 150);
   h.run_until([&] { return h.model().slot(channel).state != cg::kStateLock ||
                            find_trace(h, channel, [](const cg::LoopTrace &x) { return x.update.code_step != 0; }); },
@@ -389,11 +397,13 @@ void test_loops_loss_reacq(Harness &h) {
   common.ctrl.reacq_dwell = 4;
   program_common(h, 4, &common);
   h.write(reg::kIrqEnable, (1u << 7) | (1u << 8));
-  const uint64_t apply = h.sample() + 4000;
+  LoopChannel lost = prepare_loop(h, 5, lost_sat, 4, false);
+  LoopChannel back = prepare_loop(h, 6, back_sat, 4, false);
+  const uint64_t apply = h.sample() + 1000;
   place_at_chip(h, lost_sat, apply, 0.3);
   place_at_chip(h, back_sat, apply, 0.3);
-  start_loop(h, 5, lost_sat, apply, 4, false);
-  start_loop(h, 6, back_sat, apply, 4, false);
+  handoff_loop(h, lost, apply);
+  handoff_loop(h, back, apply);
   run_to_state(h, 5, cg::kStateLock, 150);
   run_to_state(h, 6, cg::kStateLock, 150);
 
@@ -425,9 +435,13 @@ void test_loops_all40_latency(Harness &h) {
   program_common(h, 4);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
-  const uint64_t apply = h.sample() + 40 * 120 + 20000;
+  std::vector<LoopChannel> channels;
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    channels.push_back(prepare_loop(h, channel, sats[channel % 4], 4, false));
+  }
+  const uint64_t apply = h.sample() + 40 * 150 + 2000;
   for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
-  for (int channel = 0; channel < cg::kNumChannels; ++channel) start_loop(h, channel, sats[channel % 4], apply, 4, false);
+  for (LoopChannel &c : channels) handoff_loop(h, c, apply);
   h.check(h.sample() + 64 < apply, "handoffs issued too late");
   h.run_until_sample(apply);
   h.clear_update_timing();
@@ -457,8 +471,8 @@ void test_loops_mode_change(Harness &h) {
   const int sat = add_l1c(h, 48.0);
   program_common(h, 5);
   const int channel = 18;
-  const uint64_t apply = aligned_start(h, sat, 3000);
-  LoopChannel c = start_loop(h, channel, sat, apply, 10, false);
+  LoopChannel c = prepare_loop(h, channel, sat, 10, false);
+  handoff_loop(h, c, aligned_start(h, sat, 1000));
 
   // Second bank with other gains, and the new set in the shadow registers
   LoopPlan other = loop_plan(10, 10, false);
@@ -516,7 +530,6 @@ void test_loops_mode_change(Harness &h) {
          new_result.code_error, old_result.carr_freq, old_result.code_error);
   read_channel_state(h, channel);
   report_loops(h);
-  (void)c;
 }
 
 void test_loops_accuracy_45(Harness &h) { run_accuracy(h, 45.0); }
