@@ -163,6 +163,11 @@ Tests
        dumps of one channel with no gap
    * - ``tlp_tb/random_mix``, ``tlp_tb/reset_traffic``
      - random modes, coefficients and backpressure, and a reset under traffic
+   * - ``tlp_tb/mode_by_state``
+     - channel states 0 to 15 against random modes: pull-in, overlay sync
+       and reacquisition force Costas, FLL assist and the pull-in set. Every
+       ``tlp_tb`` test also compares the result's loop information with the
+       dump it came from
    * - ``ctrl_tb/smoke``
      - controller register reset values and refused writes, pull-in and its
        alignment to the code epoch, overlay search and confirmation,

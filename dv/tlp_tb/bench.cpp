@@ -281,6 +281,8 @@ void Bench::drive_dump() {
       top_->dump_saturated = d.saturated;
       top_->dump_restart = d.restart;
       top_->dump_cmd_seq = d.cmd_seq;
+      top_->dump_state = d.state & 0xF;
+      top_->dump_overlay_bit = d.overlay_bit;
       for (int t = 0; t < cg::kNumTaps; ++t) {
         set_bits(top_->dump_acc_i, t * kAccWidth, kAccWidth, static_cast<uint32_t>(d.acc[t].i));
         set_bits(top_->dump_acc_q, t * kAccWidth, kAccWidth, static_cast<uint32_t>(d.acc[t].q));
@@ -340,8 +342,39 @@ cg::TlpResult Bench::read_result() const {
   return r;
 }
 
+cg::LoopInfo Bench::read_info() const {
+  cg::LoopInfo info;
+  info.state = top_->result_info_state;
+  info.ms_in_code = top_->result_info_ms_in_code;
+  info.overlay_index = top_->result_info_overlay_index;
+  info.overlay_bit = top_->result_info_overlay_bit;
+  info.code_ms = top_->result_info_code_ms;
+  info.overlay_len = top_->result_info_overlay_len;
+  info.off_ve = static_cast<int8_t>(top_->result_info_off_ve);
+  info.off_vl = static_cast<int8_t>(top_->result_info_off_vl);
+  info.saturated = top_->result_info_saturated;
+  int16_t *rails[6] = {&info.ve_i, &info.ve_q, &info.p_i, &info.p_q, &info.vl_i, &info.vl_q};
+  for (int n = 0; n < 6; ++n) *rails[n] = static_cast<int16_t>(top_->result_info_rails[n / 2] >> (16 * (n % 2)));
+  return info;
+}
+
 void Bench::compare(const cg::TlpResult &got, const Expected &want) {
   const cg::TlpResult &w = want.result;
+
+  // The loop information is the dump's, with the normalized uncombined rails
+  const cg::LoopInfo info = read_info();
+  const cg::LoopInfo expected_info = cg::loop_info(want.dump);
+  if (!(info == expected_info)) {
+    error("result %" PRIu64 " loop information differs: state %d/%d ms_in_code %d/%d overlay_index %d/%d overlay_bit %d/%d "
+          "code_ms %d/%d overlay_len %d/%d off_ve %d/%d off_vl %d/%d saturated %d/%d P (%d,%d)/(%d,%d) VE (%d,%d)/(%d,%d) "
+          "VL (%d,%d)/(%d,%d)",
+          results_checked_, info.state, expected_info.state, info.ms_in_code, expected_info.ms_in_code,
+          info.overlay_index, expected_info.overlay_index, info.overlay_bit, expected_info.overlay_bit, info.code_ms,
+          expected_info.code_ms, info.overlay_len, expected_info.overlay_len, info.off_ve, expected_info.off_ve,
+          info.off_vl, expected_info.off_vl, info.saturated, expected_info.saturated, info.p_i, info.p_q,
+          expected_info.p_i, expected_info.p_q, info.ve_i, info.ve_q, expected_info.ve_i, expected_info.ve_q,
+          info.vl_i, info.vl_q, expected_info.vl_i, expected_info.vl_q);
+  }
   if (got == w) return;
   std::string fields;
   char line[160];

@@ -120,6 +120,7 @@ class Bench {
   void check_reset_outputs();
   bool channel_busy(int channel) const;
   cg::TlpResult read_result() const;
+  cg::LoopInfo read_info() const;
   void compare(const cg::TlpResult &got, const Expected &want);
 
   std::string name_;

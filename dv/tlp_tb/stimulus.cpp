@@ -117,6 +117,7 @@ cg::DumpRecord random_dump(std::mt19937_64 &rng, int channel, uint8_t mode, bool
   d.saturated = rng() & 1;
   d.restart = restart;
   d.cmd_seq = static_cast<uint8_t>(rng() % 16);
+  d.overlay_bit = (d.period_count >> 7) & 1;
   d.acc = random_taps(rng, random_magnitude(rng));
   return d;
 }

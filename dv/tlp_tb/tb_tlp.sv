@@ -32,6 +32,8 @@ module tb_tlp
     input logic dump_saturated,
     input logic dump_restart,
     input logic [CmdSeqWidth-1:0] dump_cmd_seq,
+    input logic [StateWidth-1:0] dump_state,
+    input logic dump_overlay_bit,
     input logic [NumTaps*AccWidth-1:0] dump_acc_i,
     input logic [NumTaps*AccWidth-1:0] dump_acc_q,
 
@@ -54,6 +56,16 @@ module tb_tlp
     output logic [31:0] result_carr_step,
     output logic [DumpMsWidth-1:0] result_dump_ms,
     output logic result_overlay_wipe,
+    output logic [StateWidth-1:0] result_info_state,
+    output logic [MsInCodeWidth-1:0] result_info_ms_in_code,
+    output logic [OverlayIndexWidth-1:0] result_info_overlay_index,
+    output logic result_info_overlay_bit,
+    output logic [MsInCodeWidth-1:0] result_info_code_ms,
+    output logic [OverlayLenWidth-1:0] result_info_overlay_len,
+    output logic [TapOffsetWidth-1:0] result_info_off_ve,
+    output logic [TapOffsetWidth-1:0] result_info_off_vl,
+    output logic result_info_saturated,
+    output logic [95:0] result_info_rails,
 
     // Register bus
     input logic reg_valid,
@@ -101,6 +113,8 @@ module tb_tlp
     dump.saturated = dump_saturated;
     dump.restart = dump_restart;
     dump.cmd_seq = dump_cmd_seq;
+    dump.state = dump_state;
+    dump.overlay_bit = dump_overlay_bit;
     for (int t = 0; t < NumTaps; t++) begin
       dump.acc[t].i = dump_acc_i[t*AccWidth+:AccWidth];
       dump.acc[t].q = dump_acc_q[t*AccWidth+:AccWidth];
@@ -146,6 +160,23 @@ module tb_tlp
   assign result_carr_step = result.carr_step;
   assign result_dump_ms = result.dump_ms;
   assign result_overlay_wipe = result.overlay_wipe;
+  assign result_info_state = result.info.state;
+  assign result_info_ms_in_code = result.info.ms_in_code;
+  assign result_info_overlay_index = result.info.overlay_index;
+  assign result_info_overlay_bit = result.info.overlay_bit;
+  assign result_info_code_ms = result.info.code_ms;
+  assign result_info_overlay_len = result.info.overlay_len;
+  assign result_info_off_ve = result.info.off_ve;
+  assign result_info_off_vl = result.info.off_vl;
+  assign result_info_saturated = result.info.saturated;
+  assign result_info_rails = {
+    result.info.vl_q,
+    result.info.vl_i,
+    result.info.p_q,
+    result.info.p_i,
+    result.info.ve_q,
+    result.info.ve_i
+  };
 
   // Unpack the register response
   assign reg_ready = reg_rsp.ready;

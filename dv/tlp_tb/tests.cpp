@@ -171,6 +171,31 @@ void test_modes_single(Bench &bench) {
   bench.drain();
 }
 
+// Every channel state against modes that the acquiring states override
+void test_mode_by_state(Bench &bench) {
+  const int ch = 23;
+  write_channel_coefs(bench, ch, CoefRange::kLoop);
+  bench.gap_probability = 0.2;
+  bench.ready_probability = 0.8;
+
+  int dumps = 0;
+  for (uint8_t state = 0; state < 16; ++state) {
+    for (int n = 0; n < 12; ++n) {
+      const uint8_t mode = static_cast<uint8_t>(random_mode(bench.rng()) | (n % 2 ? cg::kModeTrackSet : 0));
+      cg::DumpRecord d = random_dump(bench.rng(), ch, mode, (n / 2) % 2 != 0, n == 0);
+      d.state = state;
+      d.overlay_bit = (n / 4) % 2 != 0;
+      d.acc = random_taps(bench.rng(), static_cast<Magnitude>(n % kMagnitudes));
+      bench.send(d);
+      ++dumps;
+    }
+    bench.wait_until([&] { return bench.pending() == 0; }, "the state group to finish");
+    bench.progress("state %u done, %d dumps, %lu results checked", state, dumps,
+                   static_cast<unsigned long>(bench.results_checked()));
+  }
+  bench.drain();
+}
+
 // All channels dumping on one sample
 void test_stream_40(Bench &bench) {
   const std::vector<int> order = arbiter_order();
@@ -427,6 +452,7 @@ const Register registered[] = {
     Register({"random_mix", 505, 12000000, 5, test_random_mix}),
     Register({"back_to_back", 606, 1500000, 6, test_back_to_back}),
     Register({"reset_traffic", 707, 1000000, 7, test_reset_traffic}),
+    Register({"mode_by_state", 808, 2000000, 8, test_mode_by_state}),
 };
 
 }  // namespace
