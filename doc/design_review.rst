@@ -107,8 +107,8 @@ the known issues of the README.
        ``loops_half_cycle`` hands off half a cycle off, checks that the
        update entering lock carries the TLP step plus 2^31, and compares the
        accumulated carrier phase of the measurement latches with the model;
-       ``loops_overlay_search`` finds the Galileo overlay rotation from a
-       handoff seven periods off
+       ``loops_overlay_search`` finds the rotation of an 11-bit overlay from
+       a handoff seven periods off
    * - R9
      - A data prompt after a two-chip back step needs a dropped word, and an
        edge tap at an overlay word boundary or at the overlay wrap needs a

@@ -192,8 +192,8 @@ Tests
      - a handoff half a cycle off; the update entering lock carries the
        TLP step plus 2^31, and the measurement latches follow the model
    * - ``tb/loops_overlay_search``
-     - the 25-bit overlay searched from a handoff seven periods off, and
-       the overlay step of 18 that corrects it
+     - an 11-bit overlay searched from a handoff seven periods off, and the
+       overlay step of 4 that corrects it
    * - ``tb/loops_bump_jump``
      - a handoff half a chip off on the BOC side peak, and the bump-jump
        step that follows in lock

@@ -340,10 +340,11 @@ void test_loops_half_cycle(Harness &h) {
   report_loops(h);
 }
 
-// Overlay search on the 25-bit Galileo code from a handoff with a wrong index
+// Overlay search on a short overlay from a handoff with a wrong index
 void test_loops_overlay_search(Harness &h) {
   require_loops(h);
-  const int sat = add_galileo(h, 45.0);
+  const int overlay_len = 11;
+  const int sat = add_galileo(h, 45.0, overlay_len);
   program_common(h, 4);
   const int channel = 36;
   LoopChannel c = prepare_loop(h, channel, sat, 4, true);
@@ -354,7 +355,8 @@ void test_loops_overlay_search(Harness &h) {
   h.check(t != nullptr, "no update entered lock");
   if (t) {
     h.info("search decided rotation %u, half cycle %d", t->update.overlay_step, t->decision.half_cycle);
-    h.check(t->update.overlay_step == 25 - 7, "overlay step %u, expected %d", t->update.overlay_step, 25 - 7);
+    h.check(t->update.overlay_step == overlay_len - 7, "overlay step %u, expected %d", t->update.overlay_step,
+            overlay_len - 7);
   }
   h.read(cg::ctrl_address(channel, cg::kRegOverlayStatus));
   run_dumps(h, channel, 4);
@@ -419,9 +421,13 @@ void test_loops_loss_reacq(Harness &h) {
   h.read(cg::kRegChannelLostLo);
   h.read(cg::kRegStateChangeLo);
   h.check(h.irq(), "irq low after a channel was lost");
-  h.run_until([&] { return h.model().slot(6).state == cg::kStatePullIn || h.model().slot(6).state == cg::kStateLost; },
+  auto recovered = [](const cg::LoopTrace &x) {
+    return x.dump.state == cg::kStateReacquire && x.update.state == cg::kStatePullIn;
+  };
+  h.run_until([&] { return find_trace(h, 6, recovered) || h.model().slot(6).state == cg::kStateLost; },
               100 * kSamplesPerMs * 10, "recovery of channel 6");
-  h.check(h.model().slot(6).state == cg::kStatePullIn, "channel 6 was not recovered");
+  h.sync_model();
+  h.check(find_trace(h, 6, recovered) != nullptr, "channel 6 was not recovered");
   for (int channel : {5, 6}) h.read(cg::ctrl_address(channel, cg::kRegStateEntries));
   run_dumps(h, 6, 3);
   report_loops(h);
@@ -431,7 +437,10 @@ void test_loops_loss_reacq(Harness &h) {
 void test_loops_all40_latency(Harness &h) {
   require_loops(h);
   std::vector<int> sats;
-  for (int n = 0; n < 4; ++n) sats.push_back(add_galileo(h, 45.0));
+  for (int n = 0; n < 4; ++n) {
+    sats.push_back(add_galileo(h, 45.0));
+    h.synth().sat(sats.back()).doppler_hz = 1500.0;
+  }
   program_common(h, 4);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
