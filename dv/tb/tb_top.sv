@@ -91,7 +91,7 @@ module tb_top
     output logic [ NumTaps*AccWidth-1:0] dump_acc_i,
     output logic [ NumTaps*AccWidth-1:0] dump_acc_q,
 
-    // TLP result stream probe; loop_chain is high when the chain is probed
+    // TLP result stream probe; loop_chain is high while the chain is probed
     output logic                         loop_chain,
     output logic                         tlp_valid,
     output logic                         tlp_ready,
@@ -272,16 +272,16 @@ module tb_top
   cg_lock_result_t lock;
   cg_update_t      update;
 
-  assign loop_chain = 1'b0;
-  assign tlp = '0;
-  assign tlp_valid = 1'b0;
-  assign tlp_ready = 1'b0;
-  assign lock = '0;
-  assign lock_valid = 1'b0;
-  assign lock_ready = 1'b0;
-  assign update = '0;
-  assign update_valid = 1'b0;
-  assign update_ready = 1'b0;
+  assign loop_chain = 1'b1;
+  assign tlp = dut.tlp_result;
+  assign tlp_valid = dut.tlp_result_valid;
+  assign tlp_ready = dut.tlp_result_ready;
+  assign lock = dut.lock_result;
+  assign lock_valid = dut.lock_result_valid;
+  assign lock_ready = dut.lock_result_ready;
+  assign update = dut.loop_update;
+  assign update_valid = dut.loop_update_valid;
+  assign update_ready = dut.loop_update_ready;
 
   assign tlp_channel = tlp.channel;
   assign tlp_sample = tlp.sample;
