@@ -239,6 +239,38 @@ runs overlay sync on dumps of one code period, and a PLL of 8 Hz and a DLL of
 windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
 Galileo and 5 for L1C.
 
+Loop results
+~~~~~~~~~~~~
+
+The figures below were measured with ``cg_tb TEST 1`` from the
+``dv/tb/Makefile`` build and with the ``loop-model-selftest`` target of
+``dv/model/Makefile.inc``, on a machine shared with other jobs (load about
+25 on 8 cores), so the simulation speeds are far below the idle figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``tb/loops_all40_latency``
+     - 280 TLP results and 280 updates bit-exact, ``LATE_UPDATE`` clear,
+       worst dump-to-update time 2,710 core cycles (6.6 us) against 5,120,
+       5,963 core cycles/s
+   * - ``tb/loops_mode_change``
+     - the first dump with the new set gives the new set's candidate
+       (``code_error`` -34,684, against -6,931 for the old set)
+   * - ``loop-model-selftest``, Galileo 45 dB-Hz
+     - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
+   * - ``loop-model-selftest``, L1C 45 dB-Hz
+     - 0.0002 chip and 0.0007 cycle RMS
+   * - ``loop-model-selftest``, Galileo 35 dB-Hz
+     - 0.0008 chip and 0.0054 cycle RMS, above the 0.005 cycle target
+
+The model self-test measures the model against the twin. The design
+matches the model bit for bit wherever the top-level tests have compared
+them, so its figures stand for the design only as far as those tests have
+run.
+
 A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
 wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
 ``accum_saturation`` therefore stops the code NCO so that one integration

@@ -623,7 +623,7 @@ bool LoopModel::process(const DumpRecord &dump, UpdateRecord &update, uint32_t &
   if (t.decision.state_change) irq |= kIrqStateChange;
   if (t.decision.lost) irq |= kIrqChannelLost;
   update = t.update;
-  const bool produced = t.decision.update;
+  const bool produced = t.decision.update && post_updates_;
   if (keep_trace_) trace_.push_back(t);
   return produced;
 }

@@ -202,6 +202,10 @@ class LoopModel : public LoopHook {
   void set_enabled(bool enabled) { enabled_ = enabled; }
   bool enabled() const { return enabled_; }
 
+  // A testbench that posts each update to the model when the design
+  // delivers it turns the model's own posting off
+  void set_post_updates(bool post) { post_updates_ = post; }
+
   bool decodes(uint32_t addr) const override;
   bool write(uint32_t addr, uint32_t data) override;
   bool read(uint32_t addr, uint32_t &data) override;
@@ -218,6 +222,7 @@ class LoopModel : public LoopHook {
 
  private:
   bool enabled_ = true;
+  bool post_updates_ = true;
   bool keep_trace_ = true;
   TlpModel tlp_;
   LockModel lock_;

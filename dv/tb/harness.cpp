@@ -166,6 +166,7 @@ Harness::Harness(const Options &options)
   // Close the loops in the model when the build carries the loop chain, or
   // answer the loop blocks as reserved
   loops_.set_enabled(options.closed_loops && top_->loop_chain);
+  loops_.set_post_updates(false);
   model_.attach_loops(&loops_);
 
   start_time_ = now_seconds();
@@ -942,6 +943,12 @@ void Harness::on_loop_streams(const Sampled &s) {
       worst_update_cycles_ = std::max(worst_update_cycles_, latency);
     }
     dut_updates_[channel].push_back({s.update, cycle_});
+
+    // Post the model's own update for this dump to its slot now, as the
+    // design does, so that CH_STATUS and LATE_UPDATE follow the design
+    Event event{EventKind::kUpdate, cycle_};
+    event.channel = channel;
+    events_.push_back(event);
   }
 }
 
@@ -1191,6 +1198,7 @@ void Harness::process_events(bool force) {
           model_results_[channel].clear();
           model_updates_[channel].clear();
           model_locks_[channel].clear();
+          model_posts_[channel].clear();
           dut_locks_[channel].clear();
           if (!dut_results_[channel].empty() || !dut_updates_[channel].empty()) {
             error("channel %d: the design gave a TLP result or update the model did not", channel);
@@ -1210,6 +1218,16 @@ void Harness::process_events(bool force) {
       case EventKind::kGap:
         model_.sample_gap();
         break;
+      case EventKind::kUpdate: {
+        auto &posts = model_posts_[event.channel];
+        if (posts.empty()) {
+          error("channel %d: the design delivered an update the model did not make", event.channel);
+        } else {
+          model_.update(posts.front());
+          posts.pop_front();
+        }
+        break;
+      }
     }
     events_.pop_front();
   }
@@ -1254,7 +1272,10 @@ void Harness::apply_strobe(Event &event) {
   while (!trace.empty()) {
     cg::LoopTrace &t = trace.front();
     const int channel = t.dump.channel;
-    if (t.decision.update) model_updates_[channel].push_back(t.update);
+    if (t.decision.update) {
+      model_updates_[channel].push_back(t.update);
+      model_posts_[channel].push_back(t.update);
+    }
     model_locks_[channel].push_back(t.lock);
     model_results_[channel].push_back(t);
     trace.pop_front();

@@ -176,7 +176,7 @@ class Harness {
   double wall_seconds() const;
 
  private:
-  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap };
+  enum class EventKind { kStrobe, kAccess, kCoreReset, kGap, kUpdate };
 
   struct Event {
     EventKind kind;
@@ -185,6 +185,7 @@ class Harness {
     bool resolved = false;
     AdcSample adc{};
     AccessPtr access;
+    int channel = 0;
   };
 
   struct Sampled;
@@ -301,6 +302,7 @@ class Harness {
   std::array<std::deque<SeenUpdate>, cg::kNumChannels> dut_updates_;
   std::array<std::deque<cg::LockResult>, cg::kNumChannels> dut_locks_;
   std::array<std::deque<cg::LockResult>, cg::kNumChannels> model_locks_;
+  std::array<std::deque<cg::UpdateRecord>, cg::kNumChannels> model_posts_;
   std::array<std::vector<cg::LoopTrace>, cg::kNumChannels> loop_log_;
   std::array<uint64_t, cg::kNumChannels> results_matched_{};
   std::array<uint64_t, cg::kNumChannels> updates_matched_{};

@@ -310,8 +310,10 @@ void test_loops_half_cycle(Harness &h) {
   uint8_t last = 0xFF;
   h.run_until(
       [&] {
+        // Read a bank once it is readable, 32 cycles after its epoch
         const cg::SlotState &slot = h.model().slot(channel);
-        if (h.model().meas_full(0) || h.model().meas_full(1)) {
+        const int bank = h.model().meas_full(0) ? 0 : 1;
+        if (h.model().meas_full(bank) && h.sample() > h.model().meas_sample(bank) + 8) {
           const uint32_t base = reg::channel(channel);
           for (uint32_t offset : {reg::kMeasCycles, reg::kMeasCarrFrac, reg::kMeasState}) h.read(base + offset);
           h.write(reg::kMeasRelease, 1);
@@ -456,7 +458,14 @@ void test_loops_all40_latency(Harness &h) {
   h.clear_update_timing();
 
   // Eight rounds of 40 simultaneous dumps
-  for (int round = 0; round < 8; ++round) run_dumps(h, 0, 1);
+  h.run_until(
+      [&] {
+        for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+          if (h.dumps_matched(channel) < 8) return false;
+        }
+        return true;
+      },
+      12 * kSamplesPerMs * 10, "eight dumps on every channel");
   h.sync_model();
   for (int channel = 0; channel < cg::kNumChannels; ++channel) {
     h.check(h.dumps_matched(channel) >= 8, "channel %d gave %llu dumps", channel,
