@@ -253,12 +253,15 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - Run
      - Result
    * - ``tb/loops_all40_latency``
-     - 280 TLP results and 280 updates bit-exact, ``LATE_UPDATE`` clear,
-       worst dump-to-update time 2,710 core cycles (6.6 us) against 5,120,
-       5,963 core cycles/s
+     - pass: 320 dumps, 319 TLP results and 318 updates bit-exact,
+       ``LATE_UPDATE`` clear, worst dump-to-update time 2,710 core cycles
+       (6.6 us) against 5,120, 6,127 core cycles/s
    * - ``tb/loops_mode_change``
-     - the first dump with the new set gives the new set's candidate
+     - pass: the first dump with the new set gives the new set's candidate
        (``code_error`` -34,684, against -6,931 for the old set)
+   * - ``tb/loops_galileo_lock`` (partial)
+     - overlay sync at sample 942,934 and lock at sample 1,474,893, 36 ms
+       after the handoff as in the model self-test, every record bit-exact
    * - ``loop-model-selftest``, Galileo 45 dB-Hz
      - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
    * - ``loop-model-selftest``, L1C 45 dB-Hz
