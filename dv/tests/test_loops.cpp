@@ -119,6 +119,13 @@ void run_to_state(Harness &h, int channel, uint8_t state, uint64_t max_ms) {
       max_ms * kSamplesPerMs * 10 + 200'000, state_name(state));
 }
 
+// Run a number of dumps of the track period, which can be 20 ms long
+void run_track_dumps(Harness &h, int channel, uint64_t count) {
+  const uint64_t target = h.dumps_matched(channel) + count;
+  h.run_until([&] { return h.dumps_matched(channel) >= target; }, (count + 1) * 21 * kSamplesPerMs * 10,
+              "dumps of the track period");
+}
+
 // Last model trace entry of a channel whose update matches a condition
 template <typename Match>
 const cg::LoopTrace *find_trace(Harness &h, int channel, Match match) {
@@ -147,7 +154,7 @@ void lock_one(Harness &h, bool galileo) {
   LoopChannel c = prepare_loop(h, channel, sat, 2 * s.code_ms, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000));
   run_to_state(h, channel, cg::kStateLock, 150);
-  run_dumps(h, channel, 4);
+  run_track_dumps(h, channel, 4);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
   read_channel_state(h, channel);
   h.read(cg::ctrl_address(channel, cg::kRegLockStatus));
@@ -275,7 +282,7 @@ void test_loops_large_doppler(Harness &h) {
   handoff_loop(h, c, aligned_start(h, sat, 1000));
   h.info("handoff at %.1f Hz, carrier word %d", h.synth().sat(sat).doppler_hz, c.handoff.position.carr_freq);
 
-  run_dumps(h, channel, 3);
+  run_track_dumps(h, channel, 3);
   h.sync_model();
   const auto &log = h.loop_log(channel);
   h.check(!log.empty() && log.front().dump.restart, "the first dump after the handoff is not a restart");
@@ -286,7 +293,7 @@ void test_loops_large_doppler(Harness &h) {
     h.check(std::fabs(hz) < 20.0, "the first update moves the carrier %.1f Hz from the handoff", hz);
   }
   run_to_state(h, channel, cg::kStateLock, 150);
-  run_dumps(h, channel, 3);
+  run_track_dumps(h, channel, 3);
   report_loops(h);
 }
 
@@ -338,7 +345,7 @@ void test_loops_half_cycle(Harness &h) {
     h.check(static_cast<uint32_t>(t->update.carr_step) == static_cast<uint32_t>(t->tlp.carr_step) + kHalfCycle,
             "carrier step %d is not the TLP's %d plus 2^31", t->update.carr_step, t->tlp.carr_step);
   }
-  run_dumps(h, channel, 3);
+  run_track_dumps(h, channel, 3);
   report_loops(h);
 }
 
@@ -361,7 +368,7 @@ void test_loops_overlay_search(Harness &h) {
             overlay_len - 7);
   }
   h.read(cg::ctrl_address(channel, cg::kRegOverlayStatus));
-  run_dumps(h, channel, 4);
+  run_track_dumps(h, channel, 4);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock after the overlay step", channel);
   report_loops(h);
 }
@@ -385,7 +392,7 @@ void test_loops_bump_jump(Harness &h) {
   h.check(t != nullptr, "no bump-jump step");
   if (t) h.info("bump-jump step %d/64 chip at dump sample %llu", t->update.code_step, static_cast<unsigned long long>(t->dump.sample));
   h.read(cg::ctrl_address(channel, cg::kRegBumpStatus));
-  run_dumps(h, channel, 4);
+  run_track_dumps(h, channel, 4);
   report_loops(h);
 }
 
@@ -507,14 +514,14 @@ void test_loops_mode_change(Harness &h) {
   next.beta = 0x0C00;
   next.tlp_mode = cg::tlp_mode(cg::kCodeEmlPower, true, cg::kCarrierPll, false, true, true);
   next.coef_bank = true;
-  run_dumps(h, channel, 3);
+  run_track_dumps(h, channel, 3);
   h.check(write_settings(h, channel, next, false), "shadow set refused");
 
   // Commit a few samples before a dump, so the commit meets the dump
   const uint64_t dump = next_dump_sample(h, channel, h.sample() + 200);
   h.run_until_sample(dump - 6);
   h.write(reg::channel(channel) + reg::kSetCommit, 1);
-  run_dumps(h, channel, 3);
+  run_track_dumps(h, channel, 3);
   h.sync_model();
 
   // Recompute the first dump with the new set under both sets
