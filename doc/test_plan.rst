@@ -262,6 +262,11 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``tb/loops_galileo_lock`` (partial)
      - overlay sync at sample 942,934 and lock at sample 1,474,893, 36 ms
        after the handoff as in the model self-test, every record bit-exact
+   * - ``tb/loops_l1c_lock`` (partial)
+     - lock at sample 2,457,307, 60 ms after the handoff as in the model
+       self-test, every record bit-exact
+   * - ``tb/loops_large_doppler`` (partial)
+     - handoff at 3,212.5 Hz, first update 0.13 Hz from the handoff word
    * - ``loop-model-selftest``, Galileo 45 dB-Hz
      - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
    * - ``loop-model-selftest``, L1C 45 dB-Hz
