@@ -30,7 +30,8 @@ start_build() {
 build_start=$(date +%s)
 tb_jobs=$(( jobs > 2 ? jobs - 2 : 1 ))
 echo "test: building with $jobs jobs"
-start_build model make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest"
+start_build model make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
+  "$build/model/loop_model_selftest"
 start_build engine_tb make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=1 engine_tb
 start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_jobs build
 start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
@@ -65,6 +66,7 @@ fi
 # slowest top-level rate, so a newly added long run still starts early.
 {
   echo "model selftest"
+  echo "model loop_selftest"
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
@@ -107,7 +109,12 @@ run_one() {
   local log="$logs/$label.$name.log"
   started=$(date +%s)
   case $suite in
-    model) timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1 ;;
+    model)
+      if [ "$name" = loop_selftest ]; then
+        timeout "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
+      else
+        timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1
+      fi ;;
     engine_tb) timeout "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;

@@ -1,0 +1,42 @@
+// Loop settings of the closed-loop tests
+
+#pragma once
+
+#include <cstdint>
+#include <utility>
+#include <vector>
+
+#include "cg_loop_model.h"
+#include "cg_tlp_model.h"
+
+namespace tb {
+
+using RegWrite = std::pair<uint32_t, uint32_t>;
+
+struct LoopPlan {
+  cg::CoefSet pull_in{};
+  cg::CoefSet track{};
+  uint8_t tlp_mode = 0;
+  cg::ChannelConfig channel;
+};
+
+// Gains for the pull-in set, which also runs overlay sync on dumps of one
+// code period, and for the track dump period, as coefficient words
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search);
+
+// Lock estimator and controller settings shared by every channel
+struct CommonPlan {
+  cg::LockConfig lock;
+  cg::CtrlConfig ctrl;
+};
+CommonPlan common_plan();
+
+// Register writes that program a plan into a channel (coefficient bank 0)
+// and the common block
+std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan);
+std::vector<RegWrite> common_writes(const CommonPlan &plan);
+
+// Coefficient word of a real gain, with the largest mantissa that fits
+cg::CoefWord gain_word(double gain);
+
+}  // namespace tb
