@@ -213,8 +213,13 @@ TlpResult TlpModel::process(const DumpRecord &dump) {
   const uint8_t mode = effective_mode(dump.settings.tlp_mode, dump.state);
   TlpLoopState &st = state_[channel];
 
-  // Clear the loop state on a restart
-  if (dump.restart) st = TlpLoopState{};
+  // Clear the loop state on a restart, and the integrators in reacquisition
+  if (dump.restart) {
+    st = TlpLoopState{};
+  } else if (dump.state == 5) {
+    st.rate = 0;
+    st.code_term = 0;
+  }
 
   // Normalize to one exponent
   const int s = tlp::normalize_shift(dump.acc);
@@ -323,8 +328,13 @@ TwinResult TlpTwin::process(const DumpRecord &dump) {
   const uint8_t mode = effective_mode(dump.settings.tlp_mode, dump.state);
   TwinLoopState &st = state_[channel];
 
-  // Clear the loop state on a restart
-  if (dump.restart) st = TwinLoopState{};
+  // Clear the loop state on a restart, and the integrators in reacquisition
+  if (dump.restart) {
+    st = TwinLoopState{};
+  } else if (dump.state == 5) {
+    st.rate = 0;
+    st.code_term = 0;
+  }
 
   // Taps as real numbers
   std::array<double, kNumTaps> xi, xq;
