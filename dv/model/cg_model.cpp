@@ -28,6 +28,7 @@ constexpr uint32_t kVersion = 0x00010000;
 constexpr uint32_t kConfig = kNumChannels | (kNumEngines << 8) |
                              (kNumSlots << 12) | (kUpdateDelay << 16);
 constexpr uint32_t kIrqMask = 0x7FFFF;  // 19 IRQ_STATUS bits
+constexpr uint32_t kIrqLoopMask = kIrqStateChange | kIrqChannelLost;
 
 constexpr int8_t kCos[16] = {3, 2, 2, 1, -1, -2, -2, -3,
                              -3, -2, -2, -1, 1, 2, 2, 3};
@@ -205,6 +206,9 @@ class ModelImpl {
   uint32_t epoch_drops = 0;
   uint8_t fe_scale = 16;
   uint8_t fe_gain = 32;
+  LoopHook *loops = nullptr;
+
+  uint32_t irq_mask() const { return kIrqMask; }
 
   // Record path
   RecModel rec{&irq_status};
@@ -335,6 +339,7 @@ void ModelImpl::reset() {
   fe_gain = 32;
   rec.reset();
   epoch_observed = false;
+  if (loops) loops->reset();
 }
 
 // Sample processing
@@ -464,6 +469,8 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
   d.saturated = s.saturated;
   d.restart = s.restart;
   d.cmd_seq = s.cmd_seq;
+  d.state = s.state;
+  d.overlay_bit = bit_of(code[channel].overlay.data(), s.prompt_overlay & 0x7FF);
   d.acc = s.acc;
 
   // Copy to the dump ring with the overlay bit of sample n - 1
@@ -484,6 +491,15 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
     s.next_valid = false;
   }
   s.dump_due = false;
+
+  // Run the loop units and post the update to the slot
+  if (loops) {
+    UpdateRecord u;
+    uint32_t irq = 0;
+    const bool produced = loops->process(d, u, irq);
+    irq_status |= irq & kIrqLoopMask;
+    if (produced) update(u);
+  }
 }
 
 void ModelImpl::apply_update(SlotState &s) {
@@ -497,6 +513,8 @@ void ModelImpl::apply_update(SlotState &s) {
   s.code_freq = u.code_freq;
   carrier_step(s, u.carr_step);
   code_step(s, u.code_step);
+  const uint32_t overlay_len = std::max<uint32_t>(s.active_set.overlay_len, 1);
+  s.overlay_index = uint16_t(((s.overlay_index + uint32_t(u.overlay_step)) % overlay_len) & 0x7FF);
   s.next_dump_ms = u.dump_ms & 31;
   s.next_wipe = u.overlay_wipe;
   s.next_valid = true;
@@ -576,6 +594,7 @@ void ModelImpl::correlate(int channel, SlotState &s) {
   const int32_t wq = wipe_q[k];
 
   // Fetch overlay bits for epoch -1, 0 and +1
+  s.prompt_overlay = s.overlay_index;
   int overlay[3] = {0, 0, 0};
   if (s.overlay_wipe) {
     overlay[0] = bit_of(mem.overlay.data(), overlay_previous(s));
@@ -894,6 +913,9 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
     return true;
   }
 
+  // Loop units
+  if (loops && loops->decodes(addr)) return loops->write(addr, data);
+
   // Global, timebase and front end
   switch (addr) {
     case kRegId:
@@ -911,7 +933,7 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
       irq_status &= ~data;
       return true;
     case kRegIrqEnable:
-      irq_enable = data & kIrqMask;
+      irq_enable = data & irq_mask();
       return true;
     case kRegEpochPeriod:
       epoch_period = data;
@@ -985,6 +1007,13 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
       return false;
     }
     return true;
+  }
+
+  // Loop units
+  if (loops && loops->decodes(addr)) {
+    bool ok = loops->read(addr, data);
+    if (!ok) data = 0;
+    return ok;
   }
 
   // Global, timebase and front end
@@ -1126,5 +1155,7 @@ const MeasRecord &Model::meas(int bank, int channel) const {
 }
 
 const SlotState &Model::slot(int channel) const { return impl_->slots[channel]; }
+
+void Model::attach_loops(LoopHook *hook) { impl_->loops = hook; }
 
 }  // namespace cg

@@ -23,7 +23,7 @@ THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/*/*.sv $(RTL_ROOT)/dv/models/*.sv)
-MODEL_SRC := $(ROOT)/dv/model/cg_model.cpp $(ROOT)/dv/model/cg_model_rec.cpp
+MODEL_SRC := $(addprefix $(ROOT)/dv/model/,cg_model.cpp cg_model_rec.cpp cg_tlp_model.cpp cg_loop_model.cpp cg_twin_model.cpp)
 TB_SRC := $(addprefix $(ROOT)/dv/tb/,main.cpp harness.cpp synth.cpp host_ops.cpp rotation.cpp axi_mem.cpp) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)
