@@ -44,6 +44,9 @@ build_bench() {
     tlp_tb)
       make -s -f dv/tlp_tb/build.mk TLP_TB_RTL_ROOT="$dir" TLP_TB_BUILD="$dir/obj" TLP_TB_JOBS="$jobs" tlp_tb
       ;;
+    ctrl_tb)
+      make -s -f dv/ctrl_tb/build.mk CTRL_TB_RTL_ROOT="$dir" CTRL_TB_BUILD="$dir/obj" CTRL_TB_JOBS="$jobs" ctrl_tb
+      ;;
     *)
       return 1
       ;;
@@ -57,6 +60,7 @@ bench_command() {
     tb) echo "$dir/obj/cg_tb $name 1" ;;
     engine_tb) echo "$dir/obj/Vtb_engine +verilator+rand+reset+2 $name" ;;
     tlp_tb) echo "$dir/obj/Vtb_tlp +verilator+rand+reset+2 $name" ;;
+    ctrl_tb) echo "$dir/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+quiet" ;;
   esac
 }
 
@@ -162,7 +166,7 @@ fi
 # Each fault sits behind its own select, so one build serves them all and a
 # run with +mutant=N sees the original RTL except for fault N.
 : > "$out/plan.tsv"
-for suite in tb engine_tb tlp_tb; do
+for suite in tb engine_tb tlp_tb ctrl_tb; do
   awk -F'\t' -v suite="$suite" '$6 ~ "^" suite "/"' "$out/rows.tsv" | cut -f1-5 > "$out/$suite.rows"
   [ -s "$out/$suite.rows" ] || continue
   copy_rtl "$out/shared_$suite"
@@ -178,12 +182,12 @@ done
 # Build the shared copies and the lone faults side by side, largest first
 build_start=$(date +%s)
 build_list() {
-  for suite in tb engine_tb tlp_tb; do
+  for suite in tb engine_tb tlp_tb ctrl_tb; do
     [ -d "$out/shared_$suite" ] && printf '%s\n' "shared $suite"
   done
   while IFS=$'\t' read -r id file line old new test; do
     case $test in
-      tb/* | engine_tb/* | tlp_tb/*)
+      tb/* | engine_tb/* | tlp_tb/* | ctrl_tb/*)
         suite=${test%%/*}
         grep -q "^planted $id " "$out/$suite.planted" || printf '%s\n' "alone $id"
         ;;
@@ -217,7 +221,7 @@ while IFS=$'\t' read -r id file line old new test; do
   dir="$out/$id"
   select=""
   case $suite in
-    tb | engine_tb | tlp_tb)
+    tb | engine_tb | tlp_tb | ctrl_tb)
       if grep -q "^planted $id " "$out/$suite.planted"; then
         dir="$out/shared_$suite"
         select="+mutant=$((10#${id#M}))"

@@ -1,18 +1,19 @@
 #!/usr/bin/env bash
 # Draw mutant lines from the RTL and pick each one's fault
 #
-# Usage: scripts/mutants_draw.sh COUNT SEED >> dv/mutants/mutants.tsv
-# Half of the rows are drawn from control lines and half from datapath
-# lines. The table keeps every earlier row, so run this only to add rows.
+# Usage: scripts/mutants_draw.sh COUNT SEED [FILE...] >> dv/mutants/mutants.tsv
+# Without files the lines are drawn from the whole shipped RTL. Half of the
+# rows are drawn from control lines and half from datapath lines. The table keeps every earlier row, so run this only to add rows.
 set -euo pipefail
 
 count=${1:?count}
 seed=${2:?seed}
+shift 2
 half=$((count / 2))
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-# Expand the shipped file list
+# Expand the shipped file list, or take the files given
 expand() {
   while read -r entry rest; do
     case $entry in
@@ -22,10 +23,14 @@ expand() {
     esac
   done
 }
-{
-  expand < rtl/cg_top.f
-  expand < rtl/tlp/tlp.f
-} | grep -v -e 'cg_pkg.sv' -e 'cg_tlp_atan_pkg.sv' | sort -u > "$work/files.txt"
+if [ $# -gt 0 ]; then
+  printf '%s\n' "$@" | sort -u > "$work/files.txt"
+else
+  {
+    expand < rtl/cg_top.f
+    expand < rtl/tlp/tlp.f
+  } | grep -v -e 'cg_pkg.sv' -e 'cg_tlp_atan_pkg.sv' | sort -u > "$work/files.txt"
+fi
 
 # List candidate lines with an operator from the fixed list
 while read -r file; do

@@ -5,13 +5,14 @@
 
 CTRL_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 CTRL_TB_ROOT := $(abspath $(CTRL_TB_DIR)/../..)
+CTRL_TB_RTL_ROOT ?= $(CTRL_TB_ROOT)
 CTRL_TB_BUILD ?= $(CTRL_TB_ROOT)/build/ctrl_tb
 CTRL_TB_JOBS ?= 2
 VERILATOR ?= verilator
 
 CTRL_TB_RTL := \
   -f rtl/loop/ctrl_elab.f \
-  dv/ctrl_tb/tb_ctrl.sv
+  $(CTRL_TB_ROOT)/dv/ctrl_tb/tb_ctrl.sv
 
 CTRL_TB_FLAGS := \
   --binary --timing --assert \
@@ -31,7 +32,7 @@ ctrl_tb: $(CTRL_TB_BIN)
 $(CTRL_TB_BIN):
 	@echo "ctrl_tb: building in $(CTRL_TB_BUILD)"
 	@mkdir -p $(CTRL_TB_BUILD)
-	cd $(CTRL_TB_ROOT) && $(VERILATOR) $(CTRL_TB_FLAGS) $(CTRL_TB_RTL)
+	cd $(CTRL_TB_RTL_ROOT) && $(VERILATOR) $(CTRL_TB_FLAGS) $(CTRL_TB_RTL)
 
 ctrl_tb_run: $(CTRL_TB_BIN)
 	$(CTRL_TB_BIN) +verilator+rand+reset+2 +verilator+quiet
