@@ -185,6 +185,9 @@ Tests
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
        registers read in the first cycle after it, then the next record
+   * - ``tb/records_irq_quiet``
+     - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
+       reset and after a core reset while no ring is enabled
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart

@@ -71,6 +71,18 @@ module tb_ctrl;
 
   always #1 clk = ~clk;
 
+  // Stop a bench that hangs
+  // A fault that holds the controller's ready low would otherwise leave the
+  // bench waiting for ever, so the run ends as a failure after this many cycles.
+  localparam int unsigned WatchdogCycles = 20_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL watchdog: no finish within %0d cycles", WatchdogCycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
   // Collect updates and events, with random backpressure
   always @(posedge clk) begin
     if (rst_n) begin

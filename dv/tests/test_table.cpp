@@ -40,6 +40,7 @@ const std::vector<TestCase> &test_table() {
       {"records_reset_adc", test_records_reset_adc, 2'500'000},
       {"records_reset_core", test_records_reset_core, 2'500'000},
       {"records_source_drops", test_records_source_drops, 2'000'000},
+      {"records_irq_quiet", test_records_irq_quiet, 500'000},
       {"loops_galileo_lock", test_loops_galileo_lock, 70'000'000},
       {"loops_l1c_lock", test_loops_l1c_lock, 70'000'000},
       {"loops_large_doppler", test_loops_large_doppler, 70'000'000},

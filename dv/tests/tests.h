@@ -72,6 +72,7 @@ void test_records_pps_events(Harness &h);
 void test_records_reset_adc(Harness &h);
 void test_records_reset_core(Harness &h);
 void test_records_source_drops(Harness &h);
+void test_records_irq_quiet(Harness &h);
 // Closed tracking loops
 void test_loops_galileo_lock(Harness &h);
 void test_loops_l1c_lock(Harness &h);
