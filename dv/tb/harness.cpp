@@ -116,6 +116,12 @@ Harness::Harness(const Options &options)
   context_->fatalOnError(false);
   context_->errorLimit(1 << 30);
   context_->assertOn(options.assertions);
+  const char *program[] = {"cg_tb"};
+  context_->commandArgs(1, program);
+  for (const std::string &plusarg : options.plusargs) {
+    const char *argv[] = {"cg_tb", plusarg.c_str()};
+    context_->commandArgsAdd(2, argv);
+  }
   top_ = std::make_unique<Vtb_top>(context_.get(), "tb_top");
 
   adc_phase_ = options.adc_phase >= 0 ? options.adc_phase % static_cast<int>(kTicksPerAdc)

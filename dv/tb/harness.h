@@ -31,6 +31,7 @@ struct Options {
   bool verbose = false;
   int rand_reset = 2;  // Verilator initial values: 0 zeros, 2 random
   bool assertions = true;
+  std::vector<std::string> plusargs;  // handed to the design, for $value$plusargs
   bool closed_loops = true;  // model the TLP, lock estimators and controller
 };
 

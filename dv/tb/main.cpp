@@ -32,6 +32,7 @@ struct Arguments {
   bool no_assert = false;
   bool list = false;
   double timeout_seconds = 900.0;
+  std::vector<std::string> plusargs;
 };
 
 void usage() {
@@ -58,6 +59,7 @@ bool run_one(const TestCase &test, const Arguments &args) {
   options.verbose = args.verbose;
   options.rand_reset = args.zero_init ? 0 : 2;
   options.assertions = !args.no_assert;
+  options.plusargs = args.plusargs;
 
   std::printf("[%s] start, seed %llu\n", test.name, static_cast<unsigned long long>(args.seed));
   std::fflush(stdout);
@@ -191,7 +193,7 @@ int main(int argc, char **argv) {
     else if (arg == "--jobs" && n + 1 < argc) args.jobs = std::max(1, std::atoi(argv[++n]));
     else if (arg == "--phase" && n + 1 < argc) args.adc_phase = std::atoi(argv[++n]);
     else if (arg == "--timeout" && n + 1 < argc) args.timeout_seconds = std::atof(argv[++n]);
-    else if (arg.rfind("+", 0) == 0) continue;
+    else if (arg.rfind("+", 0) == 0) args.plusargs.push_back(arg);
     else if (arg.rfind("-", 0) == 0) {
       usage();
       return 2;
