@@ -332,10 +332,11 @@ Corner cases of the requirements
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line
-faults drawn once with ``shuf`` over the shipped RTL and the tracking-loop
-processor (15 from control lines, 15 from datapath lines) by
-``scripts/mutants_draw.sh``, each with its fault from a fixed operator list.
+The table ``dv/mutants/mutants.tsv`` holds 44 deliberate test bugs, one-line
+faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
+from a fixed operator list. The first 30 rows were drawn over the shipped RTL
+and the tracking-loop processor (15 from control lines, 15 from datapath
+lines), and rows M31 to M44 over the units added later.
 The table was committed before the first run, and a row leaves it only if it
 does not build or its line is gone. ``make mutants`` applies each fault to a
 copy of the RTL, never to the product, and runs the row's test against it.
@@ -406,6 +407,114 @@ Eight rows survived their first test. M11, M16 and M20 are now killed by
 ``engine_tb/acq_reads``, ``engine_tb/update_overrun`` and
 ``tb/fifo_overflow``, and the other five were proved equivalent. CI runs all
 30 rows.
+
+Rows of the loop and record units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M31 to M44 were drawn later over the lock estimators, the channel
+controller, the record writer and the timebase marks. The draw script was
+called once per unit with that unit's files, and the row counts follow the
+units' candidate lines (116, 123, 169 and 36): four rows each from the lock
+estimators, the controller and the record writer, and two from the marks.
+Seven rows come from control lines and seven from datapath lines. The
+commands are kept as comments in the table.
+
+The controller rows run on the controller smoke bench, which runs all of
+its cases in one simulation and stops as a failure after 20,000 cycles. A
+row joins CI only after its test has passed without the fault. Rows that
+are not in CI give their reason in the table's last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and fault
+     - Test
+     - Outcome
+     - In CI
+   * - M31
+     - lock estimators, divider stage condition ``<`` to ``<=``
+     - ``tb/loops_large_doppler``
+     - not run
+     - no
+   * - M32
+     - lock estimators, full-ratio flag ``==`` to ``!=``
+     - ``tb/loops_large_doppler``
+     - not run
+     - no
+   * - M33
+     - lock estimators, no-value flag ``==`` to ``!=``
+     - ``tb/loops_large_doppler``
+     - not run
+     - no
+   * - M34
+     - lock estimators, divider difference sign bit ``1'b0`` to ``1'b1``
+     - ``tb/loops_large_doppler``
+     - not run
+     - no
+   * - M35
+     - controller, processed state range ``&&`` to ``||``
+     - ``ctrl_tb/smoke``
+     - killed
+     - yes
+   * - M36
+     - controller, pull-in ready ``&&`` to ``||``
+     - ``ctrl_tb/smoke``
+     - killed
+     - yes
+   * - M37
+     - controller, saturating pull-in count ``!=`` to ``==``
+     - ``ctrl_tb/smoke``
+     - killed
+     - yes
+   * - M38
+     - controller, ready after reset ``1'b1`` to ``1'b0``
+     - ``ctrl_tb/smoke``
+     - killed by the watchdog
+     - yes
+   * - M39
+     - record writer, measurement entry padding bit ``1'b0`` to ``1'b1``
+     - ``tb/records_meas_one``
+     - killed
+     - yes
+   * - M40
+     - record writer, event record header beat ``==`` to ``!=``
+     - ``tb/records_pps_events``
+     - killed, survived ``tb/records_meas_one``
+     - yes
+   * - M41
+     - record writer, drop event reset value ``1'b0`` to ``1'b1``
+     - ``tb/records_reset_core``
+     - killed
+     - yes
+   * - M42
+     - record writer, unit pointer step ``+`` to ``-``
+     - ``tb/records_meas_one``
+     - killed
+     - yes
+   * - M43
+     - timebase marks, cycle counter hold ``!=`` to ``==``
+     - ``tb/records_pps_events``
+     - killed
+     - yes
+   * - M44
+     - timebase marks, mark count step ``1'b1`` to ``1'b0``
+     - ``tb/records_pps_events``
+     - killed
+     - yes
+
+The ten controller, record writer and marks rows were run with
+``make mutants`` and all were killed. M40 survived its first test, which
+writes no event record, and is now run against ``tb/records_pps_events``.
+M38 holds the controller's ready low, so it is killed by the bench's cycle
+watchdog rather than by a compare. M41 is also killed by
+``tb/records_irq_quiet``. These ten rows join CI.
+
+The four lock estimator rows were not run. Their test is a closed-loop run
+that is still listed as a known failure and has not yet finished a run
+without the fault, so they stay out of CI until it passes. M31 changes a
+generate condition and builds with Verilator's range warnings, so it cannot
+carry a run-time select and is built on its own.
 
 Record checks
 -------------
