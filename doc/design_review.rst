@@ -45,7 +45,10 @@ W2.
      - the banks and epoch drops: top-level tests ``measurements`` and
        ``epoch_drop``; ``records_stall_state`` stops one channel and
        starts another between an epoch and its record while the memory
-       stalls, and compares every record with the model
+       stalls, and compares every record with the model.
+       ``records_tracking_one`` and ``records_tracking_all40`` compare the
+       records of channels whose state, lock flags and C/N0 come from
+       closed loops.
    * - R3
      - A host overlay index or code step pending when the next loop update
        arrives is lost or applied one epoch off.

@@ -201,6 +201,15 @@ Tests
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
        registers read in the first cycle after it, then the next record
+   * - ``tb/records_tracking_one``
+     - measurement records of one Galileo pilot channel with closed loops,
+       an epoch every 0.5 ms from the handoff through pull-in until the
+       controller leaves pull-in, so that the records carry the state, lock
+       flags and C/N0 of the updates. Every record, dump and update is
+       compared with the model, and the memory has random timing.
+   * - ``tb/records_tracking_all40``
+     - as ``tb/records_tracking_one`` with 40 channels on eight satellites
+       for six epochs in pull-in
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart

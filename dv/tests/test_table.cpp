@@ -45,6 +45,8 @@ const std::vector<TestCase> &test_table() {
       {"records_source_drops", test_records_source_drops, 2'000'000},
       {"records_source_drops_both", test_records_source_drops_both, 2'000'000},
       {"records_aw_after_w", test_records_aw_after_w, 2'000'000},
+      {"records_tracking_one", test_records_tracking_one, 8'000'000},
+      {"records_tracking_all40", test_records_tracking_all40, 10'000'000},
       {"loops_galileo_lock", test_loops_galileo_lock, 70'000'000},
       {"loops_l1c_lock", test_loops_l1c_lock, 70'000'000},
       {"loops_large_doppler", test_loops_large_doppler, 70'000'000},

@@ -78,6 +78,8 @@ void test_records_reset_core(Harness &h);
 void test_records_source_drops(Harness &h);
 void test_records_source_drops_both(Harness &h);
 void test_records_aw_after_w(Harness &h);
+void test_records_tracking_one(Harness &h);
+void test_records_tracking_all40(Harness &h);
 // Closed tracking loops
 void test_loops_galileo_lock(Harness &h);
 void test_loops_l1c_lock(Harness &h);
