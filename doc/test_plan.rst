@@ -209,7 +209,7 @@ Tests
        compared with the model, and the memory has random timing.
    * - ``tb/records_tracking_all40``
      - as ``tb/records_tracking_one`` with 40 channels on eight satellites
-       for six epochs in pull-in
+       for eleven epochs in pull-in, long enough for the first C/N0 value
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart

@@ -27,7 +27,7 @@ void write_all(Harness &h, const std::vector<RegWrite> &writes) {
   for (const RegWrite &w : writes) h.check(h.write(w.first, w.second), "write 0x%05x refused", w.first);
 }
 
-// Memory with random ready, response and stall timing
+// Give the memory random ready, response and stall timing
 void random_memory(Harness &h) {
   AxiMemTiming &t = h.memory().timing();
   t.awready = 0.6;
@@ -46,7 +46,7 @@ void random_memory(Harness &h) {
   rules.awprot = 0;
 }
 
-// Pull-in qualifies after a few dumps, so the state changes within the run
+// Lower PULL_QUAL to 3 so that pull-in ends within a short run
 void program_common(Harness &h) {
   CommonPlan common = common_plan();
   common.lock.cn0_dumps = 4;
@@ -84,7 +84,7 @@ void program_epochs(Harness &h, uint64_t first, uint32_t period) {
   h.check(h.sample() + 64 < first, "epoch at sample %llu programmed too late", static_cast<unsigned long long>(first));
 }
 
-// Track the model's state of each channel and report the changes
+// Follow the model's state of each channel
 struct StateWatch {
   std::vector<int> channels;
   std::vector<uint8_t> last;
@@ -107,7 +107,7 @@ struct StateWatch {
   }
 };
 
-// Run epochs while software empties ring 0; every record is compared
+// Run the epochs while software empties ring 0
 void run_epochs(Harness &h, RecordChecker &check, StateWatch &watch, uint64_t first, int epochs, bool report) {
   for (int k = 0; k < epochs; ++k) {
     const uint64_t until = first + static_cast<uint64_t>(k) * kEpochPeriod + 20;
@@ -141,7 +141,7 @@ void tracking_records(Harness &h, const std::vector<int> &channels, int satellit
   if (!h.loops().enabled()) throw TestAbort("the loop chain is not probed in this build");
   RecordChecker check(h);
 
-  // Galileo pilots, the channels spread over them
+  // Spread the channels over Galileo pilots
   std::vector<int> sats;
   for (int n = 0; n < satellites; ++n) sats.push_back(add_galileo(h, 48.0));
   program_common(h);
@@ -149,13 +149,13 @@ void tracking_records(Harness &h, const std::vector<int> &channels, int satellit
   h.axi_timing().ready_prob = 1.0;
   h.axi_timing().serial = true;
 
-  // Hand every channel off on one sample, a code period starting on it
+  // Hand every channel off on one sample at a code epoch
   const uint64_t apply = h.sample() + 150 * channels.size() + 2000;
   for (int sat : sats) place_at_chip(h, sat, apply, 0.3);
   for (size_t n = 0; n < channels.size(); ++n) start_tracking(h, channels[n], sats[n % sats.size()], apply);
   h.check(h.sample() + 64 < apply, "handoffs issued too late");
 
-  // Ring 0 with measurement records, epochs from the handoff on
+  // Enable measurement records and start the epochs after the handoff
   h.check(check.setup_ring(0, kRingBase, 2048, 64), "ring 0 setup refused");
   h.check(h.write(reg::kRecCtrl, reg::kRecCtrlMeas), "REC_CTRL refused");
   random_memory(h);
@@ -166,9 +166,8 @@ void tracking_records(Harness &h, const std::vector<int> &channels, int satellit
   StateWatch watch(channels);
   run_epochs(h, check, watch, first, epochs, channels.size() <= 4);
   check.check_pointer(0);
-  check.summary();
 
-  // Every epoch gave its record, and the loops moved the state
+  // Check one record per epoch and the states the loops set
   h.check(check.written(0) == static_cast<uint64_t>(epochs), "%llu measurement records written, expected %d",
           static_cast<unsigned long long>(check.written(0)), epochs);
   h.check(h.read(reg::ring(0, reg::kRingDrops)) == 0, "RING0_DROPS not 0");
@@ -181,7 +180,8 @@ void tracking_records(Harness &h, const std::vector<int> &channels, int satellit
   h.check(moved == static_cast<int>(channels.size()), "%d of %zu channels left the waiting state", moved,
           channels.size());
   for (int channel : channels) {
-    if (h.updates_matched(channel) == 0) h.check(false, "channel %d: no loop update compared", channel);
+    h.check(h.updates_matched(channel) > 0, "channel %d: no loop update compared", channel);
+    h.check(h.model().slot(channel).cn0 != 0, "channel %d: C/N0 still 0 at the end", channel);
   }
   report_loops(h);
 }
@@ -192,7 +192,7 @@ void test_records_tracking_one(Harness &h) {
   const std::vector<int> channels = {9};
   tracking_records(h, channels, 1, 22);
 
-  // Pull-in must have ended, so the later records carry new lock flags and state
+  // Check that pull-in ended, so the last records carry the new state
   const uint8_t state = h.model().slot(9).state;
   h.info("channel 9 ends in %s, lock flags %u, C/N0 %u", state_name(state), h.model().slot(9).lock,
          h.model().slot(9).cn0);
@@ -202,7 +202,7 @@ void test_records_tracking_one(Harness &h) {
 void test_records_tracking_all40(Harness &h) {
   std::vector<int> channels;
   for (int channel = 0; channel < cg::kNumChannels; ++channel) channels.push_back(channel);
-  tracking_records(h, channels, 8, 6);
+  tracking_records(h, channels, 8, 11);
 }
 
 }  // namespace tb
