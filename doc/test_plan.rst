@@ -204,6 +204,15 @@ Tests
    * - ``tb/records_irq_quiet``
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
+   * - ``tb/records_tracking_one``
+     - measurement records of one Galileo pilot channel with closed loops,
+       an epoch every 0.5 ms from the handoff through pull-in until the
+       controller leaves pull-in, so that the records carry the state, lock
+       flags and C/N0 of the updates. Every record, dump and update is
+       compared with the model, and the memory has random timing.
+   * - ``tb/records_tracking_all40``
+     - as ``tb/records_tracking_one`` with 40 channels on eight satellites
+       for eleven epochs in pull-in, long enough for the first C/N0 value
    * - ``tlp_model/selftest``
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
