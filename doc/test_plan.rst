@@ -937,9 +937,8 @@ sources in ring 0 is free.
 Planned
 -------
 
-These need units that are not built yet: a tracking channel's measurement
-records, and the acquisition trials with a code epoch and an overlay transition inside the
-coherent span. The acquisition trials include an L1C search with a coherent
+These need the acquisition engine, which is not built yet: the acquisition
+trials with a code epoch and an overlay transition inside the coherent span. The acquisition trials include an L1C search with a coherent
 length of 10 ms and one with two non-coherent blocks of 4 ms, each block
 inside one code period.
 
