@@ -105,8 +105,15 @@ echo "test: running $total tests on $jobs jobs"
 
 # Run one test and keep its log
 run_one() {
-  local suite=$1 name=$2 label=${1%_fast} started rc
+  local suite=$1 name=$2 estimate=${3:-0} label=${1%_fast} started rc
   local log="$logs/$label.$name.log"
+
+  # Give a long test a time limit that scales with its estimate, because
+  # the closed-loop runs take tens of minutes on a loaded machine
+  local limit=$base_limit
+  if [ $((estimate * limit_factor)) -gt "$limit" ]; then
+    limit=$((estimate * limit_factor))
+  fi
   started=$(date +%s)
   case $suite in
     model)
@@ -131,10 +138,11 @@ run_one() {
   fi
 }
 export -f run_one
-limit=${TEST_TIMEOUT:-1200}
+base_limit=${TEST_TIMEOUT:-1200}
+limit_factor=${TEST_TIMEOUT_FACTOR:-4}
 run_start=$(date +%s)
-export build logs limit run_start
-awk '{ print $2, $3 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' \
+export build logs base_limit limit_factor run_start
+awk '{ print $2, $3, $1 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' \
   | tee "$logs/results.txt"
 echo "test: tests done in $(($(date +%s) - run_start)) s"
 
