@@ -294,7 +294,7 @@ compared while the channel stays in lock, which the accuracy tests check.
 
 The closed-loop tests program the gains of ``dv/tests/loop_plan.cpp``: a
 second-order PLL of 10 Hz and a DLL of 1 Hz for the pull-in set, which also
-runs overlay sync on dumps of one code period, and a PLL of 8 Hz and a DLL of
+runs overlay sync on dumps of one code period, and a PLL of 5 Hz and a DLL of
 0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
 windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
 Galileo and 5 for L1C.
@@ -841,6 +841,12 @@ start, the runner prints the planned order and the finish time of that
 schedule, and after them it prints the longest runs with their start times.
 Add a line to the weights file when you add a test of more than a few
 seconds.
+
+Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
+four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
+longer, and a test that is stopped fails. The closed-loop tests are not in
+the weights file, so their limit comes from their watchdogs: the accuracy
+tests, with a watchdog of 110 M core cycles, may run for 7,332 s.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
