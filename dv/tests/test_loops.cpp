@@ -110,8 +110,9 @@ void run_to_state(Harness &h, int channel, uint8_t state, uint64_t max_ms) {
       [&] {
         const uint8_t now = h.model().slot(channel).state;
         if (now != last) {
-          h.info("channel %d: %s at sample %llu", channel, state_name(now),
-                 static_cast<unsigned long long>(h.model().next_sample()));
+          h.info("channel %d: %s at sample %llu, %.0f core cycles/s", channel, state_name(now),
+                 static_cast<unsigned long long>(h.model().next_sample()),
+                 static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
           last = now;
         }
         return now == state;
@@ -141,6 +142,8 @@ void report_loops(Harness &h) {
          static_cast<unsigned long long>(h.results_matched_total()),
          static_cast<unsigned long long>(h.updates_matched_total()),
          static_cast<unsigned long long>(h.worst_update_cycles()));
+  h.info("%llu core cycles at %.0f core cycles/s", static_cast<unsigned long long>(h.cycle()),
+         static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
 }
 
 // Pull-in to lock on one satellite, every dump and update compared
@@ -261,7 +264,6 @@ void run_accuracy(Harness &h, double cn0) {
   h.check(worst_code <= kCodeTarget, "code phase %.5f chip RMS from the twin, target %.3f", worst_code, kCodeTarget);
   h.check(worst_carr <= kCarrierTarget, "carrier phase %.5f cycle RMS from the twin, target %.3f", worst_carr,
           kCarrierTarget);
-  h.info("simulation speed %.0f core cycles/s", static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
   report_loops(h);
 }
 
