@@ -334,6 +334,18 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``loop-model-selftest``, Galileo 35 dB-Hz
      - 0.0008 chip and 0.0054 cycle RMS, above the 0.005 cycle target
 
+The accuracy tests run for about 36 M core cycles at 45 dB-Hz: the 40
+channels reach lock by core cycle 16.1 M, and each then spends 51 ms beside
+its twin. With 40 channels the bench runs at about 20,000 core cycles/s with
+other jobs on the machine (load 11 to 14) and at 9,200 core cycles/s at load
+17 and above, which is 1,800 to 3,900 s for one run. That is longer than the
+runner's default limit of 1,200 s, which stopped every closed-loop test but
+the two short ones in a full ``make test``. The runner therefore gives a test
+four times its estimate (7,332 s for the accuracy tests, see `Run time of the
+checks`_), and the watchdog of 110 M core cycles leaves three times the run.
+The single-channel tests run at 22,000 to 23,000 core cycles/s under the same
+load, and at 9,700 core cycles/s in a full ``make test``.
+
 The model self-test measures the model against the twin. The design
 matches the model bit for bit wherever the top-level tests have compared
 them, so its figures stand for the design only as far as those tests have
