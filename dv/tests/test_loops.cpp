@@ -159,6 +159,10 @@ void lock_one(Harness &h, bool galileo) {
   run_to_state(h, channel, cg::kStateLock, 150);
   run_track_dumps(h, channel, 4);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
+
+  // Let the last dump's result reach the controller, because the model
+  // updates LOCK_STATUS on the dump and the design up to 512 samples later
+  h.run_cycles(kUpdateBoundCycles);
   read_channel_state(h, channel);
   h.read(cg::ctrl_address(channel, cg::kRegLockStatus));
   h.read(cg::ctrl_address(channel, cg::kRegStateEntries));
