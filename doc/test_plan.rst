@@ -319,9 +319,12 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``tb/loops_mode_change``
      - pass: the first dump with the new set gives the new set's candidate
        (``code_error`` -34,684, against -6,931 for the old set)
-   * - ``tb/loops_galileo_lock`` (partial)
-     - overlay sync at sample 942,934 and lock at sample 1,474,893, 36 ms
-       after the handoff as in the model self-test, every record bit-exact
+   * - ``tb/loops_galileo_lock``
+     - fail: overlay sync at sample 942,934 and lock at sample 1,474,893,
+       30 TLP results and updates bit-exact, worst dump-to-update time 226
+       core cycles, 23,534 core cycles/s. The final ``LOCK_STATUS`` read
+       raced the last dump's result, which the test now waits for (not
+       rerun).
    * - ``tb/loops_l1c_lock`` (partial)
      - lock at sample 2,457,307, 60 ms after the handoff as in the model
        self-test, every record bit-exact
