@@ -316,6 +316,11 @@ The figures below were measured with ``cg_tb TEST 1`` from the
      - pass: 320 dumps, 319 TLP results and 318 updates bit-exact,
        ``LATE_UPDATE`` clear, worst dump-to-update time 2,710 core cycles
        (6.6 us) against 5,120, 6,127 core cycles/s
+   * - ``tb/loops_accuracy_45``
+     - pass: worst of 40 channels 0.00098 chip and 0.00093 cycle RMS from
+       the twin over 50 ms (500 points each), 1,560 dumps, TLP results and
+       updates bit-exact, worst dump-to-update time 2,704 core cycles,
+       35.8 M core cycles in 1,803 s (19,834 core cycles/s)
    * - ``tb/loops_mode_change``
      - pass: the first dump with the new set gives the new set's candidate
        (``code_error`` -34,684, against -6,931 for the old set)
