@@ -306,7 +306,7 @@ compared while the channel stays in lock, which the accuracy tests check.
 
 The closed-loop tests program the gains of ``dv/tests/loop_plan.cpp``: a
 second-order PLL of 10 Hz and a DLL of 1 Hz for the pull-in set, which also
-runs overlay sync on dumps of one code period, and a PLL of 8 Hz and a DLL of
+runs overlay sync on dumps of one code period, and a PLL of 5 Hz and a DLL of
 0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
 windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
 Galileo and 5 for L1C.
@@ -328,12 +328,20 @@ The figures below were measured with ``cg_tb TEST 1`` from the
      - pass: 320 dumps, 319 TLP results and 318 updates bit-exact,
        ``LATE_UPDATE`` clear, worst dump-to-update time 2,710 core cycles
        (6.6 us) against 5,120, 6,127 core cycles/s
+   * - ``tb/loops_accuracy_45``
+     - pass: worst of 40 channels 0.00098 chip and 0.00093 cycle RMS from
+       the twin over 50 ms (500 points each), 1,560 dumps, TLP results and
+       updates bit-exact, worst dump-to-update time 2,704 core cycles,
+       35.8 M core cycles in 1,803 s (19,834 core cycles/s)
    * - ``tb/loops_mode_change``
      - pass: the first dump with the new set gives the new set's candidate
        (``code_error`` -34,684, against -6,931 for the old set)
-   * - ``tb/loops_galileo_lock`` (partial)
-     - overlay sync at sample 942,934 and lock at sample 1,474,893, 36 ms
-       after the handoff as in the model self-test, every record bit-exact
+   * - ``tb/loops_galileo_lock``
+     - fail: overlay sync at sample 942,934 and lock at sample 1,474,893,
+       30 TLP results and updates bit-exact, worst dump-to-update time 226
+       core cycles, 23,534 core cycles/s. The final ``LOCK_STATUS`` read
+       raced the last dump's result, which the test now waits for (not
+       rerun).
    * - ``tb/loops_l1c_lock`` (partial)
      - lock at sample 2,457,307, 60 ms after the handoff as in the model
        self-test, every record bit-exact
@@ -345,6 +353,18 @@ The figures below were measured with ``cg_tb TEST 1`` from the
      - 0.0002 chip and 0.0007 cycle RMS
    * - ``loop-model-selftest``, Galileo 35 dB-Hz
      - 0.0008 chip and 0.0054 cycle RMS, above the 0.005 cycle target
+
+The accuracy tests run for about 36 M core cycles at 45 dB-Hz: the 40
+channels reach lock by core cycle 16.1 M, and each then spends 51 ms beside
+its twin. With 40 channels the bench runs at about 20,000 core cycles/s with
+other jobs on the machine (load 11 to 14) and at 9,200 core cycles/s at load
+17 and above, which is 1,800 to 3,900 s for one run. That is longer than the
+runner's default limit of 1,200 s, which stopped every closed-loop test but
+the two short ones in a full ``make test``. The runner therefore gives a test
+four times its estimate (7,332 s for the accuracy tests, see `Run time of the
+checks`_), and the watchdog of 110 M core cycles leaves three times the run.
+The single-channel tests run at 22,000 to 23,000 core cycles/s under the same
+load, and at 9,700 core cycles/s in a full ``make test``.
 
 The model self-test measures the model against the twin. The design
 matches the model bit for bit wherever the top-level tests have compared
@@ -961,6 +981,12 @@ start, the runner prints the planned order and the finish time of that
 schedule, and after them it prints the longest runs with their start times.
 Add a line to the weights file when you add a test of more than a few
 seconds.
+
+Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
+four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
+longer, and a test that is stopped fails. The closed-loop tests are not in
+the weights file, so their limit comes from their watchdogs: the accuracy
+tests, with a watchdog of 110 M core cycles, may run for 7,332 s.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
