@@ -110,9 +110,13 @@ run_one() {
 
   # Give a long test a time limit that scales with its estimate, because
   # the closed-loop runs take tens of minutes on a loaded machine
+  # The cap keeps a run that never ends on its own within the CI budget.
   local limit=$base_limit
   if [ $((estimate * limit_factor)) -gt "$limit" ]; then
     limit=$((estimate * limit_factor))
+  fi
+  if [ "$limit" -gt "$limit_cap" ]; then
+    limit=$limit_cap
   fi
   started=$(date +%s)
   case $suite in
@@ -140,8 +144,9 @@ run_one() {
 export -f run_one
 base_limit=${TEST_TIMEOUT:-1200}
 limit_factor=${TEST_TIMEOUT_FACTOR:-4}
+limit_cap=${TEST_TIMEOUT_CAP:-2400}
 run_start=$(date +%s)
-export build logs base_limit limit_factor run_start
+export build logs base_limit limit_factor limit_cap run_start
 awk '{ print $2, $3, $1 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' \
   | tee "$logs/results.txt"
 echo "test: tests done in $(($(date +%s) - run_start)) s"
