@@ -120,7 +120,8 @@ with `read_slang`, eqy and SymbiYosys.
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | by design, see `doc/unit_loop.rst` |
 | Controller interval and latency | 7 and 6 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
-| Tracking accuracy against the twin, model only, 50 ms after lock | 45 dB-Hz: 0.0007 chip and 0.0002 cycle RMS (Galileo), 0.0002 chip and 0.0007 cycle (L1C); 35 dB-Hz Galileo: 0.0008 chip and 0.0054 cycle | `make test` (`model/loop_selftest`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00098 chip and 0.00093 cycle RMS (targets 0.002 and 0.005), every dump, TLP result and update bit-exact | `make test` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin, model only, 50 ms after lock | 35 dB-Hz Galileo: 0.0008 chip and 0.0054 cycle RMS; 45 dB-Hz L1C: 0.0002 chip and 0.0007 cycle | `make test` (`model/loop_selftest`) |
 | Replica SNR loss against the model's value, 150 ms run | every combination within 0.3 dB, standard errors 0.04 to 0.4 dB | `make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=3` with `CG_SNR_MS=150` |
 | Top-level simulation speed, one thread, assertions on | 33,600 core cycles per processor second (`open_loop_all40`) | `make -f dv/tb/Makefile build`, then `cg_tb open_loop_all40 1` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +391 ps, `cg_tlp` +123 ps, `cg_chan_ctrl` +364 ps, `cg_rec_writer` +199 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer` |
@@ -133,11 +134,14 @@ with `read_slang`, eqy and SymbiYosys.
   clipped-sample count of the front end, and the acquisition engine.
 - The closed-loop top-level tests from handoff to lock, the large-Doppler
   handoff, the half-cycle correction, the overlay search, bump-jump, loss of
-  lock and reacquisition, and the two tracking-accuracy runs at 45 and
-  35 dB-Hz are in the suite but have not passed yet. Each is listed with its
-  reason in `dv/known_failures.txt`. The accuracy targets are therefore
-  measured on the model only, where the 35 dB-Hz carrier figure of 0.0054
-  cycle misses the 0.005 target.
+  lock and reacquisition, and the tracking-accuracy run at 35 dB-Hz are in
+  the suite but have not passed yet, mostly because no run has finished
+  within the time limit. Each is listed with its reason in
+  `dv/known_failures.txt`, and every record they compared before they were
+  stopped was bit-exact. The 35 dB-Hz accuracy is measured on the model
+  only, where the carrier figure of 0.0054 cycle misses the 0.005 target.
+  The closed-loop runs take 10 to 40 minutes each, far over the budget of
+  the rest of `make test`.
 - The replica SNR loss test (`tb/replica_snr_loss`) fails on precision. A
   run that fits CI leaves standard errors of 0.07 to 0.8 dB, not well under
   0.1 dB, so one loss can miss the model's value by more than 0.3 dB by
