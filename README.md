@@ -118,7 +118,6 @@ with `read_slang`, eqy and SymbiYosys.
 |---|---|---|
 | Worst dump-to-update time, 40 channels dumping on one sample | 2,710 core cycles (6.6 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
-| Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | by design, see `doc/unit_loop.rst` |
 | Controller interval and latency | 7 and 6 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00098 chip and 0.00093 cycle RMS (targets 0.002 and 0.005), every dump, TLP result and update bit-exact | `make test` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin, model only, 50 ms after lock | 35 dB-Hz Galileo: 0.0008 chip and 0.0054 cycle RMS; 45 dB-Hz L1C: 0.0002 chip and 0.0007 cycle | `make test` (`model/loop_selftest`) |
