@@ -168,6 +168,8 @@ with `read_slang`, eqy and SymbiYosys.
   reset, is not removed.
 - An ADC reset can glitch the overflow event crossing (`cg_pulse_sync`) and
   raise a false `FIFO_OVERFLOW`.
+- The lock estimators' interval and latency (8 and 37 cycles by design,
+  budget 64 and 128) have not been measured since their C/N0 change.
 - The controller does not check that `REACQ_DWELL` is at least the C/N0
   window or that the track dump period is a multiple of the code period.
 - The testbench does not compare the ring registers and interrupt bits that
