@@ -361,9 +361,10 @@ other jobs on the machine (load 11 to 14) and at 9,200 core cycles/s at load
 17 and above, which is 1,800 to 3,900 s for one run. That is longer than the
 runner's default limit of 1,200 s, which stopped every closed-loop test but
 the two short ones in a full ``make test``. The runner therefore gives a test
-four times its estimate, capped at 2,400 s (see `Run time of the checks`_),
-which is twice the accuracy run on an idle core, and the watchdog of 110 M
-core cycles leaves three times the run.
+four times its estimate, capped at 3,600 s (see `Run time of the checks`_),
+which is three times the accuracy run on an idle core and leaves room for
+the planted test bugs that CI runs beside the tests, and the watchdog of
+110 M core cycles leaves three times the run.
 The single-channel tests run at 22,000 to 23,000 core cycles/s under the same
 load, and at 9,700 core cycles/s in a full ``make test``.
 
@@ -985,7 +986,7 @@ seconds.
 
 Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
-longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (2,400 by
+longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
 that never ends on its own inside the CI budget. The closed-loop tests are
 not in the weights file, so their limit comes from their watchdogs, and the

@@ -144,7 +144,7 @@ run_one() {
 export -f run_one
 base_limit=${TEST_TIMEOUT:-1200}
 limit_factor=${TEST_TIMEOUT_FACTOR:-4}
-limit_cap=${TEST_TIMEOUT_CAP:-2400}
+limit_cap=${TEST_TIMEOUT_CAP:-3600}
 run_start=$(date +%s)
 export build logs base_limit limit_factor limit_cap run_start
 awk '{ print $2, $3, $1 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' \
