@@ -139,8 +139,9 @@ with `read_slang`, eqy and SymbiYosys.
   `dv/known_failures.txt`, and every record they compared before they were
   stopped was bit-exact. The 35 dB-Hz accuracy is measured on the model
   only, where the carrier figure of 0.0054 cycle misses the 0.005 target.
-  The closed-loop runs take 10 to 40 minutes each, far over the budget of
-  the rest of `make test`.
+  The closed-loop runs take 10 to 40 minutes each and may run up to the
+  runner's cap of 3,600 s, so a CI run can take about an hour against the
+  aim of 10 minutes.
 - The replica SNR loss test (`tb/replica_snr_loss`) fails on precision. A
   run that fits CI leaves standard errors of 0.07 to 0.8 dB, not well under
   0.1 dB, so one loss can miss the model's value by more than 0.3 dB by
