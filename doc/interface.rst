@@ -1477,25 +1477,125 @@ Between two C/N0 values the code lock flag follows the held ``cn0`` and the
 current ``cn0_thresh``. After a restart it is clear until the first C/N0
 value unless ``cn0_thresh`` is 0.
 
-Acquisition search rules
-------------------------
+Acquisition engine
+------------------
 
-The acquisition engine is not built yet. Its search must keep two rules,
-which its tests will check.
+The acquisition engine searches one PRN at a time on a snapshot of the
+signal. A decimating filter turns the cleaned front-end stream into
+4.092 Msps, and the snapshot of up to 32 ms is captured into RAM from a
+sample that you set. The search correlates the snapshot with the PRN's pilot
+code by overlap-save over 1 ms sub-blocks, with one 8,192-point FFT that
+serves every forward and inverse transform. It sums coherently up to the code
+period and non-coherently beyond, applies a CFAR test and reports the three
+best peaks in registers and in an acquisition record. Every number and rule
+below is needed to reproduce a search bit for bit, and the reference model
+(``dv/model/cg_acq_*``) follows it.
 
-A coherent sum never spans a code epoch, because the overlay bit can change
-sign there and cancel the peak. Every coherent block of ``M`` one-millisecond
-sub-blocks therefore uses signal windows whose code blocks all lie in one
-code period of ``K`` milliseconds, and every non-coherent block is placed by
-the same rule, not only the first. For the L1C pilot (``K`` = 10) with
-``M`` = 4 and two non-coherent blocks, the blocks use code blocks 0 to 3
-and 4 to 7 of one period, never a block that wraps from 9 to 0.
+FFT
+~~~
 
-The coherent length can reach the code period: ``M`` runs from 1 to ``K``
-(up to 10 for L1C). Coherent products are summed in passes of at most four
-through a partial-sum buffer, and the engine keeps the code spectra of every
-block of the search. A search whose blocks do not fit the snapshot is
-refused when it is started.
+The FFT takes 8,192 complex samples in natural order, one per cycle, and
+emits 8,192 bins in bit-reversed order, one per cycle. Output position
+``p`` (0 to 8,191) holds bin ``k = rev(p)``, where ``rev`` reverses the 13
+bits of its argument. The transform is a radix-2² decimation-in-frequency
+decomposition of 13 butterfly stages: six pairs of stages and one last
+radix-2 stage. It is defined below on an array ``x`` of 8,192 elements, which
+the stages update in place. A single-path delay-feedback pipeline computes
+exactly these values, with the delay line of stage ``s`` holding
+``2^(13 - s)`` elements.
+
+Every element has an I and a Q rail, each a signed integer. The input rails
+are 16 bits wide. Narrower inputs are sign-extended. After stage ``s`` the
+rails are ``w(s)`` bits wide:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Rail width ``w(s)``
+     - Butterfly output
+   * - input
+     - 16
+     -
+   * - 1 to 8
+     - ``16 + s`` (17 to 24)
+     - ``a + b`` and ``a - b``, exact
+   * - 9 to 13
+     - 24
+     - ``(a + b + 1) >> 1`` and ``(a - b + 1) >> 1``, per rail
+
+The shift ``>>`` is arithmetic, so the shifting stages round half up. A
+butterfly never overflows its width. The FFT output is therefore the DFT
+divided by 32, with 24-bit rails.
+
+Stage pair ``t`` (0 to 5) covers stages ``2t + 1`` and ``2t + 2`` and works
+on every block of ``L = 8,192 / 4^t`` consecutive elements (8,192, 2,048,
+512, 128, 32 and 8), with ``H = L / 2`` and ``Q = L / 4``. Indices below are
+relative to the block start, and ``i`` runs from 0 to ``Q - 1`` or
+``H - 1`` as given.
+
+1. Stage ``2t + 1``: for ``i`` from 0 to ``H - 1``, with ``a = x[i]`` and
+   ``b = x[i + H]``, the stage writes the first butterfly output to ``x[i]``
+   and the second to ``x[i + H]``.
+2. Stage ``2t + 2``: in the first half, for ``i`` from 0 to ``Q - 1``, with
+   ``a = x[i]`` and ``b = x[i + Q]``, the stage writes the two outputs to
+   ``x[i]`` and ``x[i + Q]``. In the second half, ``a = x[H + i]`` and ``b``
+   is ``x[H + Q + i]`` multiplied by ``-j``, that is
+   ``b = (x[H + Q + i].q, -x[H + Q + i].i)``. The negation is part of the
+   exact sum, so it cannot overflow. The outputs go to ``x[H + i]`` and
+   ``x[H + Q + i]``.
+3. Twiddle: element ``x[u Q + i]`` of quarter ``u`` (0 to 3), ``i`` from 0 to
+   ``Q - 1``, is multiplied by ``W(m)`` with
+   ``m = e(u) × i × 4^t`` and ``e`` = (0, 2, 1, 3) for ``u`` = 0, 1, 2, 3.
+   ``m`` never exceeds 6,141.
+
+Stage 13 then works on blocks of two: ``a = x[2i]``, ``b = x[2i + 1]``, with
+the first output to ``x[2i]`` and the second to ``x[2i + 1]``. The array after
+stage 13 is the output, ``x[p]`` at output position ``p``.
+
+The twiddle factors come from one table of 2,049 signed 16-bit values,
+``T(r) = round(16,384 × sin(2π r / 8,192))`` for ``r`` from 0 to 2,048,
+computed in double precision and rounded to the nearest integer
+(``T(0) = 0`` and ``T(2,048) = 16,384``). For ``m = 2,048 g + r`` with
+``r`` from 0 to 2,047, the cosine ``C(m)`` and sine ``S(m)`` are
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``g``
+     - ``C(m)``
+     - ``S(m)``
+   * - 0
+     - ``T(2,048 - r)``
+     - ``T(r)``
+   * - 1
+     - ``-T(r)``
+     - ``T(2,048 - r)``
+   * - 2
+     - ``-T(2,048 - r)``
+     - ``-T(r)``
+
+so ``W(m) = C(m) - j S(m)`` approximates ``exp(-2πjm / 8,192)`` with 1.0 as
+16,384. An element ``(a, b)`` multiplied by ``W(m)`` becomes
+``((a C + b S + 8,192) >> 14, (b C - a S + 8,192) >> 14)``. The products and
+sums are exact, the shift rounds half up, and each rail then saturates to
+the width ``w(2t + 2)`` it had before the multiplication. A multiplication by
+``W(0)`` leaves the element unchanged, so it can be skipped. Saturation can
+only occur when an input rail is near full scale.
+
+The inverse transform uses ``C(m) + j S(m)`` in place of every twiddle and
+``+j`` in place of the ``-j`` of step 2, that is
+``b = (-x[H + Q + i].q, x[H + Q + i].i)``. Every rounding is the same. This
+is bit for bit the forward transform with the I and Q rails swapped at its
+input and again at its output, and the RTL can build it either way. The
+inverse output is the inverse DFT without its 1/8,192 factor, divided by 32,
+and it is also in bit-reversed order.
+
+Transforms follow each other with no idle cycle, and each direction is chosen
+per transform. The first output of a transform leaves the FFT at most 8,255
+cycles after its first input. The exact latency is a constant of the unit and
+is given in the acquisition unit document, because the search timing depends
+on it but no result does.
 
 PPS output
 ----------
