@@ -1597,6 +1597,102 @@ cycles after its first input. The exact latency is a constant of the unit and
 is given in the acquisition unit document, because the search timing depends
 on it but no result does.
 
+Decimator
+~~~~~~~~~
+
+The decimator takes the front end's cleaned stream, before the requantizer,
+as signed 8-bit I and Q rails on the scale of ``adc_i`` and ``adc_q``, one
+sample per strobe with the strobe's index ``n``. It is a symmetric FIR
+low-pass of 201 taps whose output is kept on every tenth sample. For
+capture start ``S`` the snapshot sample ``j`` is, per rail,
+
+.. code-block:: text
+
+   y[j] = sum over t = 0 .. 200 of h[t] * x[S + 10 j - t]   (exact)
+   z[j] = clamp((y[j] * scale + 2^23) >>> 24, -7, 7)
+
+where ``scale`` is ``ACQ_SCALE`` (unsigned 8 bits, reset 128) and ``>>>`` is
+an arithmetic shift. Inputs with an index below 0 count as 0, and the filter
+keeps its input history across captures, so a capture can start at any
+sample that has not arrived yet. The group delay is ``D`` = 100 input
+samples, so snapshot sample ``j`` is dated ``S - 100 + 10 j`` in receiver
+time. ``y`` needs at most 25 bits because the absolute coefficients add to
+114,538.
+
+The coefficients are symmetric, ``h[200 - t] = h[t]``, and sum to 65,638.
+They are a Hamming-windowed sinc with its -6 dB point at 1.8 MHz, rounded to
+the nearest integer:
+
+.. code-block:: text
+
+   a    = 3.6 / 40.92
+   h[t] = round(65,536 * a * sinc(a (t - 100)) * (0.54 - 0.46 cos(2 pi t / 200)))
+
+with ``sinc(u) = sin(pi u) / (pi u)`` and ``sinc(0) = 1``. No value lies
+within 10^-4 of a rounding tie. The values ``h[0]`` to ``h[100]`` are
+
+.. code-block:: text
+
+   10, 13, 16, 18, 18, 17, 15, 11, 6, 0,
+   -6, -13, -19, -25, -29, -32, -32, -29, -24, -16,
+   -5, 7, 21, 34, 47, 57, 63, 65, 62, 53,
+   38, 19, -5, -31, -57, -82, -103, -117, -123, -120,
+   -106, -82, -49, -7, 39, 86, 131, 171, 199, 215,
+   214, 196, 159, 106, 40, -36, -117, -196, -266, -321,
+   -355, -363, -343, -293, -214, -110, 13, 147, 281, 406,
+   510, 584, 617, 603, 539, 423, 261, 59, -171, -414,
+   -652, -867, -1039, -1148, -1178, -1115, -948, -674, -293, 187,
+   752, 1385, 2061, 2754, 3435, 4075, 4644, 5117, 5471, 5691,
+   5766
+
+The response is flat within 0.02 dB up to 1.4 MHz and falls to -0.1 dB at
+1.5 MHz, -6 dB at 1.8 MHz and -28 dB at 2.046 MHz. It stays below -52 dB
+from 2.2 MHz and below -58 dB from 2.5 MHz up to 20.46 MHz. With white noise of
+``sigma`` LSB per rail at the input, ``y`` has about ``0.29 sigma`` times
+65,536 per rail, so the reset scale gives ``z`` an rms of about
+``0.145 sigma``.
+
+Snapshot
+~~~~~~~~
+
+A capture writes ``ACQ_LENGTH`` snapshot samples (a multiple of four, at most
+130,944, which is 32 ms) from ``j`` = 0 on. It ends when sample
+``S + 10 (ACQ_LENGTH - 1)`` has arrived and ``z`` of the last snapshot sample
+is written. The snapshot is then held, with its date ``S - 100`` in
+``ACQ_SNAP_LO`` and ``ACQ_SNAP_HI`` and its length in ``ACQ_SNAP_LENGTH``,
+until the next capture starts or the core is reset. A capture does not skip
+samples, so a pause of the sample stream (an ADC reset) only delays it.
+
+The snapshot RAM has 16 macros of 2,048 rows. Sample ``j`` lies in row
+``j >> 2``, which is address ``(j >> 2) & 2,047`` of macro ``j >> 13``, in
+byte lane ``j & 3`` (bits ``8 (j & 3) + 7`` to ``8 (j & 3)``). The low
+nibble of the byte is ``z`` of the I rail and the high nibble that of the Q
+rail, each as a 4-bit two's complement value. Bits 32 to 38 of a row are
+written 0. A unit testbench that preloads a snapshot writes this layout.
+
+Code samples
+~~~~~~~~~~~~
+
+A search reads the pilot code of channel ``ACQ_SEARCH.channel`` through the
+acquisition read port of the code memory, as 32-bit pilot words of that slot
+(bit ``b`` of word ``w`` is chip ``32 w + b``, and a bit of 1 is the chip
+value -1). The code period is ``K`` ms, so ``1,023 K`` chips are used: 4,092
+for the Galileo pilot (``K`` = 4) and 10,230 for the L1C pilot (``K`` = 10).
+The code is turned into BOC(1,1) at four samples per chip, so code sample
+``t`` (0 to ``4,092 K - 1``) is
+
+.. code-block:: text
+
+   chip  = t >> 2
+   sub   = +1 when t & 2 is 0, else -1
+   c[t]  = sub * (+1 for a code bit of 0, -1 for a code bit of 1)
+
+which is the sign of the engines' BOC(1,1) pilot replica (``code * b11``)
+at the start of each quarter chip. Code block ``b`` is the 4,092 samples of
+millisecond ``b``, ``c[4,092 b]`` to ``c[4,092 b + 4,091]``. The code is read
+when the search starts, and you must not rewrite the channel's pilot code
+until the search has finished. Code Doppler is not applied.
+
 PPS output
 ----------
 

@@ -1,5 +1,6 @@
 // Acquisition model self-test
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -8,6 +9,7 @@
 #include <vector>
 
 #include "cg_acq_fft.h"
+#include "cg_acq_model.h"
 
 namespace {
 
@@ -180,6 +182,113 @@ void test_saturation() {
   }
 }
 
+
+// Coefficients against their generating rule and the stated response
+void test_decim_coefficients() {
+  const auto &h = acq::decim_coefficients();
+  const double a = 3.6 / 40.92;
+  long sum = 0;
+  long magnitude = 0;
+  for (int t = 0; t < acq::kDecimTaps; ++t) {
+    const double u = a * (t - 100);
+    const double sinc = t == 100 ? 1.0 : std::sin(kPi * u) / (kPi * u);
+    const double window = 0.54 - 0.46 * std::cos(2.0 * kPi * t / 200.0);
+    CHECK_EQ(h[t], std::lround(65536.0 * a * sinc * window));
+    CHECK_EQ(h[t], h[200 - t]);
+    sum += h[t];
+    magnitude += std::labs(h[t]);
+  }
+  CHECK_EQ(sum, 65638);
+  CHECK_EQ(magnitude, 114538);
+
+  auto gain_db = [&](double hz) {
+    std::complex<double> response = 0.0;
+    for (int t = 0; t < acq::kDecimTaps; ++t)
+      response += static_cast<double>(h[t]) * std::polar(1.0, -2.0 * kPi * hz / 40.92e6 * t);
+    return 20.0 * std::log10(std::abs(response) / 65536.0);
+  };
+  for (double hz = 0.0; hz <= 1.4e6; hz += 0.05e6) CHECK(std::fabs(gain_db(hz)) < 0.02);
+  CHECK(std::fabs(gain_db(1.8e6) + 6.0) < 0.1);
+  CHECK(gain_db(2.046e6) < -27.0);
+  double near = -300.0;
+  for (double hz = 2.2e6; hz <= 20.46e6; hz += 0.01e6) near = std::max(near, gain_db(hz));
+  CHECK(near < -52.0);
+  double worst = -300.0;
+  for (double hz = 2.5e6; hz <= 20.46e6; hz += 0.01e6) worst = std::max(worst, gain_db(hz));
+  std::printf("  stop band from 2.5 MHz: %.1f dB\n", worst);
+  CHECK(worst < -58.0);
+}
+
+void test_requantize() {
+  CHECK_EQ(acq::requantize(655360, 128), 5);
+  CHECK_EQ(acq::requantize(-655360, 128), -5);
+  CHECK_EQ(acq::requantize(65536 * 14 - 1, 128), 7);
+  CHECK_EQ(acq::requantize(int64_t{1} << 24, 255), 7);
+  CHECK_EQ(acq::requantize(-(int64_t{1} << 24), 255), -7);
+  CHECK_EQ(acq::requantize(-65536, 128), 0);
+  CHECK_EQ(acq::requantize(-196608, 128), -1);
+  CHECK_EQ(acq::requantize(12345, 0), 0);
+}
+
+struct Impulse : acq::InputStream {
+  int64_t at = 0;
+  void sample(int64_t n, int32_t &i, int32_t &q) const override {
+    i = n == at ? 127 : 0;
+    q = n == at ? -128 : 0;
+  }
+};
+
+// An input impulse shows at the snapshot sample that carries its date
+void test_capture_dating() {
+  Impulse impulse;
+  const uint64_t start = 1000003;
+  impulse.at = static_cast<int64_t>(start) - 100 + 10 * 37;
+  const auto snapshot = acq::capture(impulse, start, 64, 255);
+  CHECK_EQ(snapshot.date, start - 100);
+  const auto &h = acq::decim_coefficients();
+  for (int j = 0; j < 64; ++j) {
+    const int t = 100 + 10 * (j - 37);
+    const int64_t tap = t >= 0 && t <= 200 ? h[t] : 0;
+    CHECK_EQ(snapshot.samples[j].i, acq::requantize(tap * 127, 255));
+    CHECK_EQ(snapshot.samples[j].q, acq::requantize(tap * -128, 255));
+  }
+  CHECK_EQ(snapshot.samples[37].i, 7);
+  CHECK_EQ(snapshot.samples[38].i, 1);
+  CHECK_EQ(snapshot.samples[39].i, -1);
+
+  // Sample 0 of a capture started at 50 sees only history that is zero
+  impulse.at = 0;
+  const auto early = acq::capture(impulse, 50, 4, 255);
+  CHECK_EQ(early.samples[0].i, 0);
+  CHECK_EQ(early.date, static_cast<uint64_t>(50) - 100);
+}
+
+void test_snapshot_layout() {
+  acq::Snapshot snapshot;
+  snapshot.samples.resize(acq::kSnapshotMax);
+  snapshot.samples[0] = {1, -1};
+  snapshot.samples[3] = {-7, 7};
+  snapshot.samples[8192 + 6] = {2, 3};
+  snapshot.samples[acq::kSnapshotMax - 1] = {-8, 0};
+  CHECK_EQ(acq::snapshot_row(snapshot, 0, 0), 0x790000F1u);
+  CHECK_EQ(acq::snapshot_row(snapshot, 1, 1), 0x00320000u);
+  CHECK_EQ(acq::snapshot_row(snapshot, 15, 2015), 0x08000000u);
+  CHECK_EQ(acq::snapshot_row(snapshot, 15, 2016), 0u);
+}
+
+void test_code_samples() {
+  std::vector<uint32_t> words(320, 0);
+  words[0] = 0x00000002u;
+  words[127] = 0x08000000u;
+  const auto galileo = acq::code_samples(words, 4);
+  CHECK_EQ(galileo.size(), 16368);
+  const int8_t first[12] = {1, 1, -1, -1, -1, -1, 1, 1, 1, 1, -1, -1};
+  for (int t = 0; t < 12; ++t) CHECK_EQ(galileo[t], first[t]);
+  CHECK_EQ(galileo[4 * 4091], -1);
+  CHECK_EQ(galileo[4 * 4091 + 2], 1);
+  CHECK_EQ(acq::code_samples(words, 10).size(), 40920);
+}
+
 struct Case {
   const char *name;
   std::function<void()> run;
@@ -196,6 +305,11 @@ int main() {
       {"fft_tones", test_tones},
       {"fft_random", test_random},
       {"fft_saturation", test_saturation},
+      {"decim_coefficients", test_decim_coefficients},
+      {"decim_requantize", test_requantize},
+      {"capture_dating", test_capture_dating},
+      {"snapshot_layout", test_snapshot_layout},
+      {"code_samples", test_code_samples},
   };
   int passed = 0;
   int failed = 0;
