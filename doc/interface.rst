@@ -1556,8 +1556,8 @@ stage 13 is the output, ``x[p]`` at output position ``p``.
 The twiddle factors come from one table of 2,049 signed 16-bit values,
 ``T(r) = round(16,384 × sin(2π r / 8,192))`` for ``r`` from 0 to 2,048,
 computed in double precision and rounded to the nearest integer
-(``T(0) = 0`` and ``T(2,048) = 16,384``). For ``m = 2,048 g + r`` with
-``r`` from 0 to 2,047, the cosine ``C(m)`` and sine ``S(m)`` are
+(``T(0) = 0`` and ``T(2,048) = 16,384``). For ``m = 2,048 g + r`` (0 to
+8,191) with ``r`` from 0 to 2,047, the cosine ``C(m)`` and sine ``S(m)`` are
 
 .. list-table::
    :header-rows: 1
@@ -1574,6 +1574,9 @@ computed in double precision and rounded to the nearest integer
    * - 2
      - ``-T(2,048 - r)``
      - ``-T(r)``
+   * - 3
+     - ``T(r)``
+     - ``-T(2,048 - r)``
 
 so ``W(m) = C(m) - j S(m)`` approximates ``exp(-2πjm / 8,192)`` with 1.0 as
 16,384. An element ``(a, b)`` multiplied by ``W(m)`` becomes
@@ -1692,6 +1695,245 @@ at the start of each quarter chip. Code block ``b`` is the 4,092 samples of
 millisecond ``b``, ``c[4,092 b]`` to ``c[4,092 b + 4,091]``. The code is read
 when the search starts, and you must not rewrite the channel's pilot code
 until the search has finished. Code Doppler is not applied.
+
+Search
+~~~~~~
+
+A search tests every hypothesis of code phase and Doppler bin for one PRN
+on the held snapshot. You set the code period ``K`` in ms, the coherent
+length ``M`` in sub-blocks of 1 ms and the number ``N`` of non-coherent
+blocks in ``ACQ_SEARCH``. A hypothesis row is a code offset ``k`` (0 to
+``K - 1``) and a bin ``b`` (-40 to 40). Its 4,092 cells are the lags ``l``
+of one sub-block.
+
+Sub-block ``w`` starts at snapshot sample ``4,092 w``, and signal window
+``w`` is the 8,192 samples from there on. Code block ``c`` is the 4,092 code
+samples of millisecond ``c`` followed by 4,100 zeros. With the FFTs below,
+window ``w`` and code block ``c`` give the correlation
+``sum over i of x[4,092 w + i + l] c[4,092 c + i]`` at lag ``l``, which is
+valid for ``l`` up to 4,100. Lags 0 to 4,091 are used.
+
+Block placement
+^^^^^^^^^^^^^^^
+
+A coherent sum never spans a code epoch, because the overlay bit can change
+sign there and cancel the peak. Every block therefore lies inside one code
+period. For code offset ``k`` the first window is ``s = (K - k) mod K``,
+whose code block is 0. With ``P = floor(K / M)`` blocks per code period,
+block ``n`` (0 to ``N - 1``) lies in period ``q = floor(n / P)`` at slot
+``r = n mod P``. It sums the products of windows ``s + q K + r M + m``
+with code blocks ``r M + m``, for ``m`` from 0 to ``M - 1``.
+
+The span of a search is ``q K + r M + M`` for the last block
+(``n = N - 1``). The search uses windows 0 to ``K + span - 2`` and code
+blocks 0 to ``min(N, P) M - 1``. For the Galileo pilot with ``M`` = 4 and
+``N`` = 1 the span is 4 and the search uses windows 0 to 6. For the L1C
+pilot with ``M`` = 4 and ``N`` = 2 the blocks use code blocks 0 to 3 and 4
+to 7 of one period, never a block that wraps from 9 to 0.
+
+Doppler bins
+^^^^^^^^^^^^
+
+Bin ``b`` is the frequency ``f0 + 125 b`` Hz, where ``f0`` is the centre
+from ``ACQ_DOPPLER``. It is searched as fractional offset ``f = b mod 4``
+(0 to 3) and whole-bin shift ``d = (b - f) / 4``, so ``d`` runs from -10 to
+10 for ``f`` = 0 and from -10 to 9 for the other offsets. A shift of one
+FFT bin is 4,092,000 / 8,192 = 499.51 Hz, so bin ``b`` is searched at
+``f0 + 125 f + 499.51 d``, within 4.9 Hz of its nominal frequency.
+
+``ACQ_DOPPLER`` holds ``f0`` as a signed frequency word ``F0`` in 2^-32
+cycle per snapshot sample (``F0 = f0 × 2^32 / 4,092,000``). Offset ``f``
+mixes the snapshot with the phase of snapshot sample ``j``
+
+.. code-block:: text
+
+   F     = (F0 + 131,202 f) mod 2^32
+   phase = (j * F) mod 2^32
+   u     = phase[31:22]
+
+which is continuous over the snapshot. The rotor ``(Cr(u), Sr(u))`` comes
+from the table ``R(r) = round(2,047 sin(2 pi r / 1,024))`` for ``r`` from 0
+to 256, folded like the FFT twiddles with ``u = 256 g + r``: ``(R(256 - r),
+R(r))`` for ``g`` = 0, ``(-R(r), R(256 - r))`` for 1, ``(-R(256 - r),
+-R(r))`` for 2 and ``(R(r), -R(256 - r))`` for 3. The mixed sample, which
+is exact and fits 16 bits, is
+
+.. code-block:: text
+
+   mi[j] = zi[j] Cr(u) + zq[j] Sr(u)
+   mq[j] = zq[j] Cr(u) - zi[j] Sr(u)
+
+Spectra
+^^^^^^^
+
+Spectra are stored as 8-bit I and Q, each saturated to -127 to 127. A
+spectrum is kept in the FFT's bit-reversed order, and bin ``k`` is read from
+position ``rev(k)``.
+
+Code block ``c`` is transformed from ``(16,384 c[t], 0)`` for its 4,092
+samples and zeros after them. The code spectrum is
+
+.. code-block:: text
+
+   C_c[k] = sat127((X[k] + 512) >>> 10)     per rail
+
+Signal window ``w`` of offset ``f`` is transformed from ``(mi, mq)`` of its
+8,192 samples. An SDF FFT emits bins while it computes them, so the scale
+comes from the window's energy, which is known before its first bin leaves
+the FFT. The energy and the exponent are taken from the unmixed snapshot,
+so they do not depend on ``f``:
+
+.. code-block:: text
+
+   E_w = sum over j = 4,092 w .. 4,092 w + 8,191 of zi[j]^2 + zq[j]^2
+   e_w = floor((bitlen(E_w) + 2) / 2)        (bitlen(0) = 0)
+   S_w[k] = sat127((X[k] + 2^(e_w - 1)) >>> e_w)   per rail
+
+``bitlen(x)`` is the position of the highest set bit plus one. With
+the mixer's gain of 2,047 this places the noise at 16 to 32 LSB rms per rail.
+Larger bins saturate, which also removes most of an in-band CW that the
+notch filters do not. ``e_w`` is at most 11. The search exponent
+``e_max`` is the largest ``e_w`` of the windows that the search uses.
+
+Coherent sums
+^^^^^^^^^^^^^
+
+Block ``n`` of hypothesis ``(s, f, d)`` sums, for every bin ``k`` and each of
+its ``M`` pairs of window ``w`` and code block ``c``:
+
+.. code-block:: text
+
+   A = S_w[(k + d) mod 8,192]
+   B = C_c[k]
+   P = (A.i B.i + A.q B.q,  A.q B.i - A.i B.q)          A times conj(B), exact
+   m = (4,092 d w) mod 8,192                             (0 to 8,191)
+   h = e_max - e_w
+   T = ((P.i C(m) + P.q S(m) + 2^(13 + h)) >>> (14 + h),
+        (P.q C(m) - P.i S(m) + 2^(13 + h)) >>> (14 + h))
+   V[k] = sat16(sum of T over the M pairs)                per rail
+
+``C(m)`` and ``S(m)`` are the FFT's twiddle values, so ``T`` is the product
+turned by ``W(m)``. This removes the phase that a whole-bin shift ``d``
+gives window ``w`` because of its start sample, and the shift by ``h``
+puts every window on the scale of ``e_max``. The sum is exact (it needs at
+most 20 bits per rail) and saturates once to -32,768 to 32,767, so
+passes of up to four products through the partial-sum buffer give the same
+result in any grouping.
+
+``V`` is transformed by the inverse FFT. Output position ``p`` holds lag
+``l = rev(p)``, and lags from 4,092 up are not used. The block adds to the
+row
+
+.. code-block:: text
+
+   v[l] = min(2^32 - 1, (Y.i^2 + Y.q^2) >> 12)
+   R[l] = min(2^32 - 1, R[l] + v[l])
+
+where ``R`` starts at 0 for every row and takes the ``N`` blocks in order.
+
+Cells and peaks
+^^^^^^^^^^^^^^^
+
+After its last block, every cell of the row is taken in the inverse FFT's
+output order (``p`` ascending, lags 4,092 and above skipped). A cell has
+the value ``R[l]``, the bin ``b = 4 d + f`` and the code phase
+
+.. code-block:: text
+
+   phase = (4,092 k - l) mod (4,092 K)
+
+in snapshot samples. This is the code phase of the incoming signal at
+snapshot sample 0, which is receiver time ``S - 100``, and ``phase >> 2`` is
+its chip. Two cells are neighbours when their bins differ by at most 2 and
+their code phases by at most 4 samples, counted around the code period
+(``min(x, 4,092 K - x)`` of the difference ``x``). A correlation peak
+spreads over about four lags on each side and a 4 ms coherent sum over two
+bins on each side, and cells on either side of a ``k`` boundary are
+compared as one code phase.
+
+The candidate list holds up to eight cells sorted by value, largest first,
+and no two of them are neighbours. It is empty at the start of a search.
+Each cell in turn is handled as follows:
+
+1. If an entry of the list is a neighbour of the cell and its value is at
+   least the cell's value, the cell is dropped.
+2. Otherwise every neighbour entry is removed, and the cell is inserted
+   after every entry whose value is at least its own.
+3. If the list then has nine entries, the last is removed.
+
+The noise sum is the exact sum of ``R[l]`` over every cell of the search.
+The cell count is ``81 × 4,092 K``. At the end of the search the first
+three entries of the list are the peaks 0 to 2, and a list of fewer entries
+leaves the others invalid with every field 0. A peak of value ``V`` is
+detected when
+
+.. code-block:: text
+
+   16 × V × 81 × 4,092 K  >=  ACQ_CFAR × noise sum
+
+so ``ACQ_CFAR`` is the threshold over the mean cell in 1/16 steps. For
+``N`` = 1 a noise cell exceeds ``t`` times the mean with probability
+``exp(-t)``, so the reset value 352 (22.0) gives a false detection in
+about one Galileo search in 2,700.
+
+Search order
+^^^^^^^^^^^^
+
+The order of the rows decides which cells the candidate list keeps, so it
+is part of the result. Rows are taken with ``f`` from 0 to 3 as the outer
+loop, then ``s`` from 0 to ``K - 1`` (``k = (K - s) mod K``), then ``d``
+ascending, and within a row the blocks ``n`` from 0 to ``N - 1``.
+
+The code spectra of the code blocks in use are computed once at the start
+of the search and kept. For one fractional offset the signal spectra sit
+in a ring of 21 banks. Moving from ``s`` to ``s + 1`` drops one window and
+adds the next one, whose FFT is placed inside the previous step's inverse
+transforms, so the FFT never waits. With ``M`` = 4 and ``N`` = 1 a search
+needs ``4 + 4 (K + 3) + 81 K`` transforms: 356 for the Galileo pilot and
+866 for the L1C pilot. At 8,192 cycles each this is 7.1 ms and 17.3 ms of
+core time, against the target of 20 ms from the ``ACQ_START`` response to
+``ACQ_DONE`` for one PRN with ``M`` = 4 and ``N`` = 1, so the gaps between
+transforms must stay under 10 % in the L1C case. Searches with a larger
+``M`` or ``N`` take longer and have no time target.
+
+Start, refusal and reset
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A write of 1 to ``ACQ_START`` checks the settings and either starts the
+operation or answers SLVERR and changes nothing. With ``ACQ_CTRL.capture``
+set, the operation captures a snapshot from ``S`` in ``ACQ_CAPTURE_LO`` and
+``ACQ_CAPTURE_HI`` and then searches it, otherwise it searches the held
+snapshot. The write is refused when
+
+* a capture or search is running,
+* ``ACQ_SEARCH.channel`` is above 39, ``K`` is outside 1 to 10, ``M`` is
+  outside 1 to ``K`` or ``N`` is 0,
+* ``span + 1`` is above 21, so the next window would find no free bank,
+* the snapshot, of ``ACQ_LENGTH`` samples when capturing and of
+  ``ACQ_SNAP_LENGTH`` otherwise, has fewer than
+  ``4,092 (K + span - 2) + 8,192`` samples,
+* it would search the held snapshot and none is held,
+* it would capture and ``ACQ_LENGTH`` is 0, or ``S - m`` is outside 64 to
+  2^31 - 1, where ``m`` is the index of the last strobe before the write
+  (-1 before the first strobe after a core reset).
+
+As an example, the L1C pilot with ``M`` = 1 and ``N`` = 20 has a span of 20
+and is accepted, and with ``N`` = 21 a span of 21 and is refused.
+
+An accepted start clears ``ACQ_STATUS.done`` and sets ``busy``. The
+settings registers are read at the start, so later writes act on the next
+search. When the search ends, the peaks, the noise sum and the exponent are
+written to their registers together, ``done`` is set, ``busy`` clears and
+``IRQ_STATUS.ACQ_DONE`` is raised. With ``ACQ_CTRL.record`` set an
+acquisition record is then offered to ring 0, which drops and counts it
+like any record that does not fit. A start written in the cycle after the
+search ends is accepted.
+
+A core reset stops a capture or search at once and returns every register
+to its reset value, so no snapshot is held and no result, record or
+interrupt is given for it. A start in the first cycle after the reset is
+handled like any other. With ``ACQ_CTRL.capture`` clear it is refused
+because no snapshot is held.
 
 PPS output
 ----------
@@ -1904,8 +2146,6 @@ record starts with the same eight bytes.
    * - 4 to 7
      - given by the kind
 
-The acquisition record (kind 4) goes to ring 0 and is reserved for the
-acquisition engine, which gives its layout.
 
 .. list-table:: Measurement record, kind 1, 16 units
    :header-rows: 1
@@ -1999,6 +2239,40 @@ All fields come from the dump record of the dump stream.
      - sample ``n``
    * - 16 to 63
      - reserved
+
+.. list-table:: Acquisition record, kind 4, 1 unit
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 4
+     - ``channel``
+   * - 5
+     - [3:0] ``K``
+   * - 6
+     - [3:0] ``M``
+   * - 7
+     - [4:0] ``N``
+   * - 8 to 15
+     - snapshot date, ``S - 100``
+   * - 16 to 23
+     - noise sum
+   * - 24 to 27
+     - ``ACQ_DOPPLER``
+   * - 28 to 29
+     - ``ACQ_CFAR``
+   * - 30
+     - [3:0] ``e_max``
+   * - 31
+     - [2:0] peaks valid, [6:4] peaks detected
+   * - ``32 + 8 p``
+     - peak ``p`` (0 to 2): value in bytes 0 to 3, code phase in samples
+       in bytes 4 to 5, bin in byte 6 (signed), byte 7 reserved
+   * - 56 to 63
+     - reserved
+
+The record carries the settings and the result of the search that raised
+``ACQ_DONE``.
 
 Reset of the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2390,6 +2664,109 @@ A drop counted in the same cycle as the write that clears its counter is
 counted after the clear, so the counter then reads 1, or 2 when both event
 inputs lose a mark in that cycle. Marks lost on both inputs in one cycle
 count two.
+
+Acquisition
+~~~~~~~~~~~
+
+The settings registers are read when a search starts. The result registers
+are written together when a search ends and keep their values until the next
+search ends or a core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x500``
+     - ``ACQ_CTRL``
+     - RW
+     - [0] ``capture``: capture a snapshot before the search; [1]
+       ``record``: write an acquisition record; reset 0
+   * - ``0x504``
+     - ``ACQ_START``
+     - WO
+     - [0] write 1 to start, see `Start, refusal and reset`_
+   * - ``0x508``
+     - ``ACQ_SEARCH``
+     - RW
+     - [5:0] ``channel`` whose pilot code is searched, reset 0; [11:8]
+       ``K``, reset 4; [15:12] ``M``, reset 4; [20:16] ``N``, reset 1
+   * - ``0x50C``
+     - ``ACQ_DOPPLER``
+     - RW
+     - centre ``F0``, signed, in 2^-32 cycle per snapshot sample, reset 0
+   * - ``0x510``
+     - ``ACQ_CFAR``
+     - RW
+     - [15:0] threshold over the mean cell in 1/16, reset 352
+   * - ``0x514``
+     - ``ACQ_SCALE``
+     - RW
+     - [7:0] decimator requantizer scale, reset 128
+   * - ``0x518``
+     - ``ACQ_LENGTH``
+     - RW
+     - [17:2] samples to capture divided by 4, [1:0] read 0; a write above
+       130,944 stores 130,944; reset 130,944
+   * - ``0x51C``
+     - ``ACQ_CAPTURE_LO``
+     - RW
+     - capture start sample ``S`` [31:0], reset 0
+   * - ``0x520``
+     - ``ACQ_CAPTURE_HI``
+     - RW
+     - ``S`` [63:32], reset 0
+   * - ``0x524``
+     - ``ACQ_STATUS``
+     - RO
+     - [0] ``busy``; [1] ``capturing``; [2] ``done``; [3] ``held``, a
+       snapshot is held; [6:4] peaks 0 to 2 valid; [10:8] peaks 0 to 2
+       detected
+   * - ``0x528``
+     - ``ACQ_SNAP_LO``
+     - RO
+     - date of snapshot sample 0, ``S - 100``, [31:0]
+   * - ``0x52C``
+     - ``ACQ_SNAP_HI``
+     - RO
+     - date [63:32]
+   * - ``0x530``
+     - ``ACQ_SNAP_LENGTH``
+     - RO
+     - [17:0] samples held
+   * - ``0x534``
+     - ``ACQ_EXPONENT``
+     - RO
+     - [3:0] ``e_max`` of the last search
+   * - ``0x538``
+     - ``ACQ_NOISE_LO``
+     - RO
+     - noise sum [31:0]
+   * - ``0x53C``
+     - ``ACQ_NOISE_HI``
+     - RO
+     - noise sum [63:32]
+   * - ``0x540 + 0x10 p``
+     - ``ACQ_PEAKp_VALUE``
+     - RO
+     - value of peak ``p`` (0 to 2)
+   * - ``0x544 + 0x10 p``
+     - ``ACQ_PEAKp_CODE``
+     - RO
+     - [15:0] code phase in samples; [29:16] chip, the code phase divided
+       by 4
+   * - ``0x548 + 0x10 p``
+     - ``ACQ_PEAKp_BIN``
+     - RO
+     - [7:0] bin ``b``, signed; [8] valid; [9] detected
+
+``capturing`` is set from the accepted start until the last snapshot sample
+is written, and ``busy`` until the search ends. The snapshot registers
+change when a capture starts, and ``held`` is clear from then until the
+capture ends. To hand a peak to a channel, you take the code phase at
+receiver time ``S - 100`` and the carrier frequency ``f0 + 125 b`` Hz.
 
 Channel
 ~~~~~~~

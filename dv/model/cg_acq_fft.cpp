@@ -56,16 +56,19 @@ void twiddle(int m, int32_t &cosine, int32_t &sine) {
   const auto &table = twiddle_table();
   const int g = m / kTwiddleQuarter;
   const int r = m % kTwiddleQuarter;
-  assert(g <= 2);
+  assert(g <= 3);
   if (g == 0) {
     cosine = table[kTwiddleQuarter - r];
     sine = table[r];
   } else if (g == 1) {
     cosine = -table[r];
     sine = table[kTwiddleQuarter - r];
-  } else {
+  } else if (g == 2) {
     cosine = -table[kTwiddleQuarter - r];
     sine = -table[r];
+  } else {
+    cosine = table[r];
+    sine = -table[kTwiddleQuarter - r];
   }
 }
 

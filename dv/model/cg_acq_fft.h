@@ -23,7 +23,7 @@ struct Cplx {
 // Quarter-wave sine table T(0..2048)
 const std::vector<int32_t> &twiddle_table();
 
-// C(m) and S(m) for m from 0 to 6,143
+// C(m) and S(m) for m from 0 to 8,191
 void twiddle(int m, int32_t &cosine, int32_t &sine);
 
 unsigned bit_reverse(unsigned position, int bits = kFftBits);
