@@ -68,6 +68,8 @@ fi
   echo "model selftest"
   echo "model loop_selftest"
   echo "model acq_selftest"
+  echo "model acq_trials_galileo_42"
+  echo "model acq_trials_l1c_42"
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
@@ -125,7 +127,9 @@ run_one() {
       if [ "$name" = loop_selftest ]; then
         timeout "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
       elif [ "$name" = acq_selftest ]; then
-        timeout "$limit" "$build/model/acq_model_selftest" > "$log" 2>&1
+        timeout "$limit" "$build/model/acq_model_selftest" units > "$log" 2>&1
+      elif [ "${name#acq_}" != "$name" ]; then
+        timeout "$limit" "$build/model/acq_model_selftest" "${name#acq_}" > "$log" 2>&1
       else
         timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1
       fi ;;

@@ -6,10 +6,13 @@
 #include <cstdio>
 #include <functional>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "cg_acq_fft.h"
 #include "cg_acq_model.h"
+#include "cg_acq_search.h"
+#include "synth.h"
 
 namespace {
 
@@ -289,6 +292,182 @@ void test_code_samples() {
   CHECK_EQ(acq::code_samples(words, 10).size(), 40920);
 }
 
+
+// Placement, span and the acceptance rule
+void test_placement() {
+  acq::SearchSettings galileo;
+  CHECK_EQ(acq::span(galileo), 4);
+  CHECK_EQ(acq::windows_used(galileo), 7);
+  CHECK_EQ(acq::samples_needed(galileo), 32744);
+  CHECK(acq::search_fits(galileo, 32744));
+  CHECK(!acq::search_fits(galileo, 32740));
+
+  acq::SearchSettings l1c;
+  l1c.period_ms = 10;
+  l1c.blocks = 2;
+  CHECK_EQ(acq::span(l1c), 8);
+  CHECK_EQ(acq::block_place(l1c, 3, 0).window, 3);
+  CHECK_EQ(acq::block_place(l1c, 3, 1).window, 7);
+  CHECK_EQ(acq::block_place(l1c, 3, 1).code_block, 4);
+  CHECK_EQ(acq::code_blocks_used(l1c), 8);
+  l1c.blocks = 3;
+  CHECK_EQ(acq::block_place(l1c, 3, 2).window, 13);
+  CHECK_EQ(acq::block_place(l1c, 3, 2).code_block, 0);
+  CHECK_EQ(acq::span(l1c), 14);
+
+  l1c.coherent = 1;
+  l1c.blocks = 20;
+  CHECK_EQ(acq::span(l1c), 20);
+  CHECK(acq::search_fits(l1c, acq::kSnapshotMax));
+  l1c.blocks = 21;
+  CHECK_EQ(acq::span(l1c), 21);
+  CHECK(!acq::search_fits(l1c, acq::kSnapshotMax));
+
+  l1c.coherent = 10;
+  l1c.blocks = 1;
+  CHECK(acq::search_fits(l1c, acq::kSnapshotMax));
+  l1c.coherent = 11;
+  CHECK(!acq::search_fits(l1c, acq::kSnapshotMax));
+}
+
+void test_rotor_and_exponent() {
+  int32_t cosine = 0;
+  int32_t sine = 0;
+  acq::rotor(0, cosine, sine);
+  CHECK_EQ(cosine, 2047);
+  CHECK_EQ(sine, 0);
+  acq::rotor(256, cosine, sine);
+  CHECK_EQ(cosine, 0);
+  CHECK_EQ(sine, 2047);
+  acq::rotor(128, cosine, sine);
+  CHECK_EQ(cosine, 1447);
+  CHECK_EQ(sine, 1447);
+  acq::rotor(1023, cosine, sine);
+  CHECK_EQ(cosine, 2047);
+  CHECK_EQ(sine, -13);
+  CHECK_EQ(acq::window_exponent(0), 1);
+  CHECK_EQ(acq::window_exponent(131071), 9);
+  CHECK_EQ(acq::window_exponent(131072), 10);
+  CHECK_EQ(acq::window_exponent(262144), 10);
+  CHECK_EQ(acq::window_exponent(524288), 11);
+  CHECK_EQ(acq::fraction_word(-5, 3), 393601u);
+}
+
+struct Recorded : acq::InputStream {
+  std::vector<int8_t> i;
+  std::vector<int8_t> q;
+  void sample(int64_t n, int32_t &si, int32_t &sq) const override {
+    si = n < static_cast<int64_t>(i.size()) ? i[n] : 0;
+    sq = n < static_cast<int64_t>(q.size()) ? q[n] : 0;
+  }
+};
+
+struct Trial {
+  bool found = false;
+  double phase_error = 0.0;
+  double bin_error = 0.0;
+  double loss_search = 0.0;
+  double loss_total = 0.0;
+  bool twin_found = false;
+};
+
+double phase_error(int reported, double truth, int length) {
+  double x = std::fmod(reported - truth, static_cast<double>(length));
+  if (x > length / 2.0) x -= length;
+  if (x < -length / 2.0) x += length;
+  return x;
+}
+
+// One seeded trial: synthesize, capture, search, then the twin on both snapshots
+Trial run_trial(tb::SignalKind kind, int seed, double cn0, acq::SearchSettings settings) {
+  const int period = settings.period_ms;
+  tb::Synth synth(1000 + seed + (kind == tb::SignalKind::kGpsL1c ? 500 : 0));
+  const int sat = synth.add_satellite(kind, period, kind == tb::SignalKind::kGpsL1c ? 1800 : 25);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  auto &truth = synth.sat(sat);
+  truth.cn0_dbhz = cn0;
+  truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
+  truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
+  truth.carrier_phase_cycles = uniform(synth.rng());
+
+  const uint64_t start = 3000 + seed * 17;
+  const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
+  Recorded input;
+  const size_t total = start + 10 * static_cast<size_t>(length) + 1;
+  input.i.resize(total);
+  input.q.resize(total);
+  for (size_t n = 0; n < total; ++n) synth.next(input.i[n], input.q[n]);
+
+  const auto snapshot = acq::capture(input, start, length, 128);
+  const auto code = acq::code_samples(tb::Synth::pack(truth.pilot_code), period);
+  const auto result = acq::search(snapshot, code, settings);
+
+  const int code_samples = acq::kSamplesPerMs * period;
+  const double truth_phase = 4.0 * std::fmod(truth.chips_at(start - 100), truth.code_length());
+  const double truth_bin = truth.doppler_hz / 125.0;
+  Trial trial;
+  trial.phase_error = phase_error(result.peaks[0].phase, truth_phase, code_samples);
+  trial.bin_error = result.peaks[0].bin - truth_bin;
+  trial.found = std::fabs(trial.phase_error) <= 1.0 && std::fabs(trial.bin_error) <= 1.0;
+
+  // Run the twin on the 4-bit snapshot and on the unquantized filter output
+  std::vector<std::complex<double>> quantized(length);
+  std::vector<std::complex<double>> exact(length);
+  for (int j = 0; j < length; ++j) {
+    quantized[j] = {static_cast<double>(snapshot.samples[j].i),
+                    static_cast<double>(snapshot.samples[j].q)};
+    int64_t yi = 0;
+    int64_t yq = 0;
+    acq::decimator_sum(input, static_cast<int64_t>(start) + 10 * j, yi, yq);
+    exact[j] = {static_cast<double>(yi), static_cast<double>(yq)};
+  }
+  const auto twin = acq::twin_search(quantized, code, settings);
+  const auto twin_exact = acq::twin_search(exact, code, settings);
+  trial.twin_found =
+      std::fabs(phase_error(twin.peaks[0].phase, truth_phase, code_samples)) <= 1.0 &&
+      std::fabs(twin.peaks[0].bin - truth_bin) <= 1.0;
+  const double fixed_ratio = result.peaks[0].value / result.mean_cell - 1.0;
+  const double twin_ratio = twin.peaks[0].value / twin.mean_cell - 1.0;
+  const double exact_ratio = twin_exact.peaks[0].value / twin_exact.mean_cell - 1.0;
+  trial.loss_search = 10.0 * std::log10(twin_ratio / fixed_ratio);
+  trial.loss_total = 10.0 * std::log10(exact_ratio / fixed_ratio);
+
+  std::printf(
+      "  seed %d: Doppler %7.1f Hz, truth phase %8.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
+      "peak/mean %6.1f, detected %d, twin peak/mean %6.1f, e_max %d, %s\n",
+      seed, truth.doppler_hz, truth_phase, result.peaks[0].phase, trial.phase_error,
+      result.peaks[0].bin, trial.bin_error, result.peaks[0].value / result.mean_cell,
+      result.peaks[0].detected, twin.peaks[0].value / twin.mean_cell, result.exponent,
+      trial.found ? "found" : "MISSED");
+  for (int p = 1; p < acq::kPeaks; ++p)
+    std::printf("    peak %d: phase %5d bin %3d peak/mean %6.1f\n", p, result.peaks[p].phase,
+                result.peaks[p].bin, result.peaks[p].value / result.mean_cell);
+  return trial;
+}
+
+void run_trials(tb::SignalKind kind, int period) {
+  acq::SearchSettings settings;
+  settings.period_ms = period;
+  int found = 0;
+  int twin_found = 0;
+  double loss_search = 0.0;
+  double loss_total = 0.0;
+  for (int seed = 1; seed <= 10; ++seed) {
+    const Trial trial = run_trial(kind, seed, 42.0, settings);
+    found += trial.found;
+    twin_found += trial.twin_found;
+    loss_search += trial.loss_search / 10.0;
+    loss_total += trial.loss_total / 10.0;
+  }
+  std::printf("  found %d of 10 (twin %d), loss against the twin %.2f dB on the 4-bit snapshot, "
+              "%.2f dB on the unquantized filter output\n",
+              found, twin_found, loss_search, loss_total);
+  CHECK(found >= 9);
+}
+
+void test_trials_galileo() { run_trials(tb::SignalKind::kGalileoE1, 4); }
+void test_trials_l1c() { run_trials(tb::SignalKind::kGpsL1c, 10); }
+
 struct Case {
   const char *name;
   std::function<void()> run;
@@ -296,7 +475,7 @@ struct Case {
 
 }  // namespace
 
-int main() {
+int main(int argc, char **argv) {
   const Case cases[] = {
       {"twiddle_table", test_twiddle_table},
       {"fft_impulse_at_zero", test_impulse_at_zero},
@@ -310,10 +489,17 @@ int main() {
       {"capture_dating", test_capture_dating},
       {"snapshot_layout", test_snapshot_layout},
       {"code_samples", test_code_samples},
+      {"placement", test_placement},
+      {"rotor_and_exponent", test_rotor_and_exponent},
+      {"trials_galileo_42", test_trials_galileo},
+      {"trials_l1c_42", test_trials_l1c},
   };
   int passed = 0;
   int failed = 0;
   for (const auto &c : cases) {
+    const std::string name = c.name;
+    const bool trial = name.rfind("trials_", 0) == 0;
+    if (argc > 1 && std::string(argv[1]) == "units" ? trial : argc > 1 && argv[1] != name) continue;
     std::printf("%s\n", c.name);
     case_failures = 0;
     c.run();
