@@ -379,6 +379,60 @@
 #define CG_REACQ_PAT_WORD(step, offset) \
   (((unsigned)(step) & 0xFFu) | (((unsigned)(offset) & 0xFFFFFFu) << 8))
 
+/* Acquisition engine */
+#define CG_ACQ_BASE 0x00500u
+#define CG_ACQ_CTRL 0x500u
+#define CG_ACQ_START 0x504u
+#define CG_ACQ_SEARCH 0x508u
+#define CG_ACQ_DOPPLER 0x50Cu
+#define CG_ACQ_CFAR 0x510u
+#define CG_ACQ_SCALE 0x514u
+#define CG_ACQ_LENGTH 0x518u
+#define CG_ACQ_CAPTURE_LO 0x51Cu
+#define CG_ACQ_CAPTURE_HI 0x520u
+#define CG_ACQ_STATUS 0x524u
+#define CG_ACQ_SNAP_LO 0x528u
+#define CG_ACQ_SNAP_HI 0x52Cu
+#define CG_ACQ_SNAP_LENGTH 0x530u
+#define CG_ACQ_EXPONENT 0x534u
+#define CG_ACQ_NOISE_LO 0x538u
+#define CG_ACQ_NOISE_HI 0x53Cu
+#define CG_ACQ_PEAK_VALUE(p) (0x540u + 0x10u * (unsigned)(p))
+#define CG_ACQ_PEAK_CODE(p) (0x544u + 0x10u * (unsigned)(p))
+#define CG_ACQ_PEAK_BIN(p) (0x548u + 0x10u * (unsigned)(p))
+#define CG_ACQ_PEAKS 3u
+#define CG_ACQ_SNAPSHOT_MAX 130944u
+#define CG_ACQ_DECIM_DELAY 100u
+#define CG_ACQ_CFAR_RESET 352u
+#define CG_REC_ACQ_UNITS 1u
+
+/* ACQ_CTRL, ACQ_SEARCH and ACQ_STATUS fields */
+#define CG_ACQ_CTRL_CAPTURE (1u << 0)
+#define CG_ACQ_CTRL_RECORD (1u << 1)
+#define CG_ACQ_SEARCH_CHANNEL_MASK 0x0000003Fu
+#define CG_ACQ_SEARCH_K_SHIFT 8
+#define CG_ACQ_SEARCH_K_MASK 0x00000F00u
+#define CG_ACQ_SEARCH_M_SHIFT 12
+#define CG_ACQ_SEARCH_M_MASK 0x0000F000u
+#define CG_ACQ_SEARCH_N_SHIFT 16
+#define CG_ACQ_SEARCH_N_MASK 0x001F0000u
+#define CG_ACQ_SEARCH_WORD(channel, k, m, n)                                    \
+  (((unsigned)(channel) & 0x3Fu) | (((unsigned)(k) & 0xFu) << 8) |              \
+   (((unsigned)(m) & 0xFu) << 12) | (((unsigned)(n) & 0x1Fu) << 16))
+#define CG_ACQ_STATUS_BUSY (1u << 0)
+#define CG_ACQ_STATUS_CAPTURING (1u << 1)
+#define CG_ACQ_STATUS_DONE (1u << 2)
+#define CG_ACQ_STATUS_HELD (1u << 3)
+#define CG_ACQ_STATUS_VALID_SHIFT 4
+#define CG_ACQ_STATUS_DETECTED_SHIFT 8
+#define CG_ACQ_CODE_PHASE_MASK 0x0000FFFFu
+#define CG_ACQ_CODE_CHIP_SHIFT 16
+#define CG_ACQ_CODE_CHIP_MASK 0x3FFF0000u
+#define CG_ACQ_BIN_MASK 0x000000FFu
+#define CG_ACQ_BIN_VALID (1u << 8)
+#define CG_ACQ_BIN_DETECTED (1u << 9)
+#define CG_IRQ_ACQ_DONE (1u << 18)
+
 /* Channel loop registers, offsets from CG_LOOP_ADDR(c) */
 #define CG_LOOP_CHAN_BASE 0x40000u
 #define CG_LOOP_ADDR(c) \

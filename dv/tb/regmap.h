@@ -123,6 +123,40 @@ constexpr uint32_t kIrqRingError = 1u << 13;
 constexpr uint32_t kIrqRecordDrop = 1u << 14;
 constexpr uint32_t kIrqEventMark = 1u << 15;
 
+// Acquisition engine
+constexpr uint32_t kAcqCtrl = 0x00500;
+constexpr uint32_t kAcqStart = 0x00504;
+constexpr uint32_t kAcqSearch = 0x00508;
+constexpr uint32_t kAcqDoppler = 0x0050C;
+constexpr uint32_t kAcqCfar = 0x00510;
+constexpr uint32_t kAcqScale = 0x00514;
+constexpr uint32_t kAcqLength = 0x00518;
+constexpr uint32_t kAcqCaptureLo = 0x0051C;
+constexpr uint32_t kAcqCaptureHi = 0x00520;
+constexpr uint32_t kAcqStatus = 0x00524;
+constexpr uint32_t kAcqSnapLo = 0x00528;
+constexpr uint32_t kAcqSnapHi = 0x0052C;
+constexpr uint32_t kAcqSnapLength = 0x00530;
+constexpr uint32_t kAcqExponent = 0x00534;
+constexpr uint32_t kAcqNoiseLo = 0x00538;
+constexpr uint32_t kAcqNoiseHi = 0x0053C;
+constexpr uint32_t kAcqPeakValue[3] = {0x00540, 0x00550, 0x00560};
+constexpr uint32_t kAcqPeakCode[3] = {0x00544, 0x00554, 0x00564};
+constexpr uint32_t kAcqPeakBin[3] = {0x00548, 0x00558, 0x00568};
+
+constexpr uint32_t kAcqCtrlCapture = 1u << 0;
+constexpr uint32_t kAcqCtrlRecord = 1u << 1;
+constexpr uint32_t kAcqStatusBusy = 1u << 0;
+constexpr uint32_t kAcqStatusCapturing = 1u << 1;
+constexpr uint32_t kAcqStatusDone = 1u << 2;
+constexpr uint32_t kAcqStatusHeld = 1u << 3;
+constexpr uint32_t kIrqAcqDone = 1u << 18;
+
+inline uint32_t acq_search(int channel, int k, int m, int n) {
+  return (static_cast<uint32_t>(channel) & 0x3Fu) | ((static_cast<uint32_t>(k) & 0xFu) << 8) |
+         ((static_cast<uint32_t>(m) & 0xFu) << 12) | ((static_cast<uint32_t>(n) & 0x1Fu) << 16);
+}
+
 inline uint32_t ring(int n, uint32_t offset) { return kRingBase + kRingStride * static_cast<uint32_t>(n) + offset; }
 
 inline uint32_t channel(int ch) {
