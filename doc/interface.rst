@@ -1603,23 +1603,24 @@ on it but no result does.
 Decimator
 ~~~~~~~~~
 
-The decimator takes the front end's cleaned stream, before the requantizer,
-as signed 8-bit I and Q rails on the scale of ``adc_i`` and ``adc_q``, one
-sample per strobe with the strobe's index ``n``. It is a symmetric FIR
+The decimator takes the front end's acquisition tap, which is the cleaned
+stream before the requantizer, as signed 12-bit I and Q rails at 16 times
+the scale of ``adc_i`` and ``adc_q``, one sample per strobe with the
+strobe's index ``n``. It is a symmetric FIR
 low-pass of 201 taps whose output is kept on every tenth sample. For
 capture start ``S`` the snapshot sample ``j`` is, per rail,
 
 .. code-block:: text
 
    y[j] = sum over t = 0 .. 200 of h[t] * x[S + 10 j - t]   (exact)
-   z[j] = clamp((y[j] * scale + 2^23) >>> 24, -7, 7)
+   z[j] = clamp((y[j] * scale + 2^27) >>> 28, -7, 7)
 
 where ``scale`` is ``ACQ_SCALE`` (unsigned 8 bits, reset 128) and ``>>>`` is
 an arithmetic shift. Inputs with an index below 0 count as 0, and the filter
 keeps its input history across captures, so a capture can start at any
 sample that has not arrived yet. The group delay is ``D`` = 100 input
 samples, so snapshot sample ``j`` is dated ``S - 100 + 10 j`` in receiver
-time. ``y`` needs at most 25 bits because the absolute coefficients add to
+time. ``y`` needs at most 29 bits because the absolute coefficients add to
 114,538.
 
 The coefficients are symmetric, ``h[200 - t] = h[t]``, and sum to 65,638.
@@ -1651,9 +1652,8 @@ within 10^-4 of a rounding tie. The values ``h[0]`` to ``h[100]`` are
 The response is flat within 0.02 dB up to 1.4 MHz and falls to -0.1 dB at
 1.5 MHz, -6 dB at 1.8 MHz and -28 dB at 2.046 MHz. It stays below -52 dB
 from 2.2 MHz and below -58 dB from 2.5 MHz up to 20.46 MHz. With white noise of
-``sigma`` LSB per rail at the input, ``y`` has about ``0.29 sigma`` times
-65,536 per rail, so the reset scale gives ``z`` an rms of about
-``0.145 sigma``.
+``sigma`` ADC LSB per rail, ``y`` has about ``0.29 sigma`` times 2^20 per
+rail, so the reset scale gives ``z`` an rms of about ``0.145 sigma``.
 
 Snapshot
 ~~~~~~~~
@@ -1864,8 +1864,8 @@ Each cell in turn is handled as follows:
 The noise sum is the exact sum of ``R[l]`` over every cell of the search.
 The cell count is ``81 × 4,092 K``. At the end of the search the first
 three entries of the list are the peaks 0 to 2, and a list of fewer entries
-leaves the others invalid with every field 0. A peak of value ``V`` is
-detected when
+leaves the others invalid with every field 0. A peak of value ``V`` above
+0 is detected when
 
 .. code-block:: text
 

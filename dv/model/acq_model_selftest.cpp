@@ -223,21 +223,23 @@ void test_decim_coefficients() {
 }
 
 void test_requantize() {
-  CHECK_EQ(acq::requantize(655360, 128), 5);
-  CHECK_EQ(acq::requantize(-655360, 128), -5);
-  CHECK_EQ(acq::requantize(65536 * 14 - 1, 128), 7);
-  CHECK_EQ(acq::requantize(int64_t{1} << 24, 255), 7);
-  CHECK_EQ(acq::requantize(-(int64_t{1} << 24), 255), -7);
-  CHECK_EQ(acq::requantize(-65536, 128), 0);
-  CHECK_EQ(acq::requantize(-196608, 128), -1);
+  CHECK_EQ(acq::requantize(16 * 655360, 128), 5);
+  CHECK_EQ(acq::requantize(-16 * 655360, 128), -5);
+  CHECK_EQ(acq::requantize(9437184, 128), 5);
+  CHECK_EQ(acq::requantize(9437183, 128), 4);
+  CHECK_EQ(acq::requantize(-9437184, 128), -4);
+  CHECK_EQ(acq::requantize(int64_t{1} << 28, 255), 7);
+  CHECK_EQ(acq::requantize(-(int64_t{1} << 28), 255), -7);
+  CHECK_EQ(acq::requantize(-16 * 65536, 128), 0);
+  CHECK_EQ(acq::requantize(-16 * 196608, 128), -1);
   CHECK_EQ(acq::requantize(12345, 0), 0);
 }
 
 struct Impulse : acq::InputStream {
   int64_t at = 0;
   void sample(int64_t n, int32_t &i, int32_t &q) const override {
-    i = n == at ? 127 : 0;
-    q = n == at ? -128 : 0;
+    i = n == at ? 16 * 127 : 0;
+    q = n == at ? 16 * -128 : 0;
   }
 };
 
@@ -252,8 +254,8 @@ void test_capture_dating() {
   for (int j = 0; j < 64; ++j) {
     const int t = 100 + 10 * (j - 37);
     const int64_t tap = t >= 0 && t <= 200 ? h[t] : 0;
-    CHECK_EQ(snapshot.samples[j].i, acq::requantize(tap * 127, 255));
-    CHECK_EQ(snapshot.samples[j].q, acq::requantize(tap * -128, 255));
+    CHECK_EQ(snapshot.samples[j].i, acq::requantize(tap * 16 * 127, 255));
+    CHECK_EQ(snapshot.samples[j].q, acq::requantize(tap * 16 * -128, 255));
   }
   CHECK_EQ(snapshot.samples[37].i, 7);
   CHECK_EQ(snapshot.samples[38].i, 1);
@@ -357,12 +359,80 @@ struct Recorded : acq::InputStream {
   std::vector<int8_t> i;
   std::vector<int8_t> q;
   void sample(int64_t n, int32_t &si, int32_t &sq) const override {
-    si = n < static_cast<int64_t>(i.size()) ? i[n] : 0;
-    sq = n < static_cast<int64_t>(q.size()) ? q[n] : 0;
+    si = n < static_cast<int64_t>(i.size()) ? acq::kTapScale * i[n] : 0;
+    sq = n < static_cast<int64_t>(q.size()) ? acq::kTapScale * q[n] : 0;
   }
 };
 
+
+// Cells worked by hand through the list rules
+void test_candidate_list() {
+  acq::CandidateList list(16368);
+  list.offer({100, 1, 0});
+  list.offer({90, 4, 2});      // neighbour of a better entry, dropped
+  list.offer({120, 16366, 1}); // neighbour across the wrap, replaces 100
+  CHECK_EQ(list.entries().size(), 1);
+  CHECK_EQ(list.entries()[0].phase, 16366);
+  list.offer({120, 20, 0});    // equal value, not a neighbour, goes after
+  list.offer({50, 30, 3});
+  list.offer({50, 40, 0});
+  CHECK_EQ(list.entries().size(), 4);
+  CHECK_EQ(list.entries()[1].phase, 20);
+  CHECK_EQ(list.entries()[2].phase, 30);
+  CHECK_EQ(list.entries()[3].phase, 40);
+  list.offer({60, 27, 2});     // replaces the 50 at phase 30, bins 3 and 2
+  CHECK_EQ(list.entries().size(), 4);
+  CHECK_EQ(list.entries()[2].phase, 27);
+  CHECK_EQ(list.entries()[3].phase, 40);
+  for (int n = 0; n < 4; ++n) list.offer({static_cast<double>(70 + n), 1000 + 100 * n, 0});
+  CHECK_EQ(list.entries().size(), 8);
+  CHECK_EQ(list.entries().back().phase, 40);
+  list.offer({50, 5000, 0});   // full and not above the last, dropped
+  CHECK_EQ(list.entries().back().phase, 40);
+  list.offer({51, 5000, 0});   // full, the last falls out
+  CHECK_EQ(list.entries().back().phase, 5000);
+  CHECK_EQ(list.entries().size(), 8);
+}
+
+// A silent snapshot: every exponent 1, a zero noise sum and peaks in output order
+void test_zero_snapshot() {
+  acq::Snapshot snapshot;
+  snapshot.samples.resize(32744);
+  std::vector<uint32_t> words(128, 0x5A5A5A5Au);
+  const auto code = acq::code_samples(words, 4);
+  const auto result = acq::search(snapshot, code, acq::SearchSettings{});
+  CHECK_EQ(result.exponent, 1);
+  CHECK_EQ(result.noise_sum, 0);
+  const int phases[3] = {0, 14320, 15344};
+  for (int p = 0; p < acq::kPeaks; ++p) {
+    CHECK(result.peaks[p].valid);
+    CHECK(!result.peaks[p].detected);
+    CHECK_EQ(result.peaks[p].value, 0);
+    CHECK_EQ(result.peaks[p].phase, phases[p]);
+    CHECK_EQ(result.peaks[p].bin, -40);
+  }
+}
+
+struct Scenario {
+  tb::SignalKind kind = tb::SignalKind::kGalileoE1;
+  int seed = 1;
+  double cn0 = 42.0;
+  acq::SearchSettings settings;
+  bool set_doppler = false;
+  double doppler = 0.0;
+  bool set_phase = false;
+  double phase_samples = 0.0;  // truth code phase at snapshot sample 0
+  bool alternate_overlay = false;
+  double cw_offset = 0.0;
+  double cw_amplitude = 0.0;
+  uint32_t scale = 128;
+  bool twin = false;
+};
+
 struct Trial {
+  acq::SearchResult result;
+  double truth_phase = 0.0;
+  double truth_bin = 0.0;
   bool found = false;
   double phase_error = 0.0;
   double bin_error = 0.0;
@@ -371,26 +441,36 @@ struct Trial {
   bool twin_found = false;
 };
 
-double phase_error(int reported, double truth, int length) {
+double phase_error(double reported, double truth, int length) {
   double x = std::fmod(reported - truth, static_cast<double>(length));
   if (x > length / 2.0) x -= length;
   if (x < -length / 2.0) x += length;
   return x;
 }
 
-// One seeded trial: synthesize, capture, search, then the twin on both snapshots
-Trial run_trial(tb::SignalKind kind, int seed, double cn0, acq::SearchSettings settings) {
+// Synthesize, capture and search one scenario, then the twin on both snapshots
+Trial run_trial(const Scenario &scenario) {
+  const auto &settings = scenario.settings;
   const int period = settings.period_ms;
-  tb::Synth synth(1000 + seed + (kind == tb::SignalKind::kGpsL1c ? 500 : 0));
-  const int sat = synth.add_satellite(kind, period, kind == tb::SignalKind::kGpsL1c ? 1800 : 25);
+  const bool l1c = scenario.kind == tb::SignalKind::kGpsL1c;
+  tb::Synth synth(1000 + scenario.seed + (l1c ? 500 : 0));
+  const int sat = synth.add_satellite(scenario.kind, period, l1c ? 1800 : 25);
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   auto &truth = synth.sat(sat);
-  truth.cn0_dbhz = cn0;
+  truth.cn0_dbhz = scenario.cn0;
   truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
   truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
   truth.carrier_phase_cycles = uniform(synth.rng());
+  if (scenario.set_doppler) truth.doppler_hz = scenario.doppler;
+  if (scenario.alternate_overlay)
+    for (size_t b = 0; b < truth.overlay.size(); ++b) truth.overlay[b] = b & 1;
+  if (scenario.cw_amplitude > 0.0) synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
 
-  const uint64_t start = 3000 + seed * 17;
+  const uint64_t start = 3000 + scenario.seed * 17;
+  if (scenario.set_phase) {
+    const double at_start = scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
+    truth.code_phase_chips = std::fmod(at_start + 1000.0 * truth.code_length(), truth.code_length());
+  }
   const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
   Recorded input;
   const size_t total = start + 10 * static_cast<size_t>(length) + 1;
@@ -398,17 +478,29 @@ Trial run_trial(tb::SignalKind kind, int seed, double cn0, acq::SearchSettings s
   input.q.resize(total);
   for (size_t n = 0; n < total; ++n) synth.next(input.i[n], input.q[n]);
 
-  const auto snapshot = acq::capture(input, start, length, 128);
+  const auto snapshot = acq::capture(input, start, length, scenario.scale);
   const auto code = acq::code_samples(tb::Synth::pack(truth.pilot_code), period);
-  const auto result = acq::search(snapshot, code, settings);
+  Trial trial;
+  trial.result = acq::search(snapshot, code, settings);
+  const auto &result = trial.result;
 
   const int code_samples = acq::kSamplesPerMs * period;
-  const double truth_phase = 4.0 * std::fmod(truth.chips_at(start - 100), truth.code_length());
-  const double truth_bin = truth.doppler_hz / 125.0;
-  Trial trial;
-  trial.phase_error = phase_error(result.peaks[0].phase, truth_phase, code_samples);
-  trial.bin_error = result.peaks[0].bin - truth_bin;
+  trial.truth_phase = 4.0 * std::fmod(truth.chips_at(start - 100), truth.code_length());
+  trial.truth_bin = (truth.doppler_hz - settings.doppler_word * 4092000.0 / 4294967296.0) / 125.0;
+  trial.phase_error = phase_error(result.peaks[0].phase, trial.truth_phase, code_samples);
+  trial.bin_error = result.peaks[0].bin - trial.truth_bin;
   trial.found = std::fabs(trial.phase_error) <= 1.0 && std::fabs(trial.bin_error) <= 1.0;
+
+  std::printf(
+      "  seed %d: Doppler %7.1f Hz, truth phase %8.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
+      "peak/mean %6.1f, detected %d, e_max %d, %s\n",
+      scenario.seed, truth.doppler_hz, trial.truth_phase, result.peaks[0].phase, trial.phase_error,
+      result.peaks[0].bin, trial.bin_error, result.peaks[0].value / result.mean_cell,
+      result.peaks[0].detected, result.exponent, trial.found ? "found" : "MISSED");
+  for (int p = 1; p < acq::kPeaks; ++p)
+    std::printf("    peak %d: phase %5d bin %3d peak/mean %6.1f\n", p, result.peaks[p].phase,
+                result.peaks[p].bin, result.peaks[p].value / result.mean_cell);
+  if (!scenario.twin) return trial;
 
   // Run the twin on the 4-bit snapshot and on the unquantized filter output
   std::vector<std::complex<double>> quantized(length);
@@ -424,49 +516,122 @@ Trial run_trial(tb::SignalKind kind, int seed, double cn0, acq::SearchSettings s
   const auto twin = acq::twin_search(quantized, code, settings);
   const auto twin_exact = acq::twin_search(exact, code, settings);
   trial.twin_found =
-      std::fabs(phase_error(twin.peaks[0].phase, truth_phase, code_samples)) <= 1.0 &&
-      std::fabs(twin.peaks[0].bin - truth_bin) <= 1.0;
+      std::fabs(phase_error(twin.peaks[0].phase, trial.truth_phase, code_samples)) <= 1.0 &&
+      std::fabs(twin.peaks[0].bin - trial.truth_bin) <= 1.0;
   const double fixed_ratio = result.peaks[0].value / result.mean_cell - 1.0;
   const double twin_ratio = twin.peaks[0].value / twin.mean_cell - 1.0;
   const double exact_ratio = twin_exact.peaks[0].value / twin_exact.mean_cell - 1.0;
   trial.loss_search = 10.0 * std::log10(twin_ratio / fixed_ratio);
   trial.loss_total = 10.0 * std::log10(exact_ratio / fixed_ratio);
-
-  std::printf(
-      "  seed %d: Doppler %7.1f Hz, truth phase %8.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
-      "peak/mean %6.1f, detected %d, twin peak/mean %6.1f, e_max %d, %s\n",
-      seed, truth.doppler_hz, truth_phase, result.peaks[0].phase, trial.phase_error,
-      result.peaks[0].bin, trial.bin_error, result.peaks[0].value / result.mean_cell,
-      result.peaks[0].detected, twin.peaks[0].value / twin.mean_cell, result.exponent,
-      trial.found ? "found" : "MISSED");
-  for (int p = 1; p < acq::kPeaks; ++p)
-    std::printf("    peak %d: phase %5d bin %3d peak/mean %6.1f\n", p, result.peaks[p].phase,
-                result.peaks[p].bin, result.peaks[p].value / result.mean_cell);
+  std::printf("    twin: peak/mean %6.1f on the 4-bit snapshot, %6.1f unquantized, %s\n",
+              twin.peaks[0].value / twin.mean_cell, twin_exact.peaks[0].value / twin_exact.mean_cell,
+              trial.twin_found ? "found" : "missed");
   return trial;
 }
 
-void run_trials(tb::SignalKind kind, int period) {
-  acq::SearchSettings settings;
-  settings.period_ms = period;
+// Ten seeded trials with the twin, summed up
+int run_seeds(Scenario scenario, const char *label) {
   int found = 0;
   int twin_found = 0;
   double loss_search = 0.0;
   double loss_total = 0.0;
   for (int seed = 1; seed <= 10; ++seed) {
-    const Trial trial = run_trial(kind, seed, 42.0, settings);
+    scenario.seed = seed;
+    const Trial trial = run_trial(scenario);
     found += trial.found;
     twin_found += trial.twin_found;
     loss_search += trial.loss_search / 10.0;
     loss_total += trial.loss_total / 10.0;
   }
-  std::printf("  found %d of 10 (twin %d), loss against the twin %.2f dB on the 4-bit snapshot, "
-              "%.2f dB on the unquantized filter output\n",
-              found, twin_found, loss_search, loss_total);
-  CHECK(found >= 9);
+  std::printf("  %s: found %d of 10", label, found);
+  if (scenario.twin)
+    std::printf(" (twin %d), loss against the twin %.2f dB on the 4-bit snapshot, %.2f dB on the "
+                "unquantized filter output",
+                twin_found, loss_search, loss_total);
+  std::printf("\n");
+  return found;
 }
 
-void test_trials_galileo() { run_trials(tb::SignalKind::kGalileoE1, 4); }
-void test_trials_l1c() { run_trials(tb::SignalKind::kGpsL1c, 10); }
+void test_trials_galileo() {
+  Scenario scenario;
+  scenario.twin = true;
+  CHECK(run_seeds(scenario, "Galileo pilot, 42 dB-Hz, M 4, N 1") >= 9);
+}
+
+void test_trials_l1c() {
+  Scenario scenario;
+  scenario.kind = tb::SignalKind::kGpsL1c;
+  scenario.settings.period_ms = 10;
+  scenario.twin = true;
+  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 1") >= 9);
+}
+
+// Strong pilots beside a k boundary and between bins; peaks 1 and 2 must be apart from peak 0
+void test_review_a1() {
+  for (double cn0 : {45.0, 48.0}) {
+    for (int seed = 1; seed <= 4; ++seed) {
+      Scenario scenario;
+      scenario.seed = seed;
+      scenario.cn0 = cn0;
+      scenario.set_doppler = true;
+      scenario.doppler = 125.0 * (seed * 7 - 20) + 62.5;
+      scenario.set_phase = true;
+      scenario.phase_samples = 4092.0 * seed + (seed % 2 ? 1.5 : -2.5);
+      const Trial trial = run_trial(scenario);
+      CHECK(trial.found);
+      const auto &peaks = trial.result.peaks;
+      acq::CandidateList list(4 * 4092);
+      for (int p = 1; p < acq::kPeaks; ++p) {
+        const acq::Cell main{0.0, peaks[0].phase, peaks[0].bin};
+        const acq::Cell other{0.0, peaks[p].phase, peaks[p].bin};
+        CHECK(!list.neighbours(main, other));
+        CHECK(!peaks[p].detected);
+      }
+    }
+  }
+}
+
+// In-band CW 10 dB above the noise after the decimator, at the reset scale and at a lower one
+void test_review_a2() {
+  for (uint32_t scale : {128u, 64u}) {
+    Scenario scenario;
+    scenario.kind = tb::SignalKind::kGpsL1c;
+    scenario.settings.period_ms = 10;
+    scenario.cw_offset = 1.0e6;
+    scenario.cw_amplitude = 26.0;
+    scenario.scale = scale;
+    std::printf("  scale %u\n", scale);
+    const int found = run_seeds(scenario, "L1C pilot, 42 dB-Hz, CW at +1 MHz");
+    if (scale == 64) CHECK(found >= 8);
+  }
+}
+
+// An overlay that flips at every code epoch, with the epoch placed in every millisecond
+void test_epoch_in_span() {
+  for (int ms = 0; ms < 4; ++ms) {
+    for (double offset : {5.0, 2046.0, 4090.0}) {
+      Scenario scenario;
+      scenario.seed = 20 + ms;
+      scenario.cn0 = 45.0;
+      scenario.alternate_overlay = true;
+      scenario.set_phase = true;
+      scenario.phase_samples = 4092.0 * ms + offset + 0.25;
+      CHECK(run_trial(scenario).found);
+    }
+  }
+}
+
+// Longer coherent and non-coherent sums of the L1C pilot
+void test_l1c_long() {
+  Scenario scenario;
+  scenario.kind = tb::SignalKind::kGpsL1c;
+  scenario.settings.period_ms = 10;
+  scenario.settings.coherent = 10;
+  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 10, N 1") >= 9);
+  scenario.settings.coherent = 4;
+  scenario.settings.blocks = 2;
+  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
+}
 
 struct Case {
   const char *name;
@@ -491,8 +656,14 @@ int main(int argc, char **argv) {
       {"code_samples", test_code_samples},
       {"placement", test_placement},
       {"rotor_and_exponent", test_rotor_and_exponent},
+      {"candidate_list", test_candidate_list},
+      {"zero_snapshot", test_zero_snapshot},
       {"trials_galileo_42", test_trials_galileo},
       {"trials_l1c_42", test_trials_l1c},
+      {"trials_review_a1", test_review_a1},
+      {"trials_review_a2", test_review_a2},
+      {"trials_epoch_in_span", test_epoch_in_span},
+      {"trials_l1c_long", test_l1c_long},
   };
   int passed = 0;
   int failed = 0;

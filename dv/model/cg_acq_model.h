@@ -13,7 +13,8 @@ namespace cg::acq {
 constexpr int kDecimTaps = 201;
 constexpr int kDecimDelay = 100;
 constexpr int kDecimFactor = 10;
-constexpr int kDecimShift = 24;
+constexpr int kDecimShift = 28;
+constexpr int kTapScale = 16;
 constexpr int kQuantLimit = 7;
 constexpr int kSamplesPerMs = 4092;
 constexpr int kChipsPerMs = 1023;
@@ -35,7 +36,7 @@ struct Snapshot {
   std::vector<Sample4> samples;
 };
 
-// Cleaned front-end stream, sample n at index n, samples below 0 are 0
+// Acquisition tap, 12-bit rails at 16 times the ADC scale; samples below index 0 are 0
 struct InputStream {
   virtual ~InputStream() = default;
   virtual void sample(int64_t n, int32_t &i, int32_t &q) const = 0;

@@ -288,7 +288,7 @@ SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
     peak.phase = static_cast<uint16_t>(cell.phase);
     peak.bin = static_cast<int8_t>(cell.bin);
     peak.valid = true;
-    peak.detected = 16 * cells * peak.value >=
+    peak.detected = peak.value > 0 && 16 * cells * peak.value >=
                     static_cast<unsigned __int128>(settings.cfar) * result.noise_sum;
   }
   result.mean_cell = static_cast<double>(result.noise_sum) / static_cast<double>(cells);
