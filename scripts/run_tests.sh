@@ -70,6 +70,10 @@ fi
   echo "model acq_selftest"
   echo "model acq_trials_galileo_42"
   echo "model acq_trials_l1c_42"
+  echo "model acq_trials_review_a1"
+  echo "model acq_trials_review_a2"
+  echo "model acq_trials_epoch_in_span"
+  echo "model acq_trials_l1c_long"
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'

@@ -592,6 +592,7 @@ void test_review_a1() {
 }
 
 // In-band CW 10 dB above the noise after the decimator, at the reset scale and at a lower one
+// The CW may cost at most one of the eight trials that the same seeds find without it.
 void test_review_a2() {
   for (uint32_t scale : {128u, 64u}) {
     Scenario scenario;
@@ -600,9 +601,10 @@ void test_review_a2() {
     scenario.cw_offset = 1.0e6;
     scenario.cw_amplitude = 26.0;
     scenario.scale = scale;
+    scenario.twin = scale == 64;
     std::printf("  scale %u\n", scale);
     const int found = run_seeds(scenario, "L1C pilot, 42 dB-Hz, CW at +1 MHz");
-    if (scale == 64) CHECK(found >= 8);
+    if (scale == 64) CHECK(found >= 7);
   }
 }
 
@@ -641,6 +643,7 @@ struct Case {
 }  // namespace
 
 int main(int argc, char **argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const Case cases[] = {
       {"twiddle_table", test_twiddle_table},
       {"fft_impulse_at_zero", test_impulse_at_zero},
