@@ -1790,9 +1790,9 @@ so they do not depend on ``f``:
    S_w[k] = sat127((X[k] + 2^(e_w - 1)) >>> e_w)   per rail
 
 ``bitlen(x)`` is the position of the highest set bit plus one. With
-the mixer's gain of 2,047 this places the noise at 16 to 32 LSB rms per rail.
-Larger bins saturate, which also removes most of an in-band CW that the
-notch filters do not. ``e_w`` is at most 11. The search exponent
+the mixer's gain of 2,047 this places the noise at about 16 to 32 LSB rms
+per rail. Larger bins saturate, which also limits an in-band CW that the
+notch filters do not remove, although the bins beside it keep its leakage. ``e_w`` is at most 11. The search exponent
 ``e_max`` is the largest ``e_w`` of the windows that the search uses.
 
 Coherent sums
@@ -1803,7 +1803,7 @@ its ``M`` pairs of window ``w`` and code block ``c``:
 
 .. code-block:: text
 
-   A = S_w[(k + d) mod 8,192]
+   A = S_w[(k + d) mod 8,192]                            (0 to 8,191)
    B = C_c[k]
    P = (A.i B.i + A.q B.q,  A.q B.i - A.i B.q)          A times conj(B), exact
    m = (4,092 d w) mod 8,192                             (0 to 8,191)

@@ -956,13 +956,155 @@ check them at quiet moments instead. Dumps and marks lost before a ring are
 allowed only where a test says so, and the order of records from different
 sources in ring 0 is free.
 
-Planned
--------
+Acquisition engine
+------------------
 
-These need the acquisition engine, which is not built yet: the acquisition
-trials with a code epoch and an overlay transition inside the coherent span. The acquisition trials include an L1C search with a coherent
-length of 10 ms and one with two non-coherent blocks of 4 ms, each block
-inside one code period.
+The acquisition model (``dv/model/cg_acq_*``) is written from the
+specification alone. Each step of a search is a function of its own (mixing,
+window energy and exponent, stored spectrum, code block, FFT, candidate
+list), so a unit testbench can compare any internal stream with it, and
+``search`` runs a whole search on a snapshot. The double-precision twin
+``twin_search`` runs the same search with exact mixing, FFTs and sums and
+no saturation, and the ratio of the two peak-to-mean values is the
+implementation loss. The model suite runs the checks below. You can run one
+case with ``acq_model_selftest CASE`` after
+``make -f dv/model/Makefile.inc acq-model-selftest``, and ``units`` runs
+every case that is not a trial.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``model/acq_selftest``
+     - twiddle table, FFT against a double-precision DFT (impulses, tones,
+       random input, forward and inverse), the inverse as the forward
+       transform with swapped rails, twiddle saturation, filter coefficients
+       against their rule and response, requantizer rounding, snapshot dating
+       and RAM layout, code samples, block placement and the start checks
+       (span 20 accepted and 21 refused), rotor and exponent rules, the
+       candidate list worked by hand, and a silent snapshot with its peaks
+       in output order
+   * - ``model/acq_trials_galileo_42``, ``model/acq_trials_l1c_42``
+     - ten seeded trials at 42 dB-Hz with ``M`` = 4 and ``N`` = 1, each
+       beside the twin on the 4-bit snapshot and on the unquantized filter
+       output, peak 0 within one sample and one bin of the synthesizer's
+       truth on at least 9 of 10
+   * - ``model/acq_trials_review_a1``
+     - Galileo pilot at 45 and 48 dB-Hz, 62.5 Hz from a bin and within
+       2.5 samples of a ``k`` boundary: peak 0 found, peaks 1 and 2 neither
+       neighbours of it nor detected
+   * - ``model/acq_trials_review_a2``
+     - L1C pilot at 42 dB-Hz with a CW at +1 MHz, 10 dB above the noise
+       after the decimator, at scales 128 and 64
+   * - ``model/acq_trials_epoch_in_span``
+     - Galileo pilot at 45 dB-Hz with an overlay that flips at every epoch,
+       and the epoch placed in each millisecond of the code period
+   * - ``model/acq_trials_l1c_long``
+     - L1C pilot at 42 dB-Hz with ``M`` = 10, and with ``M`` = 4 and
+       ``N`` = 2
+
+The trials draw the Doppler uniformly over ±4.9 kHz and the code and
+carrier phase uniformly, from the signal synthesizer at 8-bit ADC
+quantization with 20 LSB of noise per rail. The synthesizer's samples go to
+the decimator as the acquisition tap with every front-end stage off.
+
+Results of the model
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``acq_model_selftest`` from the
+``acq-model-selftest`` target of ``dv/model/Makefile.inc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result
+   * - FFT against a double-precision DFT, random rails of 16 and 12 bits
+     - none stated
+     - SNR 86.5 dB and 72.4 dB, forward and inverse
+   * - FFT, full-scale tones at bins 1, 1,000 and 8,191
+     - none stated
+     - SNR 85.8 to 91.9 dB
+   * - decimator response
+     - low-pass of about ±1.8 MHz
+     - within 0.02 dB up to 1.4 MHz, -6 dB at 1.8 MHz, at most -58.7 dB
+       from 2.5 MHz
+   * - Galileo pilot, 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+     - 9 of 10 within one sample and one bin
+     - 9 of 10, and 9 for the twin
+   * - L1C pilot, 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+     - 9 of 10 within one sample and one bin
+     - 8 of 10, and 8 for the twin (listed in ``dv/known_failures.txt``)
+   * - implementation loss against the twin on the same 4-bit snapshot,
+       over the trials that both find
+     - none stated
+     - 0.00 dB for both pilots
+   * - loss against the twin on the unquantized filter output
+     - none stated
+     - 0.07 dB (Galileo) and -0.05 dB (L1C)
+   * - L1C pilot, 42 dB-Hz, ``M`` = 10, and ``M`` = 4 with ``N`` = 2
+     - none stated
+     - 9 of 10 and 10 of 10
+   * - Galileo pilot at 45 and 48 dB-Hz beside a ``k`` boundary and
+       between bins
+     - peaks 1 and 2 apart from peak 0 and not detected
+     - 8 of 8 found, every second and third peak apart and not detected
+   * - overlay flipping at every epoch, epoch in each millisecond
+     - found
+     - 12 of 12
+   * - L1C pilot, 42 dB-Hz, CW at +1 MHz 10 dB above the noise
+     - as the model predicts
+     - 0 of 10 at ``ACQ_SCALE`` 128 (the 4-bit snapshot clips), 5 of 10
+       at 64, and 0 of 10 for the twin, which does not saturate
+
+Tests of the RTL
+~~~~~~~~~~~~~~~~
+
+The unit testbench of ``cg_acq`` preloads the snapshot in the RAM layout
+of the specification and compares with the model. The checks below are
+required of it and of the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Pass condition
+   * - FFT alone, forward and inverse, impulses and random input
+     - every output bit-exact with ``fft`` and in bit-reversed order,
+       back-to-back transforms with no idle cycle
+   * - capture from a driven acquisition tap
+     - every snapshot sample and the snapshot date bit-exact with
+       ``capture``
+   * - the ten seeded trials per signal at 42 dB-Hz
+     - every peak, the noise sum and ``e_max`` bit-exact, peak 0 within one
+       sample and one bin of the truth on at least 9 of 10
+   * - search time, Galileo and L1C pilots with ``M`` = 4 and ``N`` = 1
+     - at most 8,184,000 core cycles (20 ms) from the ``ACQ_START``
+       response to ``ACQ_DONE``, printed by the test
+   * - the trials of ``acq_trials_review_a1``, ``acq_trials_review_a2``,
+       ``acq_trials_epoch_in_span`` and ``acq_trials_l1c_long``
+     - bit-exact with the model and found as the model finds them
+   * - start checks
+     - SLVERR and nothing changed for span 21 (L1C, ``M`` = 1,
+       ``N`` = 21), for a snapshot one row too short, for a second start
+       while busy and for a capture start with a lead under 64, and
+       acceptance at span 20
+   * - core reset during a capture and during a search
+     - every register at its reset value, no interrupt and no record, and
+       a start in the first cycle after the reset handled like any other
+   * - silent snapshot
+     - the three peaks of the model's hand-worked case
+   * - top level, one trial from the ADC port
+     - capture, search, result and acquisition record bit-exact with the
+       model, then a handoff from the reported code phase and bin that the
+       channel pulls in from
+
+Cover points of the unit testbench: windows of one search with different
+exponents, saturated spectrum bins, a saturated coherent sum, a candidate
+list replacing two entries with one cell, equal cell values, and cells that
+are neighbours across the end of the code period.
 
 Run time of the checks
 ----------------------

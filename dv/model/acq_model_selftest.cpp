@@ -533,6 +533,7 @@ Trial run_trial(const Scenario &scenario) {
 int run_seeds(Scenario scenario, const char *label) {
   int found = 0;
   int twin_found = 0;
+  int both = 0;
   double loss_search = 0.0;
   double loss_total = 0.0;
   for (int seed = 1; seed <= 10; ++seed) {
@@ -540,14 +541,18 @@ int run_seeds(Scenario scenario, const char *label) {
     const Trial trial = run_trial(scenario);
     found += trial.found;
     twin_found += trial.twin_found;
-    loss_search += trial.loss_search / 10.0;
-    loss_total += trial.loss_total / 10.0;
+    if (!trial.found || !trial.twin_found) continue;
+    ++both;
+    loss_search += trial.loss_search;
+    loss_total += trial.loss_total;
   }
   std::printf("  %s: found %d of 10", label, found);
-  if (scenario.twin)
-    std::printf(" (twin %d), loss against the twin %.2f dB on the 4-bit snapshot, %.2f dB on the "
-                "unquantized filter output",
-                twin_found, loss_search, loss_total);
+  if (scenario.twin && both > 0)
+    std::printf(" (twin %d); over the %d trials both find, loss against the twin %.2f dB on the "
+                "4-bit snapshot and %.2f dB on the unquantized filter output",
+                twin_found, both, loss_search / both, loss_total / both);
+  else if (scenario.twin)
+    std::printf(" (twin %d)", twin_found);
   std::printf("\n");
   return found;
 }
@@ -635,6 +640,40 @@ void test_l1c_long() {
   CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
 }
 
+
+// Detection rate over further seeds, a measurement outside CI
+void test_rates() {
+  struct Set {
+    tb::SignalKind kind;
+    int period;
+    int blocks;
+    int first;
+    int last;
+    const char *label;
+  };
+  const Set sets[] = {
+      {tb::SignalKind::kGalileoE1, 4, 1, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 1"},
+      {tb::SignalKind::kGpsL1c, 10, 1, 11, 40, "L1C pilot, 42 dB-Hz, M 4, N 1"},
+      {tb::SignalKind::kGalileoE1, 4, 2, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 2"},
+  };
+  for (const auto &set : sets) {
+    int found = 0;
+    int detected = 0;
+    for (int seed = set.first; seed <= set.last; ++seed) {
+      Scenario scenario;
+      scenario.kind = set.kind;
+      scenario.seed = seed;
+      scenario.settings.period_ms = set.period;
+      scenario.settings.blocks = set.blocks;
+      const Trial trial = run_trial(scenario);
+      found += trial.found;
+      detected += trial.found && trial.result.peaks[0].detected;
+    }
+    std::printf("  %s, seeds %d to %d: found %d of %d, found and detected %d\n", set.label,
+                set.first, set.last, found, set.last - set.first + 1, detected);
+  }
+}
+
 struct Case {
   const char *name;
   std::function<void()> run;
@@ -667,12 +706,13 @@ int main(int argc, char **argv) {
       {"trials_review_a2", test_review_a2},
       {"trials_epoch_in_span", test_epoch_in_span},
       {"trials_l1c_long", test_l1c_long},
+      {"rates", test_rates},
   };
   int passed = 0;
   int failed = 0;
   for (const auto &c : cases) {
     const std::string name = c.name;
-    const bool trial = name.rfind("trials_", 0) == 0;
+    const bool trial = name.rfind("trials_", 0) == 0 || name == "rates";
     if (argc > 1 && std::string(argv[1]) == "units" ? trial : argc > 1 && argv[1] != name) continue;
     std::printf("%s\n", c.name);
     case_failures = 0;
