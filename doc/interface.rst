@@ -1792,8 +1792,11 @@ so they do not depend on ``f``:
 ``bitlen(x)`` is the position of the highest set bit plus one. With
 the mixer's gain of 2,047 this places the noise at about 16 to 32 LSB rms
 per rail. Larger bins saturate, which also limits an in-band CW that the
-notch filters do not remove, although the bins beside it keep its leakage. ``e_w`` is at most 11. The search exponent
-``e_max`` is the largest ``e_w`` of the windows that the search uses.
+notch filters do not remove, although the bins beside it keep its leakage.
+``e_w`` is at most 11. The search exponent ``e_max`` is the largest ``e_w``
+of the windows that the search uses. It is needed by the first coherent
+sum, before the last windows are transformed, so the window energies must be
+taken from the snapshot when the search starts.
 
 Coherent sums
 ^^^^^^^^^^^^^
