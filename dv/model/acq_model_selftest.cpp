@@ -413,6 +413,94 @@ void test_zero_snapshot() {
   }
 }
 
+
+// Start checks at their edges
+void test_start_checks() {
+  acq::StartRequest request;
+  request.held = true;
+  request.held_length = 32744;
+  CHECK(acq::start_accepted(request));
+  request.held_length = 32740;
+  CHECK(!acq::start_accepted(request));
+  request.held_length = 32744;
+  request.busy = true;
+  CHECK(!acq::start_accepted(request));
+  request.busy = false;
+  request.held = false;
+  CHECK(!acq::start_accepted(request));
+
+  request.capture = true;
+  request.capture_length = 32744;
+  request.capture_start = 1000;
+  request.last_strobe = 936;
+  CHECK(acq::start_accepted(request));
+  request.last_strobe = 937;
+  CHECK(!acq::start_accepted(request));
+  request.last_strobe = -1;
+  request.capture_start = 62;
+  CHECK(!acq::start_accepted(request));
+  request.capture_start = 63;
+  CHECK(acq::start_accepted(request));
+  request.capture_start = (uint64_t{1} << 31) - 2;
+  CHECK(acq::start_accepted(request));
+  request.capture_start = (uint64_t{1} << 31) - 1;
+  CHECK(!acq::start_accepted(request));
+  request.capture_start = 64;
+  request.capture_length = 0;
+  CHECK(!acq::start_accepted(request));
+
+  request.capture_length = acq::kSnapshotMax;
+  request.settings.period_ms = 10;
+  request.settings.coherent = 1;
+  request.settings.blocks = 20;
+  CHECK(acq::start_accepted(request));
+  request.settings.blocks = 21;
+  CHECK(!acq::start_accepted(request));
+  request.settings.blocks = 1;
+  request.settings.channel = 40;
+  CHECK(!acq::start_accepted(request));
+}
+
+// Register words and record bytes of a made-up result
+void test_result_layout() {
+  acq::SearchResult result;
+  result.noise_sum = 0x123456789AULL;
+  result.exponent = 10;
+  result.peaks[0] = {1000, 40919, -40, true, true};
+  result.peaks[1] = {500, 7, 3, true, false};
+  acq::SearchSettings settings;
+  settings.channel = 37;
+  settings.period_ms = 10;
+  settings.doppler_word = -2;
+  const auto words = acq::result_words(result);
+  CHECK_EQ(words.status, 0x13Cu);
+  CHECK_EQ(words.code[0], 40919u | (10229u << 16));
+  CHECK_EQ(words.bin[0], 0x3D8u);
+  CHECK_EQ(words.bin[1], 0x103u);
+  CHECK_EQ(words.bin[2], 0u);
+  CHECK_EQ(words.noise_hi, 0x12u);
+  const auto bytes = acq::acquisition_record(result, settings, 0x0102030405060708ULL, 9);
+  CHECK_EQ(bytes[0], 4);
+  CHECK_EQ(bytes[1], 1);
+  CHECK_EQ(bytes[2], 9);
+  CHECK_EQ(bytes[4], 37);
+  CHECK_EQ(bytes[5], 10);
+  CHECK_EQ(bytes[8], 0x08);
+  CHECK_EQ(bytes[15], 0x01);
+  CHECK_EQ(bytes[16], 0x9A);
+  CHECK_EQ(bytes[24], 0xFE);
+  CHECK_EQ(bytes[27], 0xFF);
+  CHECK_EQ(bytes[28], 0x60);
+  CHECK_EQ(bytes[29], 0x01);
+  CHECK_EQ(bytes[30], 10);
+  CHECK_EQ(bytes[31], 0x13);
+  CHECK_EQ(bytes[32], 0xE8);
+  CHECK_EQ(bytes[36], 0xD7);
+  CHECK_EQ(bytes[37], 0x9F);
+  CHECK_EQ(bytes[38], 0xD8);
+  CHECK_EQ(bytes[48], 0);
+}
+
 struct Scenario {
   tb::SignalKind kind = tb::SignalKind::kGalileoE1;
   int seed = 1;
@@ -700,6 +788,8 @@ int main(int argc, char **argv) {
       {"rotor_and_exponent", test_rotor_and_exponent},
       {"candidate_list", test_candidate_list},
       {"zero_snapshot", test_zero_snapshot},
+      {"start_checks", test_start_checks},
+      {"result_layout", test_result_layout},
       {"trials_galileo_42", test_trials_galileo},
       {"trials_l1c_42", test_trials_l1c},
       {"trials_review_a1", test_review_a1},

@@ -366,4 +366,64 @@ TwinResult twin_search(const std::vector<std::complex<double>> &snapshot,
   return result;
 }
 
+bool start_accepted(const StartRequest &request) {
+  if (request.busy) return false;
+  const uint64_t length = request.capture ? request.capture_length : request.held_length;
+  if (!search_fits(request.settings, length)) return false;
+  if (!request.capture) return request.held;
+  if (request.capture_length == 0) return false;
+  const int64_t lead = static_cast<int64_t>(request.capture_start - static_cast<uint64_t>(request.last_strobe));
+  return lead >= 64 && lead <= (int64_t{1} << 31) - 1;
+}
+
+ResultWords result_words(const SearchResult &result) {
+  ResultWords words;
+  words.status = (1u << 2) | (1u << 3);
+  for (int p = 0; p < kPeaks; ++p) {
+    const Peak &peak = result.peaks[p];
+    if (peak.valid) words.status |= 1u << (4 + p);
+    if (peak.detected) words.status |= 1u << (8 + p);
+    words.value[p] = peak.value;
+    words.code[p] = peak.phase | (static_cast<uint32_t>(peak.phase >> 2) << 16);
+    words.bin[p] = static_cast<uint8_t>(peak.bin) | (peak.valid ? 1u << 8 : 0u) |
+                   (peak.detected ? 1u << 9 : 0u);
+  }
+  words.exponent = static_cast<uint32_t>(result.exponent);
+  words.noise_lo = static_cast<uint32_t>(result.noise_sum);
+  words.noise_hi = static_cast<uint32_t>(result.noise_sum >> 32);
+  return words;
+}
+
+std::array<uint8_t, 64> acquisition_record(const SearchResult &result,
+                                           const SearchSettings &settings, uint64_t snapshot_date,
+                                           uint16_t sequence) {
+  std::array<uint8_t, 64> bytes{};
+  auto put = [&](int at, uint64_t value, int count) {
+    for (int b = 0; b < count; ++b) bytes[at + b] = static_cast<uint8_t>(value >> (8 * b));
+  };
+  put(0, 4, 1);
+  put(1, 1, 1);
+  put(2, sequence, 2);
+  put(4, static_cast<uint64_t>(settings.channel), 1);
+  put(5, static_cast<uint64_t>(settings.period_ms), 1);
+  put(6, static_cast<uint64_t>(settings.coherent), 1);
+  put(7, static_cast<uint64_t>(settings.blocks), 1);
+  put(8, snapshot_date, 8);
+  put(16, result.noise_sum, 8);
+  put(24, static_cast<uint32_t>(settings.doppler_word), 4);
+  put(28, settings.cfar, 2);
+  put(30, static_cast<uint64_t>(result.exponent), 1);
+  uint8_t flags = 0;
+  for (int p = 0; p < kPeaks; ++p) {
+    const Peak &peak = result.peaks[p];
+    if (peak.valid) flags |= static_cast<uint8_t>(1u << p);
+    if (peak.detected) flags |= static_cast<uint8_t>(1u << (4 + p));
+    put(32 + 8 * p, peak.value, 4);
+    put(36 + 8 * p, peak.phase, 2);
+    put(38 + 8 * p, static_cast<uint8_t>(peak.bin), 1);
+  }
+  bytes[31] = flags;
+  return bytes;
+}
+
 }  // namespace cg::acq

@@ -99,6 +99,34 @@ struct SearchResult {
 SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
                     const SearchSettings &settings);
 
+// Start check of an ACQ_START write, true when accepted
+struct StartRequest {
+  SearchSettings settings;
+  bool capture = false;
+  uint32_t capture_length = kSnapshotMax;  // ACQ_LENGTH
+  uint64_t capture_start = 0;              // S
+  int64_t last_strobe = -1;                // m
+  bool busy = false;
+  bool held = false;
+  uint32_t held_length = 0;                // ACQ_SNAP_LENGTH
+};
+bool start_accepted(const StartRequest &request);
+
+// Register words and the acquisition record of a finished search
+struct ResultWords {
+  uint32_t status = 0;  // ACQ_STATUS with done and held set, busy clear
+  uint32_t exponent = 0;
+  uint32_t noise_lo = 0;
+  uint32_t noise_hi = 0;
+  std::array<uint32_t, kPeaks> value{};
+  std::array<uint32_t, kPeaks> code{};
+  std::array<uint32_t, kPeaks> bin{};
+};
+ResultWords result_words(const SearchResult &result);
+std::array<uint8_t, 64> acquisition_record(const SearchResult &result,
+                                           const SearchSettings &settings, uint64_t snapshot_date,
+                                           uint16_t sequence);
+
 // Twin on real numbers over the same snapshot samples or any complex input
 struct TwinPeak {
   double value = 0.0;
