@@ -552,12 +552,15 @@ Trial run_trial(const Scenario &scenario) {
   if (scenario.set_doppler) truth.doppler_hz = scenario.doppler;
   if (scenario.alternate_overlay)
     for (size_t b = 0; b < truth.overlay.size(); ++b) truth.overlay[b] = b & 1;
-  if (scenario.cw_amplitude > 0.0) synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
+  if (scenario.cw_amplitude > 0.0)
+    synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
 
   const uint64_t start = 3000 + scenario.seed * 17;
   if (scenario.set_phase) {
-    const double at_start = scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
-    truth.code_phase_chips = std::fmod(at_start + 1000.0 * truth.code_length(), truth.code_length());
+    const double length_chips = truth.code_length();
+    const double at_start =
+        scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
+    truth.code_phase_chips = std::fmod(at_start + 1000.0 * length_chips, length_chips);
   }
   const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
   Recorded input;
@@ -612,7 +615,8 @@ Trial run_trial(const Scenario &scenario) {
   trial.loss_search = 10.0 * std::log10(twin_ratio / fixed_ratio);
   trial.loss_total = 10.0 * std::log10(exact_ratio / fixed_ratio);
   std::printf("    twin: peak/mean %6.1f on the 4-bit snapshot, %6.1f unquantized, %s\n",
-              twin.peaks[0].value / twin.mean_cell, twin_exact.peaks[0].value / twin_exact.mean_cell,
+              twin.peaks[0].value / twin.mean_cell,
+              twin_exact.peaks[0].value / twin_exact.mean_cell,
               trial.twin_found ? "found" : "missed");
   return trial;
 }

@@ -46,7 +46,8 @@ const std::vector<int32_t> &twiddle_table() {
     std::vector<int32_t> values(kTwiddleQuarter + 1);
     const double pi = std::acos(-1.0);
     for (int r = 0; r <= kTwiddleQuarter; ++r)
-      values[r] = static_cast<int32_t>(std::lround(kTwiddleOne * std::sin(2.0 * pi * r / kFftSize)));
+      values[r] =
+          static_cast<int32_t>(std::lround(kTwiddleOne * std::sin(2.0 * pi * r / kFftSize)));
     return values;
   }();
   return table;

@@ -75,7 +75,8 @@ uint32_t snapshot_row(const Snapshot &snapshot, int macro, int address) {
     const int j = 4 * row + lane;
     if (j >= static_cast<int>(snapshot.samples.size())) break;
     const auto &s = snapshot.samples[j];
-    const uint32_t byte = (static_cast<uint32_t>(s.i) & 0xFu) | ((static_cast<uint32_t>(s.q) & 0xFu) << 4);
+    const uint32_t byte =
+        (static_cast<uint32_t>(s.i) & 0xFu) | ((static_cast<uint32_t>(s.q) & 0xFu) << 4);
     word |= byte << (8 * lane);
   }
   return word;

@@ -40,6 +40,10 @@ int correction_index(int shift, int window) {
   return static_cast<int>(m < 0 ? m + kFftSize : m);
 }
 
+int code_phase(int k, int lag, int code_samples) {
+  return ((kSamplesPerMs * k - lag) % code_samples + code_samples) % code_samples;
+}
+
 int circular_distance(int a, int b, int length) {
   const int x = std::abs(a - b) % length;
   return std::min(x, length - x);
@@ -271,7 +275,7 @@ SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
         for (int p = 0; p < kFftSize; ++p) {
           const int lag = static_cast<int>(bit_reverse(p));
           if (lag >= kSamplesPerMs) continue;
-          const int phase = ((kSamplesPerMs * k - lag) % code_samples + code_samples) % code_samples;
+          const int phase = code_phase(k, lag, code_samples);
           result.noise_sum += row[lag];
           list.offer({static_cast<double>(row[lag]), phase, 4 * shift + offset});
         }
@@ -348,7 +352,7 @@ TwinResult twin_search(const std::vector<std::complex<double>> &snapshot,
         for (int p = 0; p < kFftSize; ++p) {
           const int lag = static_cast<int>(bit_reverse(p));
           if (lag >= kSamplesPerMs) continue;
-          const int phase = ((kSamplesPerMs * k - lag) % code_samples + code_samples) % code_samples;
+          const int phase = code_phase(k, lag, code_samples);
           total += row[lag];
           list.offer({row[lag], phase, 4 * shift + offset});
         }
@@ -372,7 +376,8 @@ bool start_accepted(const StartRequest &request) {
   if (!search_fits(request.settings, length)) return false;
   if (!request.capture) return request.held;
   if (request.capture_length == 0) return false;
-  const int64_t lead = static_cast<int64_t>(request.capture_start - static_cast<uint64_t>(request.last_strobe));
+  const int64_t lead =
+      static_cast<int64_t>(request.capture_start - static_cast<uint64_t>(request.last_strobe));
   return lead >= 64 && lead <= (int64_t{1} << 31) - 1;
 }
 
