@@ -1877,7 +1877,9 @@ leaves the others invalid with every field 0. A peak of value ``V`` above
 so ``ACQ_CFAR`` is the threshold over the mean cell in 1/16 steps. For
 ``N`` = 1 a noise cell exceeds ``t`` times the mean with probability
 ``exp(-t)``, so the reset value 352 (22.0) gives a false detection in
-about one Galileo search in 2,700.
+about one Galileo search in 2,700. For ``N`` = 2 the probability is
+``(1 + 2t) exp(-2t)``, and a factor of 200 (12.5) gives about the same
+rate.
 
 Search order
 ^^^^^^^^^^^^

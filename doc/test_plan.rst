@@ -1059,6 +1059,19 @@ The figures below were measured with ``acq_model_selftest`` from the
      - 0 of 10 at ``ACQ_SCALE`` 128 (the 4-bit snapshot clips), 5 of 10
        at 64, and 0 of 10 for the twin, which does not saturate
 
+The ``rates`` case, which you run by hand because it is not part of
+``make test``, repeats the 42 dB-Hz trials on further seeds. The Galileo
+pilot with ``M`` = 4 and ``N`` = 1 is found on 33 of 50 seeds (11 to 60),
+well under the target of 9 in 10, while the L1C pilot is found on 29 of 30
+(seeds 11 to 40). The twin finds the same trials as the fixed-point search
+on seeds 1 to 10, so the shortfall lies in the search and not in its
+arithmetic. The E1-C pilot carries half of the signal power and its
+BOC(1,1) part ten elevenths of that, and a code phase half a sample from
+the nearest cell loses up to 4 dB on the slope of the BOC(1,1)
+correlation. With ``N`` = 2 the Galileo pilot is found on 46 of 50 seeds,
+and such a search needs 696 transforms (13.9 ms). Of the peaks found, the
+reset CFAR factor detects 20 of 33 and 21 of 29 with ``N`` = 1.
+
 Tests of the RTL
 ~~~~~~~~~~~~~~~~
 
