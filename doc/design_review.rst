@@ -9,7 +9,7 @@ its failing case, its severity, the fix now in the plan or the
 specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
-W2.
+W2, and the review of the revised acquisition engine added A1 to A5.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +97,9 @@ W2.
      - Acquisition summed coherently across a code epoch cancels the peak.
      - high
      - Windows start so that a coherent span stays inside one code period.
-     - planned (acquisition engine not built)
+     - model test ``acq_trials_epoch_in_span`` (an overlay that flips at
+       every epoch, with the epoch in each millisecond, found 12 of 12); the
+       same trials on the RTL are planned
    * - R8
      - Pull-in settles at half a cycle and the overlay match never
        succeeds.
@@ -147,9 +149,12 @@ W2.
      - L1C acquisition cannot integrate past 4 ms, and a second
        non-coherent block crosses a code epoch.
      - high
-     - Not built yet. The acquisition specification must store ten code
-       spectra, sum in passes and keep every block inside one code period.
-     - planned (acquisition engine not built)
+     - The specification keeps the code spectra of every block in use (up
+       to ten), sums products in passes of up to four through a partial-sum
+       buffer and places every block inside one code period.
+     - model tests ``acq_selftest`` (block placement) and
+       ``acq_trials_l1c_long`` (``M`` = 10 found 9 of 10, ``M`` = 4 with
+       ``N`` = 2 found 10 of 10); the RTL trials are planned
    * - D3
      - A handoff with a new code length starts with the old length, because
        shadowed settings switch only at a dump.
@@ -201,3 +206,47 @@ W2.
      - medium
      - Each input's loss is counted, so such a cycle adds two.
      - top-level test ``records_source_drops_both``
+   * - A1
+     - Galileo pilot at 45 dB-Hz: the cells two lags from the peak hold a
+       quarter of its power, so peaks 2 and 3 are the main peak's own side
+       lobes, and cells on either side of a ``k`` boundary are never
+       compared.
+     - high
+     - A candidate list of eight cells, neighbours within 4 samples and 2
+       bins on one circular code phase, and the first three entries
+       reported.
+     - model tests ``acq_selftest`` (list worked by hand) and
+       ``acq_trials_review_a1`` (45 and 48 dB-Hz beside a ``k`` boundary
+       and between bins, 8 of 8 found, second and third peaks apart and not
+       detected); the RTL trials are planned
+   * - A2
+     - L1C pilot at 42 dB-Hz with a CW at +1 MHz 10 dB above the noise: an
+       exponent fitted to the CW bin stores most noise bins as 0.
+     - high
+     - The exponent of each window comes from its energy, bins saturate at
+       ±127 and every window is put on the scale of the search exponent.
+     - model test ``acq_trials_review_a2``, which fails: the pilot is found
+       on 5 of 10 seeds at ``ACQ_SCALE`` 64 against 8 without the CW, and
+       on 0 of 10 at the reset scale, where the 4-bit snapshot clips. The
+       twin without saturation finds 0 of 10, so the fix is partial
+   * - A3
+     - The filter's group delay offsets every reported code phase.
+     - high
+     - 201 taps, so ``D`` = 100, the decimation phase starts at ``S`` and
+       the snapshot is dated ``S - 100``.
+     - model test ``acq_selftest`` (an impulse lands on the sample that
+       carries its date) and every model trial, which checks the code phase
+       within one sample of the truth
+   * - A4
+     - L1C with ``M`` = 1 and ``N`` = 21 has a span of 21, and the next
+       window's FFT overwrites a bank that is still read.
+     - medium
+     - A start is refused with SLVERR unless ``span + 1`` is at most 21 and
+       the snapshot holds ``4,092 (K + span - 2) + 8,192`` samples.
+     - model test ``acq_selftest`` (span 20 accepted, 21 refused, a
+       snapshot one row short refused); the RTL test is planned
+   * - A5
+     - The macro count of the acquisition memories was short.
+     - medium
+     - About 95 macros.
+     - planned (the synthesis report's macro list)
