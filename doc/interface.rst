@@ -1847,7 +1847,9 @@ the value ``R[l]``, the bin ``b = 4 d + f`` and the code phase
 
 in snapshot samples. This is the code phase of the incoming signal at
 snapshot sample 0, which is receiver time ``S - 100``, and ``phase >> 2`` is
-its chip. Two cells are neighbours when their bins differ by at most 2 and
+its chip. Code sample ``t`` holds the chip value at the start of its quarter
+chip, so the peak lies on the quarter chip that contains the incoming code
+phase, and ``(phase + 0.5) / 4`` chips is the unbiased estimate. Two cells are neighbours when their bins differ by at most 2 and
 their code phases by at most 4 samples, counted around the code period
 (``min(x, 4,092 K - x)`` of the difference ``x``). A correlation peak
 spreads over about four lags on each side and a 4 ms coherent sum over two
@@ -2770,8 +2772,9 @@ search ends or a core reset.
 ``capturing`` is set from the accepted start until the last snapshot sample
 is written, and ``busy`` until the search ends. The snapshot registers
 change when a capture starts, and ``held`` is clear from then until the
-capture ends. To hand a peak to a channel, you take the code phase at
-receiver time ``S - 100`` and the carrier frequency ``f0 + 125 b`` Hz.
+capture ends. To hand a peak to a channel, you take ``(phase + 0.5) / 4``
+chips as the code phase at receiver time ``S - 100`` and ``f0 + 125 b`` Hz
+as the carrier frequency.
 
 Channel
 ~~~~~~~

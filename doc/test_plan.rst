@@ -1037,6 +1037,10 @@ The figures below were measured with ``acq_model_selftest`` from the
    * - L1C pilot, 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
      - 9 of 10 within one sample and one bin
      - 8 of 10, and 8 for the twin (listed in ``dv/known_failures.txt``)
+   * - code phase and bin error of the trials found, seeds 1 to 10
+     - within one sample and one bin
+     - code phase -0.85 to -0.09 samples (the reported quarter chip contains
+       the truth), bin -0.65 to +0.75
    * - implementation loss against the twin on the same 4-bit snapshot,
        over the trials that both find
      - none stated
