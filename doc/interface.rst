@@ -1933,8 +1933,10 @@ search. When the search ends, the peaks, the noise sum and the exponent are
 written to their registers together, ``done`` is set, ``busy`` clears and
 ``IRQ_STATUS.ACQ_DONE`` is raised. With ``ACQ_CTRL.record`` set an
 acquisition record is then offered to ring 0, which drops and counts it
-like any record that does not fit. A start written in the cycle after the
-search ends is accepted.
+like any record that does not fit. In that case ``busy`` stays set until
+the record writer has taken the record, so a start cannot overwrite a
+result that is still waiting to be written. A start written in the cycle
+after ``busy`` clears is accepted.
 
 A core reset stops a capture or search at once and returns every register
 to its reset value, so no snapshot is held and no result, record or
