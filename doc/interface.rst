@@ -1930,13 +1930,13 @@ and is accepted, and with ``N`` = 21 a span of 21 and is refused.
 An accepted start clears ``ACQ_STATUS.done`` and sets ``busy``. The
 settings registers are read at the start, so later writes act on the next
 search. When the search ends, the peaks, the noise sum and the exponent are
-written to their registers together, ``done`` is set, ``busy`` clears and
-``IRQ_STATUS.ACQ_DONE`` is raised. With ``ACQ_CTRL.record`` set an
-acquisition record is then offered to ring 0, which drops and counts it
-like any record that does not fit. In that case ``busy`` stays set until
-the record writer has taken the record, so a start cannot overwrite a
-result that is still waiting to be written. A start written in the cycle
-after ``busy`` clears is accepted.
+written to their registers together, ``done`` is set and
+``IRQ_STATUS.ACQ_DONE`` is raised. ``busy`` clears in the same cycle. With
+``ACQ_CTRL.record`` set an acquisition record is offered to ring 0 instead,
+which drops and counts it like any record that does not fit, and ``busy``
+clears only when the record writer has taken the record, so a start cannot
+overwrite a result that is still waiting to be written. A start written in
+the cycle after ``busy`` clears is accepted.
 
 A core reset stops a capture or search at once and returns every register
 to its reset value, so no snapshot is held and no result, record or
