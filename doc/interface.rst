@@ -1931,8 +1931,8 @@ An accepted start clears ``ACQ_STATUS.done`` and sets ``busy``. The
 settings registers are read at the start, so later writes act on the next
 search. When the search ends, the peaks, the noise sum and the exponent are
 written to their registers together, ``done`` is set and
-``IRQ_STATUS.ACQ_DONE`` is raised. ``busy`` clears in the same cycle. With
-``ACQ_CTRL.record`` set an acquisition record is offered to ring 0 instead,
+``IRQ_STATUS.ACQ_DONE`` is raised. ``busy`` clears in the same cycle unless
+``ACQ_CTRL.record`` is set. Then an acquisition record is offered to ring 0,
 which drops and counts it like any record that does not fit, and ``busy``
 clears only when the record writer has taken the record, so a start cannot
 overwrite a result that is still waiting to be written. A start written in
