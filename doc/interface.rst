@@ -159,18 +159,285 @@ after a core reset. This number is the sample index ``n`` used everywhere
 below. If more than 32 core cycles pass without a strobe after at least one
 strobe since the core reset, the sticky ``SAMPLE_GAP`` flag is raised.
 
-Requantizer
-~~~~~~~~~~~
+Sample front end
+~~~~~~~~~~~~~~~~
 
-Each 8-bit rail ``x`` is mapped to a 4-bit value ``y`` in the range -7 to 7
+Every sample that the pacer takes from the FIFO passes a chain of six stages
+before it becomes a strobe. The stages run in this order on the rails of one
+sample, and every stage takes exactly one sample and gives exactly one, so
+the chain keeps the sample index ``n``:
+
+#. DC removal
+#. pulse blanker
+#. notch filter 1
+#. notch filter 2
+#. acquisition tap and AGC statistics
+#. requantizer
+
+Each rail enters the chain as the 12-bit signed word ``x = 16 * adc`` (four
+fraction bits below the ADC LSB). Every stage gives a 12-bit signed word per
+rail to the next one. In the formulas below ``>>>`` is an arithmetic shift
+(floor), ``sat(v, b)`` clamps ``v`` to the ``b``-bit signed range and
+``rnd(v, s) = (v + 2^(s-1)) >>> s``. A stage that is off passes its input
+unchanged and holds its state, except where a rule below says otherwise.
+After a core reset every stage is off and the requantizer rounds halves up,
+so each strobe carries ``clamp((adc * s + 128) >>> 8, -7, 7)`` per rail.
+
+DC removal
+^^^^^^^^^^
+
+Each rail keeps a 20-bit signed estimate ``d`` in units of ``2^-8`` of the
+input LSB, reset 0. With the shift ``k`` from ``DC_CTRL`` (1 to 15, where 0
+acts as 1) one sample does:
+
+.. code-block:: text
+
+   y = sat(x - (d >>> 8), 12)
+   d = sat(d + (((x << 8) - d) >>> k), 20)
+
+The output uses the estimate from before the sample. ``DC_I`` and ``DC_Q``
+read ``d``.
+
+Pulse blanker
+^^^^^^^^^^^^^
+
+The magnitude of a sample is ``m = max(|i|, |q|)`` of the blanker input
+(0 to 2,048). With the threshold ``t`` in force and the hold ``h`` from
+``BLANK_CTRL``:
+
+.. code-block:: text
+
+   if m > t:         blank = 1, hold = h
+   elif hold > 0:    blank = 1, hold = hold - 1
+   else:             blank = 0
+   out = blank ? (0, 0) : in
+
+``BLANK_COUNT`` counts blanked samples and saturates at ``2^32 - 1``. Any
+write to it clears it. The hold counter is cleared while the blanker is off.
+
+With ``FE_STAGE.blank_auto`` set, ``t`` is taken from the AGC statistics at
+the end of every window (see below) as
+``min(4095, (mean * BLANK_AUTO.factor) >>> 2)``, where ``mean`` is the sum of
+the blanker output magnitudes over the window shifted right by the window
+exponent ``W``. Before the first window ends after the auto threshold is
+turned on, and whenever ``blank_auto`` is clear, ``t`` is
+``BLANK_CTRL.threshold``. ``BLANK_THRESH`` reads the threshold in force.
+
+At the end of every window, when the number of samples blanked in that
+window is larger than ``BLANK_AUTO.rate_limit``, ``BLANK_RATE`` is raised.
+
+Notch filters
+^^^^^^^^^^^^^
+
+Each notch is a complex adaptive notch filter with the zero ``z`` on or near
+the unit circle and the pole ``a * z``. The zero is kept as two 26-bit signed
+words in units of ``2^-24`` (``zr``, ``zi``), and the filter uses
+``zs = z >>> 10`` (16 bits, ``2^-14``). Per notch the state is ``z``, the
+last two values ``f1``, ``f2`` of the resonator, the last error ``e1``
+(each a pair of 16-bit words), the band power ``pow`` (32 bits, unsigned) and
+the ``locked`` flag. The pole radius ``a`` (8 bits, units of ``2^-8``), the
+step shift ``mu`` (0 to 31) and the power shift ``ps`` (0 to 15) come from
+``NOTCHn_CTRL``. One sample ``x`` does, in this order:
+
+.. code-block:: text
+
+   pr = sat(rnd(zsr*f1r - zsi*f1i, 14), 17)
+   pi = sat(rnd(zsr*f1i + zsi*f1r, 14), 17)
+   fr = sat(xr + ((a*pr + 128) >>> 8), 16)
+   fi = sat(xi + ((a*pi + 128) >>> 8), 16)
+   er = sat(fr - pr, 16)
+   ei = sat(fi - pi, 16)
+   gr = e1r*f2r + e1i*f2i
+   gi = e1i*f2r - e1r*f2i
+   zr = sat(zr + (gr >>> mu), 26)
+   zi = sat(zi + (gi >>> mu), 26)
+   q  = fr*fr + fi*fi
+   pow = pow + ((q - pow) >>> ps)
+   f2 = f1, f1 = f, e1 = e
+   out = applied ? (sat(er, 12), sat(ei, 12)) : x
+
+The products are exact and the sums are formed in full width before the
+shift. The LMS step uses the error and resonator value of the previous
+sample, so a new ``z`` is used from the second sample after the one whose
+error produced it. ``q - pow`` is signed and ``pow`` never leaves 0 to
+``2^31``.
+
+The locked flag follows ``pow`` with a factor of two of hysteresis against
+the threshold ``T`` of ``NOTCHn_DET``. It is set when ``pow > T`` and it is
+cleared when ``pow < T >>> 1``, both tested after the sample's update. Each
+change of a locked flag raises ``NOTCH_LOCK``.
+
+``NOTCHn_CTRL.mode`` chooses what the notch does:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Adapts
+     - Applied to the stream
+   * - 0, off
+     - no, state held
+     - no
+   * - 1, on
+     - yes
+     - always
+   * - 2, auto
+     - yes
+     - while locked
+   * - 3, watch
+     - yes
+     - never
+
+A notch starts when its mode changes from 0 to another value. Its ``z`` is
+then loaded from ``NOTCHn_INIT`` (16-bit words in units of ``2^-14``,
+shifted left by 10), and ``f1``, ``f2``, ``e1``, ``pow`` and ``locked`` are
+cleared before the first sample of the new mode.
+
+Notch 2 filters the output of notch 1, so an interferer that notch 1 removes
+is no longer in the input of notch 2. To keep the two notches off one
+interferer while notch 1 is not applied, the notches are also compared after
+every sample. When both are adapting and locked and
+``|zs1r - zs2r| < SEP`` and ``|zs1i - zs2i| < SEP`` with ``SEP`` from
+``NOTCH_SEP``, notch 2 restarts as described above (and its locked flag
+falls, which raises ``NOTCH_LOCK``). You should set the two ``NOTCHn_INIT``
+values near the two interferers you expect, for example the upper and lower
+BOC(6,1) lobes.
+
+``NOTCHn_Z`` reads ``zs``, and the tracked frequency is
+``atan2(zsi, zsr) / (2 pi) * 40.92 MHz``. ``NOTCHn_POWER`` reads ``pow`` and
+``NOTCHn_STATUS`` the locked and applied flags.
+
+The notch is designed for the following performance, which the top-level
+tests measure with the double-precision twin and report. The figures hold
+for one CW with an amplitude of 1,000 input LSB (about 62 ADC LSB) 40 dB
+above the noise in the 40.92 MHz band, with ``a = 230`` and ``mu = 8``,
+measured over the samples 20,000 to 40,000 after the notch starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - tracked frequency error
+     - at most 5 kHz
+   * - interferer suppression (CW power in over CW power out)
+     - at least 40 dB
+   * - noise power at the output over noise power at the input
+     - at most 1 dB
+   * - tracking range of the start value
+     - any CW from -18 to +18 MHz from a start value of 0
+   * - frequency sweep that is tracked with 40 dB suppression
+     - 1 MHz/ms
+
+The step shift must follow the interferer level because the LMS update is
+not normalized. A change of the CW amplitude by a factor of two needs a
+change of ``mu`` by 2 for the same behaviour, and ``mu`` more than 2 below
+``2 log2(A) - 12`` (``A`` the CW amplitude in input LSB) can make the loop
+unstable.
+
+AGC statistics and gain loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The statistics look at the requantizer input after its scale, so their
+thresholds and the AGC target are in requantizer steps and the loop sets the
+loading of the 4-bit requantizer whatever the scale. For the rail values
+``u = x * s`` (``s`` the scale of ``FE_CTRL``, see below) one sample has the
+level ``l = max(|ui|, |qi|) >>> 8`` in sixteenths of a requantizer step.
+A sample is high when ``l > AGC_CTRL.high`` and low when
+``l < AGC_CTRL.low``.
+
+The statistics run on every sample whether the gain loop is on or not, over
+windows of ``2^W`` samples (``W = AGC_CTRL.window``, 8 to 24, where a
+smaller value acts as 8). A window starts at the first sample after a core
+reset and at the sample on which a commit takes effect (see
+`Register timing of the front end`_), and the next window starts right after
+the last sample of the previous one. At the end of a window ``AGC_HIGH``,
+``AGC_LOW`` and ``BLANK_WINDOW`` take the window's high, low and blanked
+counts, ``AGC_WINDOWS`` counts up by one, and with ``FE_STAGE.agc`` set and
+``FE_STAGE.agc_freeze`` clear the gain word steps once:
+
+.. code-block:: text
+
+   if high > (AGC_TARGET.high << (W - 8)):   gain = max(gain - 1, 0)
+   elif low > (AGC_TARGET.low << (W - 8)):   gain = min(gain + 1, 63)
+
+The targets are fractions in units of ``1/256`` of the window. A larger
+gain word means more RF gain. Each change of the gain word is sent to
+``agc_gain`` as a ``FE_GAIN`` write is. A ``FE_GAIN`` write replaces the gain
+word at once, and the loop steps from the written value at the next window
+end. The loop is off while ``FE_STAGE.agc`` is clear, which leaves the gain
+word to the host.
+
+Acquisition tap
+^^^^^^^^^^^^^^^
+
+The output of notch 2 goes to the acquisition engine as ``cg_fe_tap_t``:
+the sample index ``n`` (64 bits, equal to the index of the sample's strobe)
+and the two 12-bit rails, valid for one cycle per sample. The tap is taken
+before the requantizer and is not affected by ``FE_CTRL``.
+
+Requantizer
+^^^^^^^^^^^
+
+Each 12-bit rail ``x`` is mapped to a 4-bit value ``y`` in the range -7 to 7
 with the unsigned scale ``s`` from ``FE_CTRL``:
 
 .. code-block:: text
 
-   p = x * s + 128          (signed, exact)
-   y = clamp(p >>> 8, -7, 7)   (arithmetic shift, so floor division by 256)
+   u = x * s                                          (20 bits, exact)
+   rounding 0:  v = (u + 2048) >>> 12
+   rounding 1:  v = sign(u) * ((|u| + 2048) >> 12)
+   y = clamp(v, -7, 7)
 
-The reset scale 16 maps the full 8-bit range onto -7 to 7.
+Rounding 1 (``FE_STAGE.round_sym``) is exactly symmetric around zero, as
+the wipeoff tables are, and you should use it with a cleaned stream. Rounding
+0 is the reset and rounds halves up. The reset scale 16 maps the full ADC
+range onto -7 to 7. A sample is clipped when ``v`` of either rail is outside
+-7 to 7, and ``REQ_CLIPS`` counts clipped samples (saturating at
+``2^32 - 1``, cleared by any write).
+
+Resets of the front end
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A core reset clears every setting and state of the chain to its reset value.
+An ADC reset alone only stops the samples. The chain keeps its settings and
+state and goes on with the next sample that arrives, so a notch that tracks
+an interferer before the reset still tracks it afterwards, and an AGC window
+simply spans the gap. A reset of either domain never raises
+``FIFO_OVERFLOW``.
+
+Register timing of the front end
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``FE_CTRL`` and ``FE_GAIN`` act as soon as they are written. A ``FE_CTRL``
+write is held until no sample lies between the requantizer multiply and the
+front end output, so the new scale applies to every strobe that leaves the
+timebase after the write's response, and the AGC statistics of a sample use
+the scale of its requantization.
+
+The stage settings (``FE_STAGE``, ``DC_CTRL``, ``BLANK_CTRL``,
+``BLANK_AUTO``, ``AGC_CTRL``, ``AGC_TARGET``, ``NOTCHn_CTRL``,
+``NOTCHn_INIT``, ``NOTCHn_DET`` and ``NOTCH_SEP``) are staged. A write
+changes only the staged copy, which reads back. A write to ``FE_COMMIT``
+makes all staged settings take effect together on one sample:
+
+* with ``FE_COMMIT[0]`` clear, on the first sample that the pacer takes from
+  the FIFO after the write's response
+* with ``FE_COMMIT[0]`` set, on the sample whose index has the low 32 bits
+  ``FE_APPLY``
+
+Every stage then uses the new settings from that sample on, and the sample
+with index ``FE_APPLIED`` is the first one. A commit is pending from the
+write until its sample has left the chain, and ``FE_STATUS[3]`` reads 1
+meanwhile. A write of ``FE_COMMIT[1]`` cancels a pending commit. While a
+commit is pending, writes to staged registers, to ``FE_APPLY`` and a second
+``FE_COMMIT`` without ``[1]`` answer SLVERR and change nothing.
+
+The state registers (``DC_*``, ``BLANK_COUNT``, ``BLANK_THRESH``,
+``NOTCHn_Z``, ``NOTCHn_POWER``, ``NOTCHn_STATUS``, ``REQ_CLIPS`` and the AGC
+counts) change only when a sample passes their stage. When no samples
+arrive, for example while the ADC domain is in reset, they hold the values
+after the last sample.
 
 Channel slot arithmetic
 -----------------------
@@ -1942,10 +2209,11 @@ that a write clears it stays set.
      - an event mark was time-stamped
    * - 16
      - ``NOTCH_LOCK``
-     - a notch filter gained or lost lock
+     - the locked flag of a notch filter changed
    * - 17
      - ``BLANK_RATE``
-     - the pulse blanker exceeded its rate threshold
+     - an AGC window held more blanked samples than
+       ``BLANK_AUTO.rate_limit``
    * - 18
      - ``ACQ_DONE``
      - an acquisition search finished
@@ -2069,6 +2337,10 @@ strobe after its response.
 Front end
 ~~~~~~~~~
 
+``S`` marks a staged register (see `Register timing of the front end`_).
+Notch ``n`` (1 or 2) has its registers at ``0x280 + 0x20 (n - 1)`` plus the
+offset in the second table.
+
 .. list-table::
    :header-rows: 1
 
@@ -2083,14 +2355,127 @@ Front end
    * - ``0x204``
      - ``FE_STATUS``
      - RO
-     - [0] a strobe was issued in the last 32 core cycles
+     - [0] a strobe was issued in the last 32 core cycles, [1] notch 1
+       locked, [2] notch 2 locked, [3] commit pending
    * - ``0x208``
      - ``FE_GAIN``
      - RW
      - [5:0] gain word sent to ``agc_gain``, reset 32
+   * - ``0x20C``
+     - ``FE_STAGE``
+     - RW, S
+     - [0] ``dc``, [1] ``blank``, [2] ``blank_auto``, [3] ``agc``,
+       [4] ``agc_freeze``, [5] ``round_sym``, [9:8] notch 1 mode,
+       [11:10] notch 2 mode, reset 0
+   * - ``0x210``
+     - ``FE_COMMIT``
+     - WO
+     - [0] apply at ``FE_APPLY``, [1] cancel the pending commit
+   * - ``0x214``
+     - ``FE_APPLY``
+     - RW
+     - sample index [31:0] of a commit with ``[0]`` set, reset 0
+   * - ``0x218``
+     - ``FE_APPLIED``
+     - RO
+     - sample index [31:0] on which the last commit took effect, reset 0
+   * - ``0x21C``
+     - ``FE_SAMPLE``
+     - RO
+     - index [31:0] of the next sample that the chain takes
+   * - ``0x220``
+     - ``DC_CTRL``
+     - RW, S
+     - [3:0] shift ``k``, reset 10
+   * - ``0x224``, ``0x228``
+     - ``DC_I``, ``DC_Q``
+     - RO
+     - estimate ``d`` of the rail, 20 bits sign-extended
+   * - ``0x230``
+     - ``BLANK_CTRL``
+     - RW, S
+     - [11:0] threshold, reset 4095, [23:16] hold in samples, reset 0
+   * - ``0x234``
+     - ``BLANK_AUTO``
+     - RW, S
+     - [7:0] factor, reset 16, [31:16] rate limit per window, reset 65535
+   * - ``0x238``
+     - ``BLANK_COUNT``
+     - RW
+     - blanked samples, saturating, any write clears it
+   * - ``0x23C``
+     - ``BLANK_THRESH``
+     - RO
+     - [11:0] threshold in force
+   * - ``0x240``
+     - ``BLANK_WINDOW``
+     - RO
+     - samples blanked in the last complete window
+   * - ``0x250``
+     - ``AGC_CTRL``
+     - RW, S
+     - [4:0] window exponent ``W``, reset 16, [15:8] ``low``, reset 16,
+       [23:16] ``high``, reset 112
+   * - ``0x254``
+     - ``AGC_TARGET``
+     - RW, S
+     - [7:0] ``high``, reset 8, [15:8] ``low``, reset 64
+   * - ``0x258``, ``0x25C``
+     - ``AGC_HIGH``, ``AGC_LOW``
+     - RO
+     - high and low counts of the last complete window
+   * - ``0x260``
+     - ``AGC_WINDOWS``
+     - RO
+     - number of complete windows, wrapping
+   * - ``0x264``
+     - ``REQ_CLIPS``
+     - RW
+     - clipped samples, saturating, any write clears it
+   * - ``0x270``
+     - ``NOTCH_SEP``
+     - RW, S
+     - [15:0] separation ``SEP`` in units of ``2^-14``, reset 1638
+
+.. list-table:: Notch registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x00``
+     - ``NOTCHn_CTRL``
+     - RW, S
+     - [1:0] mode, [15:8] pole radius ``a``, reset 230, [20:16] step shift
+       ``mu``, reset 8, [27:24] power shift ``ps``, reset 8
+   * - ``0x04``
+     - ``NOTCHn_INIT``
+     - RW, S
+     - start value of ``zs``, [15:0] real, [31:16] imaginary, reset
+       ``(9717, 13191)`` for notch 1 and ``(9717, -13191)`` for notch 2
+       (+6.1 and -6.1 MHz)
+   * - ``0x08``
+     - ``NOTCHn_DET``
+     - RW, S
+     - detection threshold ``T`` on ``pow``, reset ``0x01000000``
+   * - ``0x0C``
+     - ``NOTCHn_Z``
+     - RO
+     - ``zs``, [15:0] real, [31:16] imaginary
+   * - ``0x10``
+     - ``NOTCHn_POWER``
+     - RO
+     - band power ``pow``
+   * - ``0x14``
+     - ``NOTCHn_STATUS``
+     - RO
+     - [0] locked, [1] applied to the stream
 
 A ``FE_GAIN`` write reaches ``agc_gain`` within eight ``clk_adc`` cycles.
 A write made while the previous value is still crossing is sent after it.
+``BLANK_RATE`` and ``NOTCH_LOCK`` are raised as described in
+`Sample front end`_.
 
 Ring registers
 ~~~~~~~~~~~~~~

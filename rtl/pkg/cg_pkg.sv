@@ -488,4 +488,15 @@ package cg_pkg;
     cg_acc_t [NumTaps-1:0] acc;
   } cg_rec_dump_t;
 
+  // Front-end chain
+  localparam int FeWordBits = 12;
+
+  // Cleaned sample for the acquisition engine
+  typedef struct packed {
+    logic valid;
+    logic [SampleWidth-1:0] index;
+    logic signed [FeWordBits-1:0] i;
+    logic signed [FeWordBits-1:0] q;
+  } cg_fe_tap_t;
+
 endpackage
