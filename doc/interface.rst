@@ -251,16 +251,17 @@ step shift ``mu`` (0 to 31) and the power shift ``ps`` (0 to 15) come from
    gi = e1i*f2r - e1r*f2i
    zr = sat(zr + (gr >>> mu), 26)
    zi = sat(zi + (gi >>> mu), 26)
-   q  = fr*fr + fi*fi
+   q  = f1r*f1r + f1i*f1i
    pow = pow + ((q - pow) >>> ps)
    f2 = f1, f1 = f, e1 = e
    out = applied ? (sat(er, 12), sat(ei, 12)) : x
 
 The products are exact and the sums are formed in full width before the
-shift. The LMS step uses the error and resonator value of the previous
-sample, so a new ``z`` is used from the second sample after the one whose
-error produced it. ``q - pow`` is signed and ``pow`` never leaves 0 to
-``2^31``.
+shift. The LMS step and the band power use the error and resonator values
+of earlier samples, so a new ``z`` is used from the second sample after the
+one whose error produced it. ``q - pow`` is signed and ``pow`` never leaves
+0 to ``2^31``. Whether the notch is applied to a sample is decided by its
+mode and by the locked flag from before the sample.
 
 The locked flag follows ``pow`` with a factor of two of hysteresis against
 the threshold ``T`` of ``NOTCHn_DET``. It is set when ``pow > T`` and it is
