@@ -28,6 +28,7 @@ const std::vector<TestCase> &test_table() {
       {"epoch_drop", test_epoch_drop, 2'000'000},
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
+      {"fe_adc_reset_overflow", test_fe_adc_reset_overflow, 1'500'000},
       {"rotation_access", test_rotation_access, 6'000'000},
       {"replica_snr_loss", test_replica_snr_loss, 400'000'000},
       {"dual_combination", test_dual_combination, 8'000'000},

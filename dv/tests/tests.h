@@ -57,6 +57,9 @@ void test_meas_read_during_stall(Harness &h);
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
 
+// Front end
+void test_fe_adc_reset_overflow(Harness &h);
+
 // Register accesses inside an engine rotation
 void test_rotation_access(Harness &h);
 // Replica performance

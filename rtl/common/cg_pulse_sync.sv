@@ -14,6 +14,7 @@ module cg_pulse_sync (
   logic toggle_q;
   logic toggle_sync;
   logic seen_q;
+  logic pulse_q;
 
   // Bridge each reset into the other domain
   // Both sides restart from the same toggle value, so a reset of one side alone gives no
@@ -47,15 +48,20 @@ module cg_pulse_sync (
   );
 
   // Pulse on every change
+  // The pulse leaves from a flop. A reset of either side clears the synchronizer and the seen
+  // flop at slightly different times, and their XOR would glitch high while the reset is
+  // asserted, which an unreset sticky flag downstream could take for an event.
   always_ff @(posedge dst_clk or negedge dst_side_rst_n) begin
     if (!dst_side_rst_n) begin
-      seen_q <= 1'b0;
+      seen_q  <= 1'b0;
+      pulse_q <= 1'b0;
     end else begin
-      seen_q <= toggle_sync;
+      seen_q  <= toggle_sync;
+      pulse_q <= toggle_sync ^ seen_q;
     end
   end
 
-  assign dst_pulse_o = toggle_sync ^ seen_q;
+  assign dst_pulse_o = pulse_q;
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.
@@ -68,6 +74,12 @@ module cg_pulse_sync (
       src_pulse_i
   ))
   else $error("toggle changed without a source pulse");
+
+  // Pulse one cycle after each change of the synchronized toggle
+  assert property (@(posedge dst_clk) disable iff (!dst_side_rst_n) dst_pulse_o == $past(
+      toggle_sync ^ seen_q
+  ))
+  else $error("pulse not registered from the toggle change");
 
   // verilator lint_on SYNCASYNCNET
 `endif
