@@ -9,7 +9,7 @@ its failing case, its severity, the fix now in the plan or the
 specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
-W2.
+W2, and the front-end design added F1 to F4.
 
 .. list-table::
    :header-rows: 1
@@ -201,3 +201,45 @@ W2.
      - medium
      - Each input's loss is counted, so such a cycle adds two.
      - top-level test ``records_source_drops_both``
+   * - F1
+     - An ADC reset clears the synchronized overflow toggle and the seen
+       flop of the pulse synchronizer with some skew while both hold 1.
+       Their XOR, which drove the event, glitches high, and the core's
+       sticky ``FIFO_OVERFLOW`` can take the glitch at a clock edge,
+       because the core is not in reset.
+     - medium
+     - The event leaves ``cg_pulse_sync`` from a flop, which only clears
+       during a reset. An assertion checks that the pulse is registered.
+     - top-level test ``fe_adc_reset_overflow`` (24 ADC resets of 1 to 24
+       ADC cycles at random phases, every second one with the toggle
+       left high by a real overflow). The glitch needs reset skew, so a
+       zero-delay simulation cannot show it before the fix.
+   * - F2
+     - The notch's LMS loop, from the zero through the prediction, the
+       resonator, the error and the gradient back to the zero, needs about
+       13 cycles on two shared multipliers, more than the ten cycles
+       between samples.
+     - high
+     - The gradient and the band power use the error and resonator values
+       of the previous sample, so the loop closes in nine cycles.
+     - notch bench ``tb_fe_notch`` against the integer reference
+       ``notch_ref.py`` (two CW at the BOC(6,1) lobes, and one CW that both
+       notches start on)
+   * - F3
+     - With a 26-cycle chain, a stage setting written between two strobes
+       reaches the early stages one sample before the late ones, so one
+       sample is cleaned with a mix of old and new settings.
+     - high
+     - Stage settings are staged and committed on one sample. The commit
+       flag travels with that sample, every stage switches when it sees it,
+       and the staged registers are locked until it leaves the chain.
+     - the stage bypass tests of the front-end verification, against the
+       model with ``FE_COMMIT`` at a known sample
+   * - F4
+     - Two notches in auto mode on one CW both converge to it, because the
+       second one adapts before the first one is applied.
+     - medium
+     - Notch 2 filters the output of notch 1, and when both are locked
+       within ``NOTCH_SEP`` of each other notch 2 restarts from its own
+       start value.
+     - notch bench, case of one CW that both notches start on

@@ -349,7 +349,7 @@ A sample is high when ``l > AGC_CTRL.high`` and low when
 
 The statistics run on every sample whether the gain loop is on or not, over
 windows of ``2^W`` samples (``W = AGC_CTRL.window``, 8 to 24, where a
-smaller value acts as 8). A window starts at the first sample after a core
+value outside that range acts as the nearer limit). A window starts at the first sample after a core
 reset and at the sample on which a commit takes effect (see
 `Register timing of the front end`_), and the next window starts right after
 the last sample of the previous one. At the end of a window ``AGC_HIGH``,

@@ -18,10 +18,14 @@ gives one ``overflow_evt_o`` pulse in the core domain.
 
 In the core domain the pacer (``cg_fe_pacer``) pops the FIFO when it holds a
 sample and at least ten core cycles have passed since the previous pop. The
-popped pair is registered and then passes the requantizer
-(``cg_fe_requant``), which has two stages: the scale multiply, then rounding,
-shift and clamp. ``sample_o`` is registered, and the timebase registers it
-once more into ``strobe_o``.
+popped pair is widened to the 12-bit chain word (``16 * adc``) and registered,
+and then passes the cleaning chain and the requantizer. ``sample_o`` is
+registered, and the timebase registers it once more into ``strobe_o``.
+
+Every stage takes a sample word (``cg_fe_word_t``) with a valid flag and a
+commit flag, and gives one word after a fixed number of cycles. Because
+samples arrive at least ten cycles apart, a stage may spread one sample over
+up to ten cycles, and its state recurrences only have to close within ten.
 
 .. list-table:: Core-domain latency
    :header-rows: 1
@@ -29,46 +33,123 @@ once more into ``strobe_o``.
    * - Cycle
      - Step
    * - ``t``
-     - pacer pops the FIFO
+     - pacer pops the FIFO, the commit is decided
    * - ``t + 1``
-     - FIFO register, scale multiply
-   * - ``t + 2``
-     - round, shift and clamp
-   * - ``t + 3``
-     - ``sample_o.valid``, timebase compares the sample index
-   * - ``t + 5``
-     - ``strobe_o.valid`` with index, epoch flag and bank
+     - chain input register
+   * - ``t + 1`` to ``t + 2``
+     - DC removal (``cg_fe_dc``)
+   * - ``t + 2`` to ``t + 4``
+     - pulse blanker (``cg_fe_blank``)
+   * - ``t + 4`` to ``t + 14``
+     - notch 1 (``cg_fe_notch``)
+   * - ``t + 14`` to ``t + 24``
+     - notch 2
+   * - ``t + 24``
+     - requantizer scale multiply
+   * - ``t + 25``
+     - round and clamp, AGC level, ``tap_o.valid``
+   * - ``t + 26``
+     - ``sample_o.valid``, AGC counts
 
-Requantizer
-~~~~~~~~~~~
+Each stage keeps its own copy of the settings in force. The staged registers
+in ``cg_fe_regs`` hold still while a commit is pending, and every stage copies
+its part of them when a word with the commit flag reaches it, so all stages
+switch on the same sample whatever their latency. The commit is pending
+until the committed sample leaves the requantizer.
 
-Each rail is mapped as ``y = clamp((x * s + 128) >>> 8, -7, 7)`` with the
-scale ``s`` from ``FE_CTRL[7:0]``. The product is 17 bits signed and needs no
-saturation before the clamp.
+DC removal and blanker
+~~~~~~~~~~~~~~~~~~~~~~
 
-A write to ``FE_CTRL`` is held until no sample lies between the multiply and
-``sample_o``, which takes at most three cycles. Every strobe is then
-requantized with exactly one scale, and the new scale applies to every strobe
-that leaves the timebase after the write's response.
+The DC stage subtracts the estimate in the cycle after the input and updates
+the estimate in the next cycle, so the output always uses the estimate from
+before the sample. The blanker takes the magnitude in its first cycle and
+decides in its second. It also counts its own AGC window, because the
+automatic threshold has to be ready for the first sample of the next window.
+The mean, the product with the factor and the clamp take three cycles after
+the window closes.
 
-Signal conditioning
+Notch filters
+~~~~~~~~~~~~~
+
+Each notch has two pipelined 17 by 17 multipliers with registered operands
+and products, and a step counter that issues the twelve products of one
+sample over six cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Multiplier 0
+     - Multiplier 1
+     - Result registered
+   * - 1
+     - ``zsr * f1r``
+     - ``zsi * f1i``
+     -
+   * - 2
+     - ``zsr * f1i``
+     - ``zsi * f1r``
+     -
+   * - 3
+     - ``f1r * f1r``
+     - ``f1i * f1i``
+     - ``pr``
+   * - 4
+     - ``a * pr``
+     - ``e1r * f2r``
+     - ``pi``
+   * - 5
+     - ``a * pi``
+     - ``e1i * f2i``
+     - ``q``
+   * - 6
+     - ``e1i * f2r``
+     - ``e1r * f2i``
+     - ``fr``, ``q - pow``
+   * - 7
+     -
+     -
+     - ``fi``, ``gr``, ``er``, ``pow``
+   * - 8
+     -
+     -
+     - ``gi``, ``ei``, ``zr``, locked flag
+   * - 9
+     -
+     -
+     - ``zi``, ``f1``, ``f2``, ``e1``, output word
+   * - 10
+     -
+     -
+     - restart of notch 2 by the separation rule
+
+The input of the next sample can arrive in step 10, which only registers it,
+so the restart and a new sample never compete. The LMS step and the band
+power use the values of earlier samples, because the gradient of the
+current sample would only be ready after step 10. Notch 1 hands its ``zs``,
+locked flag and mode with every output word to notch 2, which keeps them with
+that sample for the separation rule.
+
+AGC and requantizer
 ~~~~~~~~~~~~~~~~~~~
 
-DC removal, the pulse blanker, the notch filters and the AGC statistics will
-be placed between the FIFO register and the requantizer (the ``clean``
-signals in ``cg_frontend``). The pacer gives them ten cycles per sample, so
-each can share its multipliers across those cycles. Every stage that you add
-there must carry the valid flag along with its data, and the hold of
-``FE_CTRL`` writes only has to cover the stages after the scale multiply.
+The requantizer multiplies both rails by the scale in its first cycle, and
+the AGC classifies the same products in the next one, so the statistics use
+the scale of the sample's own requantization. A ``FE_CTRL`` write is held
+until no sample lies between the multiply and ``sample_o``, which takes at
+most three cycles. A window end steps the gain word two cycles after the
+last sample, and a ``FE_GAIN`` write in the same cycle wins.
 
 Gaps and status
 ~~~~~~~~~~~~~~~
 
-The pacer counts the cycles since its last pop. After the first pop since a
-core reset, the 33rd consecutive cycle without a pop raises one
-``gap_evt_o`` pulse, and the next pop re-arms the check, so a long gap gives
-exactly one event. ``FE_STATUS[0]`` reads 1 while the last pop lies at most
-32 cycles back.
+The pacer counts the cycles since the chain last issued a sample
+(``sample_o.valid``), so the gap is measured at the output and not at the
+FIFO, which lies 26 cycles earlier. After the first sample since a core
+reset, the 33rd consecutive cycle without one raises one ``gap_evt_o``
+pulse, and the next sample re-arms the check, so a long gap gives exactly one
+event. ``FE_STATUS[0]`` reads 1 while the last sample lies at most 32 cycles
+back.
 
 Clock crossings
 ---------------
@@ -128,8 +209,8 @@ usual maximum-delay constraint of an asynchronous FIFO.
 Gain word
 ~~~~~~~~~
 
-A ``FE_GAIN`` write stores the word in the core and asks ``cg_bus_sync`` to
-send it. The word is launched when the previous one has been acknowledged,
+A ``FE_GAIN`` write or a step of the AGC loop changes the word in the core
+(``cg_fe_agc``), which then asks ``cg_bus_sync`` to send it. The word is launched when the previous one has been acknowledged,
 and the ADC side loads it into ``agc_gain_o`` two to four ``clk_adc`` cycles
 after the launch. A write made while an earlier word is crossing is sent
 after it, and several such writes send only the latest value.
@@ -145,7 +226,9 @@ Resets
      - ``agc_gain``
    * - ADC reset alone
      - FIFO emptied from both sides, the core sees no samples, one gap event,
-       the sample counter holds and carries on afterwards
+       the sample counter holds and carries on afterwards, samples already
+       in the cleaning chain still reach a strobe, and the chain keeps its
+       settings and state
      - 32 during the reset, then ``FE_GAIN`` is sent again
    * - Core reset alone
      - FIFO emptied from both sides, ADC samples discarded until the write
@@ -244,7 +327,12 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - core
      - register block ``0x00200``
-   * - ``gap_evt_o``, ``overflow_evt_o``
+   * - ``tap_o``
+     - core
+     - ``cg_fe_tap_t``, cleaned sample and its index for the acquisition
+       engine
+   * - ``gap_evt_o``, ``overflow_evt_o``, ``notch_lock_evt_o``,
+       ``blank_rate_evt_o``
      - core
      - one-cycle event pulses
 
@@ -298,7 +386,11 @@ Ports
 ``wr_full_o`` is high only out of reset, so the front end counts a refused
 sample as an overflow only when the FIFO is really full. The pulse
 synchronizer needs a destination clock fast enough to see every toggle, which
-holds for the ADC-to-core direction.
+holds for the ADC-to-core direction. Its pulse leaves from a flop, one cycle
+after the synchronized toggle changes. A reset of either side clears the
+toggle synchronizer and the seen flop with some skew, and an XOR of the two
+would glitch high into the core's sticky ``FIFO_OVERFLOW``, which that reset
+does not clear.
 
 Assertions
 ----------
@@ -315,9 +407,16 @@ Assertions
    * - ``cg_bus_sync``
      - the word is stable while it crosses, and a launch waits for the
        acknowledge
-   * - ``cg_fe_pacer``, ``cg_frontend``
+   * - ``cg_fe_pacer``, ``cg_frontend``, ``cg_fe_regs``
      - pops and samples at least ten cycles apart, one gap event per gap,
-       the scale never changes under a sample, register handshake
+       the scale never changes under a sample, staged settings hold still
+       while a commit is pending, register handshake
+   * - ``cg_fe_dc``, ``cg_fe_blank``, ``cg_fe_notch``, ``cg_fe_agc``
+     - no sample arrives while the previous one is still being processed,
+       notch band power within 0 to ``2^31``
+   * - ``cg_pulse_sync``
+     - the toggle changes only for a source pulse, and the pulse is the
+       registered change of the synchronized toggle
    * - ``cg_timebase``
      - input spacing, strobe index equal to the counter and counter still
        between strobes, oldest bank full whenever a bank is full, no release

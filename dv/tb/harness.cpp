@@ -25,6 +25,7 @@ constexpr uint64_t kStrobeSpacing = 10;
 constexpr size_t kResyncLength = 12;
 constexpr size_t kResyncSearch = 64;
 constexpr size_t kKeptAtRelease = 3;
+constexpr uint64_t kChainDrainCycles = 40;  // FIFO read to strobe through the front-end chain, with margin
 constexpr uint64_t kLossySettle = 32;
 constexpr int kMaxMessages = 60;
 constexpr uint64_t kMaxAssertionFailures = 20;
@@ -259,6 +260,7 @@ void Harness::step() {
 
     // Sample everything a rising edge will act on
     Sampled sampled;
+    if (core_rise && adc_release_pending_ && cycle_ >= adc_reset_cycle_ + kChainDrainCycles) finish_adc_release();
     if (core_rise) sample_outputs(sampled);
     if (adc_rise && !adc_reset_) {
       adc_queue_.push_back(pins_);
@@ -417,13 +419,27 @@ void Harness::set_core_reset(bool asserted) {
 void Harness::set_adc_reset(bool asserted) {
   if (asserted == adc_reset_) return;
   top_->rst_adc_n = !asserted;
-  if (!asserted) {
+  if (asserted) {
+    if (adc_release_pending_) finish_adc_release();
+    adc_reset_cycle_ = cycle_;
+  } else {
     if (resync_count_ > 0) resync(true);
-    trim_adc_queue();
-    resync_ = true;
+    adc_release_k_ = pins_.k;
+    adc_release_pending_ = true;
+    if (cycle_ >= adc_reset_cycle_ + kChainDrainCycles) finish_adc_release();
   }
   adc_reset_ = asserted;
   eval();
+}
+
+// Keep the few samples taken just before the release and look for the stream
+// in the strobes that follow
+void Harness::finish_adc_release() {
+  size_t before = 0;
+  for (const AdcSample &sample : adc_queue_) before += sample.k < adc_release_k_;
+  for (; before > kKeptAtRelease; --before) adc_queue_.pop_front();
+  resync_ = true;
+  adc_release_pending_ = false;
 }
 
 void Harness::drop_pending_host() {

@@ -236,6 +236,7 @@ class Harness {
   void compare_update(const cg::UpdateRecord &dut, const cg::UpdateRecord &ref);
   void check_gap();
   void trim_adc_queue();
+  void finish_adc_release();
   void settle_lossy();
   uint8_t stream_scale();
   size_t lossy_match(const StrobeSeen &seen);
@@ -268,6 +269,11 @@ class Harness {
   uint64_t adc_fall_tick_ = 0;
   bool core_reset_ = true;
   bool adc_reset_ = true;
+  // Samples in the front-end chain at an ADC reset still reach a strobe, so the
+  // queue is trimmed only once the chain has drained
+  bool adc_release_pending_ = false;
+  uint64_t adc_reset_cycle_ = 0;
+  uint64_t adc_release_k_ = 0;
 
   // ADC stream
   std::deque<AdcSample> adc_queue_;

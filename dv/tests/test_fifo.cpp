@@ -24,6 +24,7 @@ constexpr uint64_t kFifoDepth = 16;
 constexpr uint64_t kProbeSlack = 1;     // the probe shows a strobe after the FIFO read
 constexpr uint64_t kPointerSlack = 4;   // read pointer crossing into the ADC domain, in strobes
 constexpr uint64_t kMaxSkip = 8;        // ADC samples passed over between two strobes
+constexpr uint64_t kChainSamples = 3;   // samples read from the FIFO and still in the cleaning chain
 constexpr uint8_t kScale = 48;          // finer requantizer, so that the rails tell samples apart
 constexpr double kStartChip = 985.5;    // first millisecond boundary about 1,500 samples in
 
@@ -169,7 +170,7 @@ SpacingSummary check_spacing(Harness &h, const StreamMonitor &monitor, size_t fi
     h.check(spacing >= kStrobeSpacing, "strobes %llu and %llu are %llu cycles apart",
             static_cast<unsigned long long>(a.index), static_cast<unsigned long long>(b.index),
             static_cast<unsigned long long>(spacing));
-    if (b.k + 2 < a.taken_end) {
+    if (b.k + 2 + kChainSamples < a.taken_end) {
       ++summary.backed_up;
       h.check(spacing == kStrobeSpacing,
               "strobes %llu and %llu are %llu cycles apart with ADC sample %llu waiting in the FIFO",
@@ -205,7 +206,7 @@ OccupancySummary check_occupancy(Harness &h, const StreamMonitor &monitor) {
     const uint64_t held = m > seen ? m - seen : 0;
     if (!dropped) {
       summary.max_occupancy = std::max(summary.max_occupancy, held);
-      h.check(held <= kFifoDepth + kProbeSlack, "ADC sample %llu written with %llu samples ahead in the FIFO",
+      h.check(held <= kFifoDepth + kProbeSlack + kChainSamples, "ADC sample %llu written with %llu samples ahead in the FIFO",
               static_cast<unsigned long long>(j), static_cast<unsigned long long>(held));
     } else {
       ++summary.drops;
@@ -290,7 +291,7 @@ void test_fifo_overflow(Harness &h) {
   run_adc_cycles(h, kDrainAdcCycles, [] {});
   const size_t drain_last = monitor.strobes().size();
   const uint64_t drops_after_drain = monitor.dropped();
-  h.check(monitor.in_flight() <= 3, "%llu ADC samples still in flight after %llu ADC cycles at %d",
+  h.check(monitor.in_flight() <= 3 + kChainSamples, "%llu ADC samples still in flight after %llu ADC cycles at %d",
           static_cast<unsigned long long>(monitor.in_flight()), static_cast<unsigned long long>(kDrainAdcCycles),
           kSlowRatio);
   status = read_status(h);

@@ -7,6 +7,7 @@ module cg_fe_pacer #(
     input  logic rst_n,
     input  logic fifo_valid_i,
     output logic fifo_pop_o,
+    input  logic issued_i,
     output logic active_o,
     output logic gap_evt_o
 );
@@ -42,9 +43,9 @@ module cg_fe_pacer #(
     end
   end
 
-  // Watch for gaps
+  // Watch for gaps at the chain output
   // The idle count saturates one past the gap limit, so each gap gives one event.
-  assign gap_now = seen_q & ~fifo_pop_o & (idle_q == idle_t'(GapCycles));
+  assign gap_now = seen_q & ~issued_i & (idle_q == idle_t'(GapCycles));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,7 +54,7 @@ module cg_fe_pacer #(
       gap_evt_q <= 1'b0;
     end else begin
       gap_evt_q <= gap_now;
-      if (fifo_pop_o) begin
+      if (issued_i) begin
         idle_q <= '0;
         seen_q <= 1'b1;
       end else if (seen_q && idle_q <= idle_t'(GapCycles)) begin

@@ -14,24 +14,19 @@ module cg_frontend #(
     output cg_pkg::cg_sample_t                        sample_o,
     input  reg_req_t                                  reg_req_i,
     output reg_rsp_t                                  reg_rsp_o,
+    output cg_pkg::cg_fe_tap_t                        tap_o,
     output logic                                      gap_evt_o,
-    output logic                                      overflow_evt_o
+    output logic                                      overflow_evt_o,
+    output logic                                      notch_lock_evt_o,
+    output logic                                      blank_rate_evt_o
 );
 
   localparam int AdcBits = cg_pkg::AdcBits;
   localparam int GainBits = cg_pkg::GainBits;
-  localparam int DataWidth = cg_pkg::HostDataWidth;
   localparam int FifoDepth = cg_pkg::CG_CFG.sample_fifo_depth;
-  localparam int ScaleBits = 8;
-  localparam int OffsetWidth = 8;
-
-  // Register offsets
-  localparam logic [OffsetWidth-1:0] OffsetCtrl = 8'h00;
-  localparam logic [OffsetWidth-1:0] OffsetStatus = 8'h04;
-  localparam logic [OffsetWidth-1:0] OffsetGain = 8'h08;
-
-  // Reset values
-  localparam logic [ScaleBits-1:0] ScaleReset = 8'd16;
+  localparam int WordBits = cg_pkg::FeWordBits;
+  localparam int IndexBits = cg_pkg::SampleWidth;
+  localparam int HalfBits = IndexBits / 2;
   localparam logic [GainBits-1:0] GainReset = 6'd32;
 
   typedef struct packed {
@@ -40,37 +35,64 @@ module cg_frontend #(
   } adc_pair_t;
 
   // ADC domain
-  adc_pair_t                   adc_pair_q;
-  logic                        adc_valid_q;
-  logic                        fifo_full;
-  logic                        overflow_adc;
+  adc_pair_t                                     adc_pair_q;
+  logic                                          adc_valid_q;
+  logic                                          fifo_full;
+  logic                                          overflow_adc;
 
   // Core domain sample path
-  logic                        fifo_valid;
-  adc_pair_t                   fifo_data;
-  logic                        fifo_pop;
-  adc_pair_t                   raw_q;
-  logic                        raw_valid_q;
-  adc_pair_t                   clean;
-  logic                        clean_valid;
-  logic                        requant_busy;
-  logic                        active;
+  logic                                          fifo_valid;
+  adc_pair_t                                     fifo_data;
+  logic                                          fifo_pop;
+  logic                                          active;
+  logic                                          commit;
+  cg_pkg::cg_fe_word_t                           raw_q;
+  cg_pkg::cg_fe_word_t                           dc_word;
+  cg_pkg::cg_fe_word_t                           blank_word;
+  cg_pkg::cg_fe_word_t      [         1:0]       notch_word;
+  cg_pkg::cg_fe_peer_t                           notch_peer;
+  cg_pkg::cg_fe_tap_t                            tap_q;
+  logic                     [HalfBits-1:0]       tap_low_q;
+  logic                     [HalfBits-1:0]       tap_high_q;
+  logic                                          tap_carry_q;
+  logic                                          requant_busy;
+  logic                                          commit_done;
+  logic                                          scaled_valid;
+  logic                                          scaled_commit;
+  logic signed              [        19:0]       scaled_i;
+  logic signed              [        19:0]       scaled_q;
 
-  // Registers
-  logic                        request;
-  logic                        accept;
-  logic      [OffsetWidth-1:0] offset;
-  logic                        known;
-  logic      [  DataWidth-1:0] read_data;
-  logic                        ctrl_write;
-  logic                        gain_write;
-  logic                        ready_q;
-  logic                        error_q;
-  logic      [  DataWidth-1:0] rdata_q;
-  logic      [  ScaleBits-1:0] scale_q;
-  logic      [   GainBits-1:0] gain_q;
-  logic                        gain_send_q;
-  logic                        gain_busy;
+  // Settings and state
+  logic                     [         7:0]       scale;
+  logic                                          dc_enable;
+  logic                     [         3:0]       dc_shift;
+  cg_pkg::cg_fe_blank_cfg_t                      blank_cfg;
+  cg_pkg::cg_fe_agc_cfg_t                        agc_cfg;
+  logic                                          round_sym;
+  cg_pkg::cg_fe_notch_cfg_t [         1:0]       notch_cfg;
+  logic                     [        15:0]       separation;
+  logic                                          gain_write;
+  logic                     [GainBits-1:0]       gain_wdata;
+  logic                     [GainBits-1:0]       gain;
+  logic                                          gain_send;
+  logic                                          gain_busy;
+  logic                                          blank_clear;
+  logic                                          clip_clear;
+  logic signed              [        19:0]       dc_i;
+  logic signed              [        19:0]       dc_q;
+  logic                     [        31:0]       blank_count;
+  logic                     [        11:0]       blank_threshold;
+  logic                     [        24:0]       blank_window;
+  logic                     [        24:0]       agc_high;
+  logic                     [        24:0]       agc_low;
+  logic                     [        31:0]       agc_windows;
+  logic                     [        31:0]       clips;
+  logic signed              [         1:0][15:0] notch_z_re;
+  logic signed              [         1:0][15:0] notch_z_im;
+  logic                     [         1:0][31:0] notch_power;
+  logic                     [         1:0]       notch_locked;
+  logic                     [         1:0]       notch_applied;
+  logic                     [         1:0]       notch_lock_evt;
 
   // Register the ADC sample
   always_ff @(posedge clk_adc or negedge rst_adc_n) begin
@@ -123,105 +145,210 @@ module cg_frontend #(
       .rst_n       (rst_core_n),
       .fifo_valid_i(fifo_valid),
       .fifo_pop_o  (fifo_pop),
+      .issued_i    (sample_o.valid),
       .active_o    (active),
       .gap_evt_o   (gap_evt_o)
   );
 
-  // Register the FIFO output
+  // Widen the popped sample
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      raw_valid_q <= 1'b0;
-      raw_q       <= '0;
+      raw_q <= '0;
     end else begin
-      raw_valid_q <= fifo_pop;
+      raw_q.valid <= fifo_pop;
       if (fifo_pop) begin
-        raw_q <= fifo_data;
+        raw_q.commit <= commit;
+        raw_q.i      <= WordBits'(fifo_data.i) <<< (WordBits - AdcBits);
+        raw_q.q      <= WordBits'(fifo_data.q) <<< (WordBits - AdcBits);
       end
     end
   end
 
-  // Clean the sample
-  // DC removal, the pulse blanker, the notch filters and the AGC statistics are placed here,
-  // between the FIFO register and the requantizer. The pacer leaves them ten cycles per sample,
-  // and every stage added here must carry the valid flag along with the data.
-  assign clean_valid = raw_valid_q;
-  assign clean       = raw_q;
+  // Remove DC
+  cg_fe_dc u_dc (
+      .clk     (clk_core),
+      .rst_n   (rst_core_n),
+      .word_i  (raw_q),
+      .enable_i(dc_enable),
+      .shift_i (dc_shift),
+      .word_o  (dc_word),
+      .dc_i_o  (dc_i),
+      .dc_q_o  (dc_q)
+  );
+
+  // Blank pulses
+  cg_fe_blank u_blank (
+      .clk           (clk_core),
+      .rst_n         (rst_core_n),
+      .word_i        (dc_word),
+      .cfg_i         (blank_cfg),
+      .count_clear_i (blank_clear),
+      .word_o        (blank_word),
+      .count_o       (blank_count),
+      .threshold_o   (blank_threshold),
+      .window_count_o(blank_window),
+      .rate_evt_o    (blank_rate_evt_o)
+  );
+
+  // Notch two interferers
+  cg_fe_notch #(
+      .Exclude(1'b0)
+  ) u_notch1 (
+      .clk         (clk_core),
+      .rst_n       (rst_core_n),
+      .word_i      (blank_word),
+      .peer_i      ('0),
+      .cfg_i       (notch_cfg[0]),
+      .separation_i(separation),
+      .word_o      (notch_word[0]),
+      .peer_o      (notch_peer),
+      .z_re_o      (notch_z_re[0]),
+      .z_im_o      (notch_z_im[0]),
+      .power_o     (notch_power[0]),
+      .locked_o    (notch_locked[0]),
+      .applied_o   (notch_applied[0]),
+      .lock_evt_o  (notch_lock_evt[0])
+  );
+
+  // Waive the peer output of the last notch, which has no successor.
+  // verilator lint_off PINCONNECTEMPTY
+  cg_fe_notch #(
+      .Exclude(1'b1)
+  ) u_notch2 (
+      .clk         (clk_core),
+      .rst_n       (rst_core_n),
+      .word_i      (notch_word[0]),
+      .peer_i      (notch_peer),
+      .cfg_i       (notch_cfg[1]),
+      .separation_i(separation),
+      .word_o      (notch_word[1]),
+      .peer_o      (),
+      .z_re_o      (notch_z_re[1]),
+      .z_im_o      (notch_z_im[1]),
+      .power_o     (notch_power[1]),
+      .locked_o    (notch_locked[1]),
+      .applied_o   (notch_applied[1]),
+      .lock_evt_o  (notch_lock_evt[1])
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign notch_lock_evt_o = |notch_lock_evt;
+
+  // Tap the cleaned stream
+  // The upper index half follows one cycle after a carry, long before the next sample.
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      tap_q       <= '0;
+      tap_low_q   <= '0;
+      tap_high_q  <= '0;
+      tap_carry_q <= 1'b0;
+    end else begin
+      tap_q.valid <= notch_word[1].valid;
+      tap_carry_q <= notch_word[1].valid & (tap_low_q == '1);
+      if (notch_word[1].valid) begin
+        tap_q.index <= {tap_high_q, tap_low_q};
+        tap_q.i     <= notch_word[1].i;
+        tap_q.q     <= notch_word[1].q;
+        tap_low_q   <= tap_low_q + HalfBits'(1);
+      end
+      if (tap_carry_q) begin
+        tap_high_q <= tap_high_q + HalfBits'(1);
+      end
+    end
+  end
+
+  assign tap_o = tap_q;
 
   // Requantize to four bits
   cg_fe_requant u_requant (
-      .clk     (clk_core),
-      .rst_n   (rst_core_n),
-      .valid_i (clean_valid),
-      .i_i     (clean.i),
-      .q_i     (clean.q),
-      .scale_i (scale_q),
-      .sample_o(sample_o),
-      .busy_o  (requant_busy)
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .word_i         (notch_word[1]),
+      .round_sym_i    (round_sym),
+      .scale_i        (scale),
+      .clip_clear_i   (clip_clear),
+      .sample_o       (sample_o),
+      .commit_o       (commit_done),
+      .scaled_valid_o (scaled_valid),
+      .scaled_commit_o(scaled_commit),
+      .scaled_i_o     (scaled_i),
+      .scaled_q_o     (scaled_q),
+      .clips_o        (clips),
+      .busy_o         (requant_busy)
   );
 
-  // Decode the register access
-  assign request = reg_req_i.valid & ~ready_q;
-  assign offset  = reg_req_i.addr[OffsetWidth-1:0];
+  // Gather the statistics and step the gain
+  cg_fe_agc u_agc (
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .scaled_valid_i (scaled_valid),
+      .scaled_commit_i(scaled_commit),
+      .scaled_i_i     (scaled_i),
+      .scaled_q_i     (scaled_q),
+      .cfg_i          (agc_cfg),
+      .host_write_i   (gain_write),
+      .host_gain_i    (gain_wdata),
+      .gain_o         (gain),
+      .gain_send_o    (gain_send),
+      .high_count_o   (agc_high),
+      .low_count_o    (agc_low),
+      .windows_o      (agc_windows)
+  );
 
-  always_comb begin
-    known     = 1'b1;
-    read_data = '0;
-    unique case (offset)
-      OffsetCtrl:   read_data = DataWidth'(scale_q);
-      OffsetStatus: read_data = DataWidth'(active);
-      OffsetGain:   read_data = DataWidth'(gain_q);
-      default:      known = 1'b0;
-    endcase
-  end
-
-  // Hold a scale write while a sample is past the multiplier
-  // The write then lands between two strobes, so every strobe uses exactly one scale and the
-  // scale changes at the strobe that follows the response.
-  assign ctrl_write = reg_req_i.write & (offset == OffsetCtrl);
-  assign gain_write = reg_req_i.write & (offset == OffsetGain);
-  assign accept = request & ~(ctrl_write & requant_busy);
-
-  always_ff @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      ready_q     <= 1'b0;
-      error_q     <= 1'b0;
-      rdata_q     <= '0;
-      scale_q     <= ScaleReset;
-      gain_q      <= GainReset;
-      gain_send_q <= 1'b0;
-    end else begin
-      ready_q     <= accept;
-      gain_send_q <= accept & gain_write;
-      if (accept) begin
-        error_q <= ~known;
-        rdata_q <= (reg_req_i.write || !known) ? '0 : read_data;
-      end
-      if (accept && ctrl_write) begin
-        scale_q <= reg_req_i.wdata[ScaleBits-1:0];
-      end
-      if (accept && gain_write) begin
-        gain_q <= reg_req_i.wdata[GainBits-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = ready_q;
-    reg_rsp_o.error = error_q;
-    reg_rsp_o.rdata = rdata_q;
-  end
+  // Decode the registers
+  cg_fe_regs #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk              (clk_core),
+      .rst_n            (rst_core_n),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .pop_i            (fifo_pop),
+      .commit_o         (commit),
+      .commit_done_i    (commit_done),
+      .scale_o          (scale),
+      .requant_busy_i   (requant_busy),
+      .dc_enable_o      (dc_enable),
+      .dc_shift_o       (dc_shift),
+      .blank_cfg_o      (blank_cfg),
+      .agc_cfg_o        (agc_cfg),
+      .round_sym_o      (round_sym),
+      .notch_cfg_o      (notch_cfg),
+      .separation_o     (separation),
+      .gain_write_o     (gain_write),
+      .gain_wdata_o     (gain_wdata),
+      .blank_clear_o    (blank_clear),
+      .clip_clear_o     (clip_clear),
+      .active_i         (active),
+      .gain_i           (gain),
+      .dc_i_i           (dc_i),
+      .dc_q_i           (dc_q),
+      .blank_count_i    (blank_count),
+      .blank_threshold_i(blank_threshold),
+      .blank_window_i   (blank_window),
+      .agc_high_i       (agc_high),
+      .agc_low_i        (agc_low),
+      .agc_windows_i    (agc_windows),
+      .clips_i          (clips),
+      .notch_z_re_i     (notch_z_re),
+      .notch_z_im_i     (notch_z_im),
+      .notch_power_i    (notch_power),
+      .notch_locked_i   (notch_locked),
+      .notch_applied_i  (notch_applied)
+  );
 
   // Send the gain word to the ADC domain
-  // A write made while the previous word is crossing is sent once it has been acknowledged.
+  // A word changed while the previous one is crossing is sent once that one has been
+  // acknowledged.
   cg_bus_sync #(
       .Width     (GainBits),
       .ResetValue(GainReset)
   ) u_gain_sync (
       .src_clk   (clk_core),
       .src_rst_n (rst_core_n),
-      .src_data_i(gain_q),
-      .src_send_i(gain_send_q),
+      .src_data_i(gain),
+      .src_send_i(gain_send),
       .src_busy_o(gain_busy),
       .dst_clk   (clk_adc),
       .dst_rst_n (rst_adc_n),
@@ -232,31 +359,13 @@ module cg_frontend #(
   // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
-  // Answer exactly once per request
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) ready_q |-> $past(reg_req_i.valid))
-  else $error("front end answered without a request");
-
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) ready_q |=> !ready_q)
-  else $error("front end answered twice");
-
-  // Hold the request until ready
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
-                   reg_req_i.valid && !ready_q |=> reg_req_i.valid && $stable(
-      reg_req_i
-  ))
-  else $error("register request changed before ready");
-
-  // Change the scale only between samples
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) requant_busy |=> $stable(scale_q))
-  else $error("scale changed under a sample");
-
   // Issue samples at least the pacer interval apart
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
                    sample_o.valid |=> !sample_o.valid [* (cg_pkg::CG_CFG.pacer_interval - 1)])
   else $error("samples closer than the pacer interval");
 
-  // Queue every gain write for the crossing
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) gain_send_q |=> gain_busy)
+  // Queue every gain change for the crossing
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) gain_send |=> gain_busy)
   else $error("gain write not queued");
 
   // verilator lint_on SYNCASYNCNET

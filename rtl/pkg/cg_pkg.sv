@@ -499,4 +499,53 @@ package cg_pkg;
     logic signed [FeWordBits-1:0] q;
   } cg_fe_tap_t;
 
+  // Sample word between the chain stages
+  typedef struct packed {
+    logic valid;
+    logic commit;
+    logic signed [FeWordBits-1:0] i;
+    logic signed [FeWordBits-1:0] q;
+  } cg_fe_word_t;
+
+  // Notch settings
+  typedef struct packed {
+    logic [1:0] mode;
+    logic [7:0] radius;
+    logic [4:0] mu;
+    logic [3:0] power_shift;
+    logic signed [15:0] init_re;
+    logic signed [15:0] init_im;
+    logic [31:0] threshold;
+  } cg_fe_notch_cfg_t;
+
+  // Notch state handed to the next notch with each sample
+  typedef struct packed {
+    logic adapting;
+    logic locked;
+    logic signed [15:0] z_re;
+    logic signed [15:0] z_im;
+  } cg_fe_peer_t;
+
+  // Blanker settings
+  typedef struct packed {
+    logic enable;
+    logic auto_threshold;
+    logic [11:0] threshold;
+    logic [7:0] hold;
+    logic [7:0] factor;
+    logic [15:0] rate_limit;
+    logic [4:0] window;
+  } cg_fe_blank_cfg_t;
+
+  // AGC and requantizer settings
+  typedef struct packed {
+    logic enable;
+    logic freeze;
+    logic [4:0] window;
+    logic [7:0] low;
+    logic [7:0] high;
+    logic [7:0] target_low;
+    logic [7:0] target_high;
+  } cg_fe_agc_cfg_t;
+
 endpackage

@@ -34,6 +34,8 @@ module cg_top #(
   import cg_pkg::IrqUpdateOverrun;
   import cg_pkg::IrqMeasReady;
   import cg_pkg::IrqEpochDrop;
+  import cg_pkg::IrqNotchLock;
+  import cg_pkg::IrqBlankRate;
   import cg_pkg::IrqStateChange;
   import cg_pkg::IrqChannelLost;
   import cg_pkg::IrqRing0Written;
@@ -134,6 +136,14 @@ module cg_top #(
   // Events
   logic gap_evt;
   logic overflow_evt;
+  logic notch_lock_evt;
+  logic blank_rate_evt;
+
+  // Waive the acquisition tap, which has no reader yet.
+  // verilator lint_off UNUSEDSIGNAL
+  cg_pkg::cg_fe_tap_t fe_tap;
+  // verilator lint_on UNUSEDSIGNAL
+
   logic meas_ready_evt;
   logic epoch_drop_evt;
   logic [NumEngines-1:0] dump_overrun;
@@ -166,18 +176,21 @@ module cg_top #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_frontend (
-      .clk_adc       (clk_adc),
-      .rst_adc_n     (rst_adc_sync_n),
-      .adc_i         (adc_i),
-      .adc_q         (adc_q),
-      .agc_gain_o    (agc_gain),
-      .clk_core      (clk_core),
-      .rst_core_n    (rst_core_sync_n),
-      .sample_o      (sample),
-      .reg_req_i     (fe_req),
-      .reg_rsp_o     (fe_rsp),
-      .gap_evt_o     (gap_evt),
-      .overflow_evt_o(overflow_evt)
+      .clk_adc         (clk_adc),
+      .rst_adc_n       (rst_adc_sync_n),
+      .adc_i           (adc_i),
+      .adc_q           (adc_q),
+      .agc_gain_o      (agc_gain),
+      .clk_core        (clk_core),
+      .rst_core_n      (rst_core_sync_n),
+      .sample_o        (sample),
+      .reg_req_i       (fe_req),
+      .reg_rsp_o       (fe_rsp),
+      .tap_o           (fe_tap),
+      .gap_evt_o       (gap_evt),
+      .overflow_evt_o  (overflow_evt),
+      .notch_lock_evt_o(notch_lock_evt),
+      .blank_rate_evt_o(blank_rate_evt)
   );
 
   // Synchronize the event marks
@@ -378,6 +391,10 @@ module cg_top #(
     irq_evt[IrqUpdateOverrun]  = |update_overrun;
     irq_evt[IrqMeasReady]      = meas_ready_evt;
     irq_evt[IrqEpochDrop]      = epoch_drop_evt;
+
+    // Front end
+    irq_evt[IrqNotchLock]      = notch_lock_evt;
+    irq_evt[IrqBlankRate]      = blank_rate_evt;
 
     // Record rings and event marks
     irq_evt[IrqRing0Written]   = ring_written[0];
