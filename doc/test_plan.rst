@@ -45,6 +45,11 @@ Suites
      - the channel controller, which is not connected in the top yet
      - hand-worked lock estimator results, register bus, update sink with
        random backpressure
+   * - ``fe_tb``
+     - the two notch filters of the front end, chained as in ``cg_frontend``
+     - one word every ten cycles from ``dv/fe_tb/notch_ref.py``, an integer
+       implementation of the notch rules of the specification, which also
+       gives every output word, ``zs``, band power and locked flag
 
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
@@ -148,6 +153,16 @@ Tests
    * - ``tb/fifo_overflow``
      - an ADC clock faster than one tenth of the core clock: strobes exactly
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
+   * - ``fe_tb/notch_lobes``
+     - two CW interferers at +6.05 and -6.2 MHz, 40 dB above the noise, each
+       tracked by its own notch in auto mode over 6,000 samples
+   * - ``fe_tb/notch_same``
+     - one CW at +6.1 MHz that both notches start on, notch 1 watching:
+       notch 2 restarts by the separation rule each time both lock
+   * - ``tb/fe_adc_reset_overflow``
+     - 24 ADC resets alone, of 1 to 24 ADC cycles at random phases, every
+       second one after a real overflow: ``FIFO_OVERFLOW`` stays clear and
+       ``SAMPLE_GAP`` is raised each time
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see

@@ -37,7 +37,8 @@ start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_
 start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
   "$root/$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
-suites="model engine_tb tb tlp_tb ctrl_tb"
+start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" FE_TB_JOBS=1 fe_tb
+suites="model engine_tb tb tlp_tb ctrl_tb fe_tb"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -72,6 +73,8 @@ fi
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
+  echo "fe_tb notch_lobes"
+  echo "fe_tb notch_same"
 } | awk -v weights="$weights_file" '
   BEGIN {
     while ((getline line < weights) > 0) {
@@ -132,6 +135,9 @@ run_one() {
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
+    fe_tb)
+      timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
+        > "$log" 2>&1 ;;
   esac
   rc=$?
   local timing="$((started - run_start)) $(($(date +%s) - started))"
