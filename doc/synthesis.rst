@@ -292,11 +292,11 @@ column gives the worst path between registers.
      - Worst register path slack (ps)
      - Measured by
    * - ``cg_frontend``
-     - 2,774
+     - 31,900
      - 0
-     - 379.1
-     - 1019.9
-     - 1569.6
+     - 4,164.4
+     - 759.4
+     - 763.6
      - ``make synth-cg_frontend``
    * - ``cg_timebase``
      - 2,864

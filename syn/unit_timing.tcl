@@ -269,6 +269,7 @@ section "unconstrained"
 sta::redirect_string_begin
 check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -no_output_delay -loops
 set setup_text [sta::redirect_string_end]
+unset -nocomplain groups
 set groups {}
 foreach line [split $setup_text "\n"] {
   if {[string trim $line] eq ""} {

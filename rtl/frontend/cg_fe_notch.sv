@@ -88,6 +88,7 @@ module cg_fe_notch #(
   logic                                    adapting;
   logic                                    lock_next;
   logic                                    lock_change;
+  logic                                    lock_evt_q;
   logic                                    close;
   z_t                                      init_re;
   z_t                                      init_im;
@@ -348,9 +349,11 @@ module cg_fe_notch #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_q <= 1'b0;
+      lock_evt_q <= 1'b0;
       word_q    <= '0;
     end else begin
       word_q.valid <= step_q == step_t'(9);
+      lock_evt_q   <= lock_change;
       if (step_q == step_t'(1)) begin
         applied_q <= (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_q);
       end
@@ -372,7 +375,7 @@ module cg_fe_notch #(
   assign power_o         = power_q;
   assign locked_o        = locked_q;
   assign applied_o       = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_q);
-  assign lock_evt_o      = lock_change;
+  assign lock_evt_o      = lock_evt_q;
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.
