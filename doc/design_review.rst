@@ -9,7 +9,7 @@ its failing case, its severity, the fix now in the plan or the
 specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
-W2, and the front-end design added F1 to F4.
+W2, and the front-end design added F1 to F5.
 
 .. list-table::
    :header-rows: 1
@@ -243,3 +243,16 @@ W2, and the front-end design added F1 to F4.
        within ``NOTCH_SEP`` of each other notch 2 restarts from its own
        start value.
      - notch bench, case of one CW that both notches start on
+   * - F5
+     - CW interferers at +6.02 and -6.17 MHz, each 40 dB above the noise,
+       both notches in auto mode: notch 1 sees both and settles 31.6 kHz
+       off its CW with 22 dB of suppression, short of the stated 5 kHz and
+       40 dB, because the second CW in its own error biases its gradient.
+     - medium
+     - Not fixed. A double-precision run in which notch 1 adapts on the
+       error of notch 2 settles on its CW without bias, but it needs notch
+       2 to filter the error of notch 1 whether or not notch 1 is applied,
+       a longer LMS delay and a new model, which this release does not
+       have.
+     - top-level test ``fe_notch_two_cw`` of the front-end verification,
+       listed as a known failure

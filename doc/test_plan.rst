@@ -759,11 +759,13 @@ result's ``code_error`` with the twin waits for that observation point.
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 44 deliberate test bugs, one-line
+The table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, one-line
 faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
-lines), and rows M31 to M44 over the units added later.
+lines), and rows M31 to M44 over the units added later. M02 and M04 have
+left the table, because the front-end register lines they changed were
+replaced when the cleaning chain moved the registers to ``cg_fe_regs``.
 The table was committed before the first run, and a row leaves it only if it
 does not build or its line is gone. ``make mutants`` applies each fault to a
 copy of the RTL, never to the product, and runs the row's test against it.
