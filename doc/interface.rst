@@ -330,6 +330,10 @@ measured over the samples 20,000 to 40,000 after the notch starts.
    * - frequency sweep that is tracked with 40 dB suppression
      - 1 MHz/ms
 
+The figures assume one CW in the input of each notch. Notch 1 also sees the
+CW that notch 2 removes, and a second CW of similar power pulls it off its
+own CW (31.6 kHz and 22 dB of suppression for CWs at +6.02 and -6.17 MHz).
+
 The step shift must follow the interferer level because the LMS update is
 not normalized. A change of the CW amplitude by a factor of two needs a
 change of ``mu`` by 2 for the same behaviour, and ``mu`` more than 2 below
