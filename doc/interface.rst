@@ -213,7 +213,8 @@ The magnitude of a sample is ``m = max(|i|, |q|)`` of the blanker input
    out = blank ? (0, 0) : in
 
 ``BLANK_COUNT`` counts blanked samples and saturates at ``2^32 - 1``. Any
-write to it clears it. The hold counter is cleared while the blanker is off.
+write to it clears it, and a sample counted in the cycle of the write is
+lost. ``REQ_CLIPS`` behaves the same way. The hold counter is cleared while the blanker is off.
 
 With ``FE_STAGE.blank_auto`` set, ``t`` is taken from the AGC statistics at
 the end of every window (see below) as
