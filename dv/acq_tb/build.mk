@@ -1,0 +1,50 @@
+# Acquisition testbench build
+#
+# make -f dv/acq_tb/build.mk acq_tb          build the FFT testbench
+# make -f dv/acq_tb/build.mk acq_tb_run      build and run every test
+#
+# ACQ_TB_TESTS picks tests by name. The binary takes test names, --list,
+# and Verilator plusargs; run it with +verilator+rand+reset+2.
+
+ACQ_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+ACQ_TB_ROOT := $(abspath $(ACQ_TB_DIR)/../..)
+ACQ_TB_BUILD ?= $(ACQ_TB_ROOT)/build/acq_tb
+ACQ_TB_JOBS ?= 2
+ACQ_TB_TESTS ?=
+VERILATOR ?= verilator
+
+ACQ_TB_RTL := \
+  rtl/pkg/cg_pkg.sv \
+  rtl/common/cg_ram_sp.sv \
+  dv/models/fakeram7_2048x39.sv \
+  -f rtl/acq/acq.f
+
+ACQ_TB_CPP := \
+  $(ACQ_TB_ROOT)/dv/acq_tb/main.cpp \
+  $(ACQ_TB_ROOT)/dv/acq_tb/fft_bench.cpp
+
+ACQ_TB_FLAGS := \
+  --cc --exe --build \
+  --top-module cg_acq_fft \
+  -O3 --assert \
+  --x-assign unique --x-initial unique \
+  --output-split 5000 --output-groups 0 \
+  -Wno-fatal \
+  -j $(ACQ_TB_JOBS) \
+  -CFLAGS "-O2 -std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb" \
+  --Mdir $(ACQ_TB_BUILD)
+
+ACQ_TB_BIN := $(ACQ_TB_BUILD)/Vcg_acq_fft
+
+.PHONY: acq_tb acq_tb_run $(ACQ_TB_BIN)
+
+acq_tb: $(ACQ_TB_BIN)
+
+# Rebuild every time; Verilator skips the work when nothing changed
+$(ACQ_TB_BIN):
+	@echo "acq_tb: building in $(ACQ_TB_BUILD)"
+	@mkdir -p $(ACQ_TB_BUILD)
+	cd $(ACQ_TB_ROOT) && $(VERILATOR) $(ACQ_TB_FLAGS) $(ACQ_TB_RTL) $(ACQ_TB_CPP)
+
+acq_tb_run: $(ACQ_TB_BIN)
+	$(ACQ_TB_BIN) +verilator+rand+reset+2 $(ACQ_TB_TESTS)

@@ -1,0 +1,96 @@
+// FFT testbench driver
+
+#include "fft_bench.h"
+
+#include <cstdio>
+#include <random>
+#include <stdexcept>
+
+#include "Vcg_acq_fft.h"
+#include "verilated.h"
+
+namespace acq_tb {
+
+namespace {
+constexpr int kPoints = 8192;
+
+int64_t sign_extend(uint64_t value, int width) {
+  const uint64_t sign = uint64_t{1} << (width - 1);
+  value &= (uint64_t{1} << width) - 1;
+  return static_cast<int64_t>(value ^ sign) - static_cast<int64_t>(sign);
+}
+}  // namespace
+
+FftBench::FftBench(uint64_t seed, int argc, char **argv) : seed_(seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc, argv);
+  context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  top_ = std::make_unique<Vcg_acq_fft>(context_.get());
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->valid_i = 0;
+  top_->eval();
+  for (int i = 0; i < 4; ++i) tick();
+  top_->rst_n = 1;
+  tick();
+}
+
+FftBench::~FftBench() { top_->final(); }
+
+int FftBench::in_width() const { return 16; }
+int FftBench::out_width() const { return 18; }
+
+void FftBench::tick() {
+  top_->clk = 1;
+  top_->eval();
+  top_->clk = 0;
+  top_->eval();
+  ++cycles_;
+}
+
+std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every) {
+  std::vector<Frame> outputs;
+  Frame current(kPoints);
+  int filled = 0;
+  std::mt19937_64 gaps(seed_ ^ 0x5bd1e995ULL);
+  const uint64_t in_mask = (uint64_t{1} << in_width()) - 1;
+
+  // Collect an output of the last cycle's inputs
+  auto collect = [&]() {
+    if (!top_->valid_o) return;
+    if (outputs.size() >= jobs.size()) throw std::runtime_error("more output frames than jobs");
+    current[top_->bin_o] = Sample{sign_extend(top_->re_o, out_width()), sign_extend(top_->im_o, out_width())};
+    if (++filled == kPoints) {
+      outputs.push_back(current);
+      filled = 0;
+    }
+  };
+
+  // Feed every job, stalling now and then when asked
+  for (const auto &job : jobs) {
+    for (int n = 0; n < kPoints;) {
+      const bool stall = gap_every > 0 && gaps() % gap_every == 0;
+      top_->valid_i = !stall;
+      top_->inverse_i = job.inverse;
+      top_->re_i = static_cast<uint32_t>(static_cast<uint64_t>(job.input[n].real()) & in_mask);
+      top_->im_i = static_cast<uint32_t>(static_cast<uint64_t>(job.input[n].imag()) & in_mask);
+      top_->eval();
+      const bool taken = top_->valid_i && top_->ready_o;
+      collect();
+      tick();
+      if (taken) ++n;
+    }
+  }
+
+  // Let the engine flush itself
+  top_->valid_i = 0;
+  for (int wait = 0; wait < 4 * kPoints && outputs.size() < jobs.size(); ++wait) {
+    top_->eval();
+    collect();
+    tick();
+  }
+  if (outputs.size() != jobs.size()) throw std::runtime_error("output frames missing after the flush");
+  return outputs;
+}
+
+}  // namespace acq_tb

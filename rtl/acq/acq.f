@@ -1,0 +1,6 @@
+rtl/acq/cg_acq_pkg.sv
+rtl/acq/cg_acq_twiddle_pkg.sv
+rtl/acq/cg_acq_fft_delay.sv
+rtl/acq/cg_acq_fft_bf.sv
+rtl/acq/cg_acq_fft_twiddle.sv
+rtl/acq/cg_acq_fft.sv
