@@ -59,14 +59,14 @@ row is always written whole.
        IFFT output is a lag in use
      - 2
    * - FFT delay lines
-     - delays of 4,096, 2,048, 1,024, 512 and 256 samples
-     - one complex sample per entry
+     - delays of 4,096 to 128 samples (stages 1 to 6)
+     - one complex sample of 17 to 22 bits per rail per entry
      - two samples per row, so that one access per cycle serves a write
        and a read in alternate cycles
      - one
-     - 10
+     - 15
    * - FFT delay lines
-     - delays of 128 samples and below
+     - delays of 64 samples and below
      - at most 4,096 bits each
      - flops
      - one shift per step
@@ -84,10 +84,10 @@ row is always written whole.
      -
      - 0
 
-The engine therefore holds 96 macros. The FFT delay line count assumes a
-sample of two 18-bit rails. If the specification widens the rails past 16
-bits in the stage with the 128-sample delay, that line also moves to a
-macro pair and the count becomes 98.
+The engine therefore holds 101 macros. The FFT delay lines of stages 1 to
+3 fit two macros side by side and those of stages 4 to 6, with rails of 20
+to 22 bits, need three. Only the first of them fills its macros, because
+every delay line takes a whole macro column however short it is.
 
 The two bins of a spectrum row are the two outputs that leave the FFT in
 consecutive cycles. Because the output order is bit-reversed, those are
@@ -143,6 +143,32 @@ steps. The word read is held in a register, because the write in the next
 step leaves the macro output undefined.
 
 The twiddle table holds the first octant of ``cos`` and ``sin``
-(1,025 entries each). The address is folded into the octant, the table is
-read, and the result is unfolded by swapping and negating. The multiplier
-is pipelined over six steps, and the product is rounded once.
+(1,025 entries each), taken from the quarter-wave sine table of the
+interface specification. The address is folded into the octant, the table
+is read, and the result is unfolded by swapping and negating. The
+multiplier is pipelined over seven steps: exponent, fold, table, unfold,
+products, sum with the rounding bias, and shift with saturation.
+
+The inverse transform uses the conjugate twiddles and the rotation by +j,
+as the specification defines it, and the direction can change from one
+frame to the next.
+
+.. list-table:: FFT timing
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - first output after first input, back to back
+     - 8,246 cycles
+     - ``fft_impulse`` in the acquisition testbench
+   * - first output after first input, single frame
+     - 8,253 cycles
+     - ``fft_flush`` in the acquisition testbench
+   * - idle cycles before a flush starts
+     - 8
+     -
+
+A flush starts only after the input has waited eight cycles at a frame
+boundary, so a source that is a few cycles late with its next frame does
+not cost a whole flush frame.

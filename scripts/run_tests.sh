@@ -37,7 +37,8 @@ start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_
 start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
   "$root/$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
-suites="model engine_tb tb tlp_tb ctrl_tb"
+start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
+suites="model engine_tb tb tlp_tb ctrl_tb acq_tb"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -71,6 +72,7 @@ fi
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
+  "$build/acq_tb/Vcg_acq_fft" --list | awk '{ print "acq_tb", $1 }'
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
 } | awk -v weights="$weights_file" '
@@ -134,6 +136,7 @@ run_one() {
     tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_tb) timeout "$limit" "$build/acq_tb/Vcg_acq_fft" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
   esac
   rc=$?

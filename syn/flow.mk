@@ -5,8 +5,11 @@ CG_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
 SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
-  cg_tlp cg_rec_writer
+  cg_tlp cg_rec_writer cg_acq_fft
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
+
+# Read the acquisition engine from its own list until it is part of the top level
+unit_file_list = $(if $(filter cg_acq%,$(1)),rtl/acq/acq_unit.f,rtl/cg_top.f)
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CG_REPO)/syn/config.mk NUM_CORES=$(SYN_CORES)
@@ -17,7 +20,7 @@ define syn_timing
 	rm -f $(SYN_WORK)/$(1)/cg_timing_$(2).rpt
 	cd $(SYN_WORK)/$(1) && CG_TIMING_STAGE=$(2) \
 	  CG_TIMING_REPORT=$(SYN_WORK)/$(1)/cg_timing_$(2).rpt \
-	  $(SYN_FLOW) UNIT=$(1) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
+	  $(SYN_FLOW) UNIT=$(1) CG_FILE_LIST=$(call unit_file_list,$(1)) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
@@ -40,8 +43,8 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-%: flow-check
 	@echo "synth: $* in $(SYN_WORK)/$*"
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* clean_synth
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* synth
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) clean_synth
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) synth
 	$(call syn_timing,$*,synth)
 	$(CG_REPO)/scripts/timing_summary.sh $(SYN_WORK)/$*/cg_timing_synth.rpt
 
@@ -59,6 +62,6 @@ pnr: flow-check
 pnr-%: flow-check
 	@echo "pnr: $* in $(SYN_WORK)/$*"
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* finish
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) finish
 	$(call syn_timing,$*,final)
 	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_final.rpt

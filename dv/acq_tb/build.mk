@@ -21,7 +21,8 @@ ACQ_TB_RTL := \
 
 ACQ_TB_CPP := \
   $(ACQ_TB_ROOT)/dv/acq_tb/main.cpp \
-  $(ACQ_TB_ROOT)/dv/acq_tb/fft_bench.cpp
+  $(ACQ_TB_ROOT)/dv/acq_tb/fft_bench.cpp \
+  $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp
 
 ACQ_TB_FLAGS := \
   --cc --exe --build \

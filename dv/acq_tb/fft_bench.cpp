@@ -38,7 +38,7 @@ FftBench::FftBench(uint64_t seed, int argc, char **argv) : seed_(seed) {
 FftBench::~FftBench() { top_->final(); }
 
 int FftBench::in_width() const { return 16; }
-int FftBench::out_width() const { return 18; }
+int FftBench::out_width() const { return 24; }
 
 void FftBench::tick() {
   top_->clk = 1;
@@ -48,7 +48,7 @@ void FftBench::tick() {
   ++cycles_;
 }
 
-std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every) {
+std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every, int idle_between) {
   std::vector<Frame> outputs;
   Frame current(kPoints);
   int filled = 0;
@@ -59,7 +59,11 @@ std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every)
   auto collect = [&]() {
     if (!top_->valid_o) return;
     if (outputs.size() >= jobs.size()) throw std::runtime_error("more output frames than jobs");
-    current[top_->bin_o] = Sample{sign_extend(top_->re_o, out_width()), sign_extend(top_->im_o, out_width())};
+    if (first_output_ == 0) first_output_ = cycles_;
+    unsigned bin = 0;
+    for (int b = 0; b < 13; ++b) bin |= ((filled >> b) & 1u) << (12 - b);
+    if (top_->bin_o != bin) ++bin_errors_;
+    current[filled] = Sample{sign_extend(top_->re_o, out_width()), sign_extend(top_->im_o, out_width())};
     if (++filled == kPoints) {
       outputs.push_back(current);
       filled = 0;
@@ -67,6 +71,8 @@ std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every)
   };
 
   // Feed every job, stalling now and then when asked
+  first_output_ = 0;
+  first_input_ = cycles_;
   for (const auto &job : jobs) {
     for (int n = 0; n < kPoints;) {
       const bool stall = gap_every > 0 && gaps() % gap_every == 0;
@@ -79,6 +85,14 @@ std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every)
       collect();
       tick();
       if (taken) ++n;
+    }
+
+    // Leave the input idle before the next job when asked
+    top_->valid_i = 0;
+    for (int idle = 0; idle < idle_between; ++idle) {
+      top_->eval();
+      collect();
+      tick();
     }
   }
 

@@ -25,11 +25,14 @@ class FftBench {
   FftBench(uint64_t seed, int argc, char **argv);
   ~FftBench();
 
-  // Stream the jobs back to back, then one frame of zeros to flush them out;
-  // the outputs come back in natural bin order
-  std::vector<Frame> run(const std::vector<FftJob> &jobs, int gap_every = 0);
+  // Stream the jobs back to back and wait for the engine to flush them out;
+  // the outputs come back in output position order
+  std::vector<Frame> run(const std::vector<FftJob> &jobs, int gap_every = 0, int idle_between = 0);
 
   uint64_t cycles() const { return cycles_; }
+  // Cycles from the first input of the last run to its first output
+  int bin_errors() const { return bin_errors_; }
+  uint64_t latency() const { return first_output_ - first_input_; }
   int in_width() const;
   int out_width() const;
 
@@ -39,6 +42,9 @@ class FftBench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vcg_acq_fft> top_;
   uint64_t cycles_ = 0;
+  uint64_t first_input_ = 0;
+  int bin_errors_ = 0;
+  uint64_t first_output_ = 0;
   uint64_t seed_;
 };
 

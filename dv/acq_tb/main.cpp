@@ -1,8 +1,6 @@
 // Acquisition testbench runner
 
 #include <cinttypes>
-#include <cmath>
-#include <complex>
 #include <cstdio>
 #include <cstring>
 #include <exception>
@@ -11,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "cg_acq_fft.h"
 #include "fft_bench.h"
 
 using acq_tb::FftBench;
@@ -21,45 +20,13 @@ using acq_tb::Sample;
 namespace {
 
 constexpr int kPoints = 8192;
-int g_argc;
-char **g_argv;
+constexpr uint64_t kMaxLatency = 8255;
 
-// Double-precision transform for the SNR check
-std::vector<std::complex<double>> reference_dft(const Frame &input, bool inverse) {
-  std::vector<std::complex<double>> data(kPoints);
-  for (int n = 0; n < kPoints; ++n) data[n] = {double(input[n].real()), double(input[n].imag())};
-  for (int i = 1, j = 0; i < kPoints; ++i) {
-    int bit = kPoints >> 1;
-    for (; j & bit; bit >>= 1) j ^= bit;
-    j ^= bit;
-    if (i < j) std::swap(data[i], data[j]);
-  }
-  for (int len = 2; len <= kPoints; len <<= 1) {
-    const double angle = (inverse ? 2 : -2) * M_PI / len;
-    for (int i = 0; i < kPoints; i += len) {
-      for (int k = 0; k < len / 2; ++k) {
-        const std::complex<double> w = std::polar(1.0, angle * k);
-        const auto u = data[i + k];
-        const auto v = data[i + k + len / 2] * w;
-        data[i + k] = u + v;
-        data[i + k + len / 2] = u - v;
-      }
-    }
-  }
-  return data;
-}
-
-double snr_db(const Frame &seen, const std::vector<std::complex<double>> &ideal, double scale) {
-  double signal = 0;
-  double error = 0;
-  for (int k = 0; k < kPoints; ++k) {
-    const std::complex<double> want = ideal[k] * scale;
-    const std::complex<double> got{double(seen[k].real()), double(seen[k].imag())};
-    signal += std::norm(want);
-    error += std::norm(got - want);
-  }
-  return 10 * std::log10(signal / std::max(error, 1e-30));
-}
+struct Test {
+  const char *name;
+  uint64_t seed;
+  std::function<int(FftBench &, std::mt19937_64 &)> body;
+};
 
 Frame random_frame(std::mt19937_64 &rng, int bits) {
   Frame frame(kPoints);
@@ -68,23 +35,40 @@ Frame random_frame(std::mt19937_64 &rng, int bits) {
   return frame;
 }
 
-struct Test {
-  const char *name;
-  uint64_t seed;
-  std::function<int(FftBench &, uint64_t)> body;
-};
+Frame impulse_frame(int at, Sample value) {
+  Frame frame(kPoints, Sample{0, 0});
+  frame[at] = value;
+  return frame;
+}
 
-// Run jobs and compare every frame with the reference
-int check_jobs(FftBench &bench, const std::vector<FftJob> &jobs, int gap_every, double min_snr) {
-  const auto outputs = bench.run(jobs, gap_every);
-  const double scale = std::ldexp(1.0, -11);
+// Compare every output frame with the model, bit for bit
+int check_jobs(FftBench &bench, const std::vector<FftJob> &jobs, int gap_every, int idle_between = 0) {
+  const auto outputs = bench.run(jobs, gap_every, idle_between);
   int errors = 0;
   for (size_t f = 0; f < jobs.size(); ++f) {
-    const double snr = snr_db(outputs[f], reference_dft(jobs[f].input, jobs[f].inverse), scale);
-    const bool ok = snr >= min_snr;
-    std::printf("  frame %zu %s: SNR %.1f dB against double precision%s\n", f, jobs[f].inverse ? "inverse" : "forward",
-                snr, ok ? "" : " (too low)");
-    if (!ok) ++errors;
+    std::vector<cg::acq::Cplx> input(kPoints);
+    for (int n = 0; n < kPoints; ++n) input[n] = {jobs[f].input[n].real(), jobs[f].input[n].imag()};
+    const auto expected = cg::acq::fft(input, jobs[f].inverse);
+    int mismatches = 0;
+    for (int p = 0; p < kPoints; ++p) {
+      const Sample want{expected[p].i, expected[p].q};
+      if (outputs[f][p] == want) continue;
+      if (++mismatches <= 3) {
+        std::printf("  frame %zu position %d: expected (%lld, %lld), seen (%lld, %lld)\n", f, p,
+                    static_cast<long long>(want.real()), static_cast<long long>(want.imag()),
+                    static_cast<long long>(outputs[f][p].real()), static_cast<long long>(outputs[f][p].imag()));
+      }
+    }
+    std::printf("  frame %zu %s: %d of %d bins differ from the model\n", f, jobs[f].inverse ? "inverse" : "forward",
+                mismatches, kPoints);
+    errors += mismatches;
+  }
+  if (bench.bin_errors() > 0) std::printf("  %d outputs carried the wrong bin number\n", bench.bin_errors());
+  errors += bench.bin_errors();
+  std::printf("  first output %llu cycles after the first input\n", static_cast<unsigned long long>(bench.latency()));
+  if (gap_every == 0 && idle_between == 0 && bench.latency() > kMaxLatency) {
+    std::printf("  latency above %llu cycles\n", static_cast<unsigned long long>(kMaxLatency));
+    ++errors;
   }
   return errors;
 }
@@ -92,29 +76,51 @@ int check_jobs(FftBench &bench, const std::vector<FftJob> &jobs, int gap_every, 
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
-       [](FftBench &bench, uint64_t) {
+       [](FftBench &bench, std::mt19937_64 &) {
          std::vector<FftJob> jobs;
-         for (int at : {0, 1, 4097}) {
-           FftJob job;
-           job.input.assign(kPoints, Sample{0, 0});
-           job.input[at] = {20000, -12000};
-           jobs.push_back(job);
+         for (int at : {0, 1, 4097, 8191}) {
+           jobs.push_back({impulse_frame(at, {32767, -32768}), false});
+           jobs.push_back({impulse_frame(at, {-32768, 12345}), true});
          }
-         return check_jobs(bench, jobs, 0, 40.0);
+         return check_jobs(bench, jobs, 0);
        }},
       {"fft_random", 2,
-       [](FftBench &bench, uint64_t seed) {
-         std::mt19937_64 rng(seed);
+       [](FftBench &bench, std::mt19937_64 &rng) {
          std::vector<FftJob> jobs;
-         for (int f = 0; f < 4; ++f) jobs.push_back({random_frame(rng, 15), (f % 2) == 1});
-         return check_jobs(bench, jobs, 0, 40.0);
+         for (int bits : {16, 16, 4, 8, 12, 16}) jobs.push_back({random_frame(rng, bits), (jobs.size() % 2) == 1});
+         return check_jobs(bench, jobs, 0);
        }},
-      {"fft_stall", 3,
-       [](FftBench &bench, uint64_t seed) {
-         std::mt19937_64 rng(seed);
+      {"fft_full_scale", 3,
+       [](FftBench &bench, std::mt19937_64 &rng) {
+         // Drive rails near full scale so that the twiddle outputs saturate
          std::vector<FftJob> jobs;
-         for (int f = 0; f < 3; ++f) jobs.push_back({random_frame(rng, 15), f == 1});
-         return check_jobs(bench, jobs, 7, 40.0);
+         for (int f = 0; f < 4; ++f) {
+           Frame frame(kPoints);
+           for (int n = 0; n < kPoints; ++n) {
+             const int64_t high = (rng() & 1) ? 32767 : -32768;
+             frame[n] = (f < 2) ? Sample{32767, -32768} : Sample{high, (n & 1) ? high : -1 - high};
+           }
+           jobs.push_back({frame, (f % 2) == 1});
+         }
+         return check_jobs(bench, jobs, 0);
+       }},
+      {"fft_stall", 4,
+       [](FftBench &bench, std::mt19937_64 &rng) {
+         std::vector<FftJob> jobs;
+         for (int f = 0; f < 3; ++f) jobs.push_back({random_frame(rng, 16), f == 1});
+         return check_jobs(bench, jobs, 5);
+       }},
+      {"fft_flush", 5,
+       [](FftBench &bench, std::mt19937_64 &rng) {
+         // Single frames with the engine flushing itself between them, then
+         // frames that arrive while a flush is under way
+         int errors = 0;
+         for (int f = 0; f < 3; ++f) errors += check_jobs(bench, {{random_frame(rng, 16), f == 2}}, 0);
+         for (int idle : {1, 100, 8190}) {
+           std::printf("  idle for %d cycles between frames\n", idle);
+           errors += check_jobs(bench, {{random_frame(rng, 16), false}, {random_frame(rng, 16), true}}, 0, idle);
+         }
+         return errors;
        }},
   };
   return list;
@@ -123,8 +129,6 @@ const std::vector<Test> &tests() {
 }  // namespace
 
 int main(int argc, char **argv) {
-  g_argc = argc;
-  g_argv = argv;
   std::vector<std::string> selected;
   for (int i = 1; i < argc; ++i) {
     if (std::strcmp(argv[i], "--list") == 0) {
@@ -132,6 +136,14 @@ int main(int argc, char **argv) {
       return 0;
     }
     if (argv[i][0] != '+') selected.push_back(argv[i]);
+  }
+  for (const auto &name : selected) {
+    bool known = false;
+    for (const auto &test : tests()) known |= name == test.name;
+    if (!known) {
+      std::printf("unknown test %s\n0 passed, 1 failed\n", name.c_str());
+      return 1;
+    }
   }
 
   int passed = 0;
@@ -145,8 +157,9 @@ int main(int argc, char **argv) {
     int errors = 1;
     uint64_t cycles = 0;
     try {
-      FftBench bench(test.seed, g_argc, g_argv);
-      errors = test.body(bench, test.seed);
+      FftBench bench(test.seed, argc, argv);
+      std::mt19937_64 rng(test.seed);
+      errors = test.body(bench, rng);
       cycles = bench.cycles();
     } catch (const std::exception &error) {
       std::printf("[%s] stopped: %s\n", test.name, error.what());

@@ -23,12 +23,16 @@ module cg_acq_fft #(
 
   localparam int unsigned CountWidth = PositionWidth + 2;
   localparam int unsigned Lead = 4 * FftPoints - FftLatency;
+  localparam int unsigned IdleLimit = 8;
+  localparam int unsigned IdleWidth = $clog2(IdleLimit);
 
   logic [   FftStages:0][2*FftMaxWidth-1:0] link;
   logic [   FftStages:0]                    link_inverse;
   logic                                     step;
   logic                                     drain;
   logic                                     restart;
+  logic                                     waiting;
+  logic [ IdleWidth-1:0]                    idle_q;
   logic                                     dummy_q;
   logic [CountWidth-1:0]                    in_count_q;
   logic [CountWidth-1:0]                    out_count_q;
@@ -36,13 +40,27 @@ module cg_acq_fft #(
   logic [  CountWidth:0]                    pending_q;
   logic                                     out_real;
 
-  // Flush with zeros once the input stops at a frame boundary
-  // The positions restart as soon as no real sample is left inside, so the
-  // next frame need not wait for the flush frame to end.
-  assign restart = pending_q == '0 && !valid_i;
-  assign drain = pending_q != '0 && !valid_i && (dummy_q || in_count_q[PositionWidth-1:0] == '0);
+  // Flush with zeros once the input has waited at a frame boundary for
+  // IdleLimit cycles. A source that is only a few cycles late with its next
+  // frame thus costs no flush frame. The positions restart as soon as no
+  // real sample is left inside, so the next frame need not wait for the end
+  // of the flush frame.
+  assign waiting = pending_q != '0 && !valid_i && in_count_q[PositionWidth-1:0] == '0 && !dummy_q;
+  assign restart = pending_q == '0 && dummy_q;
+  assign drain = pending_q != '0 && (dummy_q || (waiting && idle_q == IdleWidth'(IdleLimit - 1)));
   assign step = (valid_i && ready_o) || drain;
   assign ready_o = !dummy_q;
+
+  // Count the cycles spent waiting for the next frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else if (!waiting) begin
+      idle_q <= '0;
+    end else if (idle_q != IdleWidth'(IdleLimit - 1)) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
 
   // Count input and output positions and mark the real frames
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,5 +159,28 @@ module cg_acq_fft #(
   assign inverse_o = link_inverse[FftStages];
   assign re_o = link[FftStages][2*OutWidth-1:OutWidth];
   assign im_o = link[FftStages][OutWidth-1:0];
+
+`ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
+  // verilator lint_off SYNCASYNCNET
+
+  // Known controls
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({valid_i, inverse_i}))
+  else $error("cg_acq_fft: unknown input control");
+
+  // Never take an input during a flush
+  assert property (@(posedge clk) disable iff (!rst_n) dummy_q |-> !(step && !drain))
+  else $error("cg_acq_fft: input taken during a flush");
+
+  // Restart only with nothing real inside
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !valid_o && pending_q == '0)
+  else $error("cg_acq_fft: restart with samples inside");
+
+  // At most three frames in flight
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q <= (CountWidth + 1)'(3 * FftPoints))
+  else $error("cg_acq_fft: %0d samples pending", pending_q);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

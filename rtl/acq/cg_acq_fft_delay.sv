@@ -5,7 +5,10 @@ module cg_acq_fft_delay #(
     parameter int unsigned Width = 32
 ) (
     input  logic             clk,
+    // Only the macro form has control state, so the flop forms leave the reset unused.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic             rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic             step_i,
     input  logic [Width-1:0] data_i,
     output logic [Width-1:0] data_o

@@ -28,6 +28,8 @@ module cg_acq_fft_twiddle #(
   localparam int unsigned OctantWidth = PositionWidth - 3;
   localparam int unsigned ProductWidth = InWidth + TwiddleWidth;
   localparam int unsigned DataDelay = 4;
+  localparam int unsigned SumWidth = ProductWidth + 2;
+  localparam int unsigned Bias = 2 ** (Shift - 1);
 
   logic        [PositionWidth-1:0]                position_q;
   logic                                           inverse_q;
@@ -57,8 +59,9 @@ module cg_acq_fft_twiddle #(
   logic signed [ ProductWidth-1:0]                re_sin_q;
   logic signed [ ProductWidth-1:0]                im_cos_q;
   logic                                           inverse_product_q;
-  logic signed [   ProductWidth:0]                out_re;
-  logic signed [   ProductWidth:0]                out_im;
+  logic                                           inverse_sum_q;
+  logic signed [     SumWidth-1:0]                sum_re_q;
+  logic signed [     SumWidth-1:0]                sum_im_q;
 
   // Count the frame position at the input
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,24 +175,34 @@ module cg_acq_fft_twiddle #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inverse_product_q <= 1'b0;
+      inverse_sum_q <= 1'b0;
       inverse_o <= 1'b0;
     end else if (step_i) begin
       inverse_product_q <= inverse_line_q[DataDelay-1];
-      inverse_o <= inverse_product_q;
+      inverse_sum_q <= inverse_product_q;
+      inverse_o <= inverse_sum_q;
     end
   end
 
-  // Combine with cos - j sin, or cos + j sin in an inverse frame
-  assign out_re = inverse_product_q ? (ProductWidth + 1)'(re_cos_q) - (ProductWidth + 1)'(im_sin_q) :
-      (ProductWidth + 1)'(re_cos_q) + (ProductWidth + 1)'(im_sin_q);
-  assign out_im = inverse_product_q ? (ProductWidth + 1)'(re_sin_q) + (ProductWidth + 1)'(im_cos_q) :
-      (ProductWidth + 1)'(im_cos_q) - (ProductWidth + 1)'(re_sin_q);
+  // Combine with cos - j sin, or cos + j sin in an inverse frame, and add the rounding bias
+  always_ff @(posedge clk) begin
+    if (step_i) begin
+      if (inverse_product_q) begin
+        sum_re_q <= SumWidth'(re_cos_q) - SumWidth'(im_sin_q) + SumWidth'(Bias);
+        sum_im_q <= SumWidth'(im_cos_q) + SumWidth'(re_sin_q) + SumWidth'(Bias);
+      end else begin
+        sum_re_q <= SumWidth'(re_cos_q) + SumWidth'(im_sin_q) + SumWidth'(Bias);
+        sum_im_q <= SumWidth'(im_cos_q) - SumWidth'(re_sin_q) + SumWidth'(Bias);
+      end
+    end
+  end
 
+  // Shift and saturate
   always_ff @(posedge clk) begin
     if (step_i) begin
       data_o <= {
-        OutWidth'(cg_acq_pkg::fft_round(48'(out_re), Shift)),
-        OutWidth'(cg_acq_pkg::fft_round(48'(out_im), Shift))
+        OutWidth'(cg_acq_pkg::saturate(48'(sum_re_q >>> Shift), OutWidth)),
+        OutWidth'(cg_acq_pkg::saturate(48'(sum_im_q >>> Shift), OutWidth))
       };
     end
   end

@@ -4,40 +4,43 @@ import math
 import sys
 
 POINTS = 8192
+QUARTER = POINTS // 4
+OCTANT = POINTS // 8
 WIDTH = 16
-AMPLITUDE = 2**15 - 1
-ENTRIES = POINTS // 8 + 1
+ONE = 16384
 
 
-def entry(value):
-    exact = AMPLITUDE * value
+def quarter_sine(r):
+    exact = ONE * math.sin(2.0 * math.pi * r / POINTS)
     nearest = math.floor(exact + 0.5)
     # A value this close to a tie would need more than double precision.
-    if abs(exact - math.floor(exact) - 0.5) < 1e-6:
-        sys.exit(f"twiddle {exact} is too close to a rounding tie")
+    if 0 < r < QUARTER and abs(exact - math.floor(exact) - 0.5) < 1e-6:
+        sys.exit(f"T({r}) is too close to a rounding tie")
     return nearest
 
 
 def main():
     out = sys.argv[1] if len(sys.argv) > 1 else "cg_acq_twiddle_pkg.sv"
+    table = [quarter_sine(r) for r in range(QUARTER + 1)]
+    cosine = [table[QUARTER - i] for i in range(OCTANT + 1)]
+    sine = [table[i] for i in range(OCTANT + 1)]
     lines = [
         "// FFT twiddle table, written by gen_cg_acq_twiddle_pkg.py",
         "",
         "package cg_acq_twiddle_pkg;",
         "",
         f"  localparam int TwiddleWidth = {WIDTH};",
-        f"  localparam int TwiddleEntries = {ENTRIES};",
+        f"  localparam int TwiddleEntries = {OCTANT + 1};",
         "",
-        f"  // round({AMPLITUDE} cos(2 pi i / {POINTS})) and the same for sin, first octant",
-        "  localparam logic [TwiddleWidth-1:0] TwiddleCos[TwiddleEntries] = '{",
     ]
-    for table in (math.cos, math.sin):
-        if table is math.sin:
-            lines += ["  };", "", "  localparam logic [TwiddleWidth-1:0] TwiddleSin[TwiddleEntries] = '{"]
-        for i in range(ENTRIES):
-            sep = "," if i < ENTRIES - 1 else ""
-            lines.append(f"      {WIDTH}'d{entry(table(2 * math.pi * i / POINTS))}{sep}")
-    lines += ["  };", "", "endpackage", ""]
+    for name, values, rule in (("TwiddleCos", cosine, f"T({QUARTER} - i)"), ("TwiddleSin", sine, "T(i)")):
+        lines.append(f"  // {rule} with T(r) = round({ONE} sin(2 pi r / {POINTS}))")
+        lines.append(f"  localparam logic [TwiddleWidth-1:0] {name}[TwiddleEntries] = '{{")
+        for i, value in enumerate(values):
+            sep = "," if i < OCTANT else ""
+            lines.append(f"      {WIDTH}'d{value}{sep}")
+        lines += ["  };", ""]
+    lines += ["endpackage", ""]
     with open(out, "w") as handle:
         handle.write("\n".join(lines))
     print(f"wrote {out}")

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/common/cg_ram_sp.sv
+-f rtl/acq/acq.f
