@@ -72,7 +72,7 @@ fi
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
-  "$build/acq_tb/Vcg_acq_fft" --list | awk '{ print "acq_tb", $1 }'
+  "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
 } | awk -v weights="$weights_file" '
@@ -136,7 +136,7 @@ run_one() {
     tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
-    acq_tb) timeout "$limit" "$build/acq_tb/Vcg_acq_fft" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
   esac
   rc=$?

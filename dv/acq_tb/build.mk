@@ -17,16 +17,18 @@ ACQ_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
-  -f rtl/acq/acq.f
+  -f rtl/acq/acq.f \
+  dv/acq_tb/tb_acq.sv
 
 ACQ_TB_CPP := \
   $(ACQ_TB_ROOT)/dv/acq_tb/main.cpp \
-  $(ACQ_TB_ROOT)/dv/acq_tb/fft_bench.cpp \
-  $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp
+  $(ACQ_TB_ROOT)/dv/acq_tb/bench.cpp \
+  $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp \
+  $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp
 
 ACQ_TB_FLAGS := \
   --cc --exe --build \
-  --top-module cg_acq_fft \
+  --top-module tb_acq \
   -O3 --assert \
   --x-assign unique --x-initial unique \
   --output-split 5000 --output-groups 0 \
@@ -35,7 +37,7 @@ ACQ_TB_FLAGS := \
   -CFLAGS "-O2 -std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb" \
   --Mdir $(ACQ_TB_BUILD)
 
-ACQ_TB_BIN := $(ACQ_TB_BUILD)/Vcg_acq_fft
+ACQ_TB_BIN := $(ACQ_TB_BUILD)/Vtb_acq
 
 .PHONY: acq_tb acq_tb_run $(ACQ_TB_BIN)
 

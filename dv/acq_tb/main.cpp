@@ -1,6 +1,8 @@
 // Acquisition testbench runner
 
+#include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <cstring>
 #include <exception>
@@ -10,9 +12,10 @@
 #include <vector>
 
 #include "cg_acq_fft.h"
-#include "fft_bench.h"
+#include "bench.h"
+#include "cg_acq_model.h"
 
-using acq_tb::FftBench;
+using acq_tb::Bench;
 using acq_tb::FftJob;
 using acq_tb::Frame;
 using acq_tb::Sample;
@@ -25,7 +28,7 @@ constexpr uint64_t kMaxLatency = 8255;
 struct Test {
   const char *name;
   uint64_t seed;
-  std::function<int(FftBench &, std::mt19937_64 &)> body;
+  std::function<int(Bench &, std::mt19937_64 &)> body;
 };
 
 Frame random_frame(std::mt19937_64 &rng, int bits) {
@@ -42,7 +45,7 @@ Frame impulse_frame(int at, Sample value) {
 }
 
 // Compare every output frame with the model, bit for bit
-int check_jobs(FftBench &bench, const std::vector<FftJob> &jobs, int gap_every, int idle_between = 0) {
+int check_jobs(Bench &bench, const std::vector<FftJob> &jobs, int gap_every, int idle_between = 0) {
   const auto outputs = bench.run(jobs, gap_every, idle_between);
   int errors = 0;
   for (size_t f = 0; f < jobs.size(); ++f) {
@@ -73,10 +76,73 @@ int check_jobs(FftBench &bench, const std::vector<FftJob> &jobs, int gap_every, 
   return errors;
 }
 
+// Cleaned stream for the model, with the samples the bench has driven
+struct StoredStream : cg::acq::InputStream {
+  std::vector<Sample> samples;
+  void sample(int64_t n, int32_t &i, int32_t &q) const override {
+    const bool inside = n >= 0 && n < static_cast<int64_t>(samples.size());
+    i = inside ? static_cast<int32_t>(samples[n].real()) : 0;
+    q = inside ? static_cast<int32_t>(samples[n].imag()) : 0;
+  }
+};
+
+std::vector<Sample> noise(std::mt19937_64 &rng, size_t count, double sigma) {
+  std::normal_distribution<double> gauss(0.0, sigma);
+  std::vector<Sample> samples(count);
+  for (auto &x : samples) {
+    auto rail = [&]() { return std::max<int64_t>(-128, std::min<int64_t>(127, std::llround(gauss(rng)))); };
+    x = {rail(), rail()};
+  }
+  return samples;
+}
+
+// Capture from the stream and compare every snapshot row with the model
+int check_captures(Bench &bench, std::mt19937_64 &rng) {
+  struct Plan {
+    uint64_t start;
+    uint32_t length;
+    uint32_t scale;
+    double sigma;
+  };
+  // The first capture starts before 200 samples have arrived, so it sees
+  // the zero history; the later ones keep the history across captures.
+  const std::vector<Plan> plans = {{37, 64, 128, 30.0}, {2603, 200, 200, 60.0}, {5000, 132, 255, 200.0}};
+  StoredStream input;
+  int errors = 0;
+  for (const auto &plan : plans) {
+    bench.arm({plan.start, plan.length, plan.scale});
+    const uint64_t last = plan.start + 10ull * (plan.length - 1);
+    const auto more = noise(rng, last + 20 - bench.next_index(), plan.sigma);
+    input.samples.insert(input.samples.end(), more.begin(), more.end());
+    bench.stream(more);
+    for (int wait = 0; wait < 200 && bench.capture_busy(); ++wait) bench.stream({});
+    if (bench.capture_busy()) {
+      std::printf("  capture from %llu still busy\n", static_cast<unsigned long long>(plan.start));
+      ++errors;
+      continue;
+    }
+    const auto snapshot = cg::acq::capture(input, plan.start, plan.length, plan.scale);
+    int mismatches = 0;
+    for (uint32_t row = 0; row < plan.length / 4; ++row) {
+      const uint32_t want = cg::acq::snapshot_row(snapshot, row >> 11, row & 2047);
+      const uint32_t seen = bench.read_row(row);
+      if (want == seen) continue;
+      if (++mismatches <= 3) std::printf("  row %u: expected %08x, seen %08x\n", row, want, seen);
+    }
+    int clipped = 0;
+    for (const auto &z : snapshot.samples) clipped += (z.i == 7 || z.i == -7) + (z.q == 7 || z.q == -7);
+    std::printf("  capture from %llu, %u samples, scale %u: %d of %u rows differ, %d rails at the limit\n",
+                static_cast<unsigned long long>(plan.start), plan.length, plan.scale, mismatches, plan.length / 4,
+                clipped);
+    errors += mismatches;
+  }
+  return errors;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
-       [](FftBench &bench, std::mt19937_64 &) {
+       [](Bench &bench, std::mt19937_64 &) {
          std::vector<FftJob> jobs;
          for (int at : {0, 1, 4097, 8191}) {
            jobs.push_back({impulse_frame(at, {32767, -32768}), false});
@@ -85,13 +151,13 @@ const std::vector<Test> &tests() {
          return check_jobs(bench, jobs, 0);
        }},
       {"fft_random", 2,
-       [](FftBench &bench, std::mt19937_64 &rng) {
+       [](Bench &bench, std::mt19937_64 &rng) {
          std::vector<FftJob> jobs;
          for (int bits : {16, 16, 4, 8, 12, 16}) jobs.push_back({random_frame(rng, bits), (jobs.size() % 2) == 1});
          return check_jobs(bench, jobs, 0);
        }},
       {"fft_full_scale", 3,
-       [](FftBench &bench, std::mt19937_64 &rng) {
+       [](Bench &bench, std::mt19937_64 &rng) {
          // Drive rails near full scale so that the twiddle outputs saturate
          std::vector<FftJob> jobs;
          for (int f = 0; f < 4; ++f) {
@@ -105,13 +171,13 @@ const std::vector<Test> &tests() {
          return check_jobs(bench, jobs, 0);
        }},
       {"fft_stall", 4,
-       [](FftBench &bench, std::mt19937_64 &rng) {
+       [](Bench &bench, std::mt19937_64 &rng) {
          std::vector<FftJob> jobs;
          for (int f = 0; f < 3; ++f) jobs.push_back({random_frame(rng, 16), f == 1});
          return check_jobs(bench, jobs, 5);
        }},
       {"fft_flush", 5,
-       [](FftBench &bench, std::mt19937_64 &rng) {
+       [](Bench &bench, std::mt19937_64 &rng) {
          // Single frames with the engine flushing itself between them, then
          // frames that arrive while a flush is under way
          int errors = 0;
@@ -122,6 +188,7 @@ const std::vector<Test> &tests() {
          }
          return errors;
        }},
+      {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;
 }
@@ -157,7 +224,7 @@ int main(int argc, char **argv) {
     int errors = 1;
     uint64_t cycles = 0;
     try {
-      FftBench bench(test.seed, argc, argv);
+      Bench bench(test.seed, argc, argv);
       std::mt19937_64 rng(test.seed);
       errors = test.body(bench, rng);
       cycles = bench.cycles();

@@ -4,3 +4,5 @@ rtl/acq/cg_acq_fft_delay.sv
 rtl/acq/cg_acq_fft_bf.sv
 rtl/acq/cg_acq_fft_twiddle.sv
 rtl/acq/cg_acq_fft.sv
+rtl/acq/cg_acq_decim.sv
+rtl/acq/cg_acq_snap.sv

@@ -30,6 +30,25 @@ module cg_acq_fft_twiddle #(
   localparam int unsigned DataDelay = 4;
   localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned Bias = 2 ** (Shift - 1);
+  localparam int unsigned Entries = ((cg_acq_twiddle_pkg::TwiddleEntries - 1) >> SpanShift) + 1;
+  localparam int unsigned ChunkLog = 7;
+  localparam int unsigned ChunkEntries = 2 ** ChunkLog;
+  localparam int unsigned Chunks = (Entries + ChunkEntries - 1) / ChunkEntries;
+
+  typedef logic [TwiddleWidth-1:0] chunk_t[ChunkEntries];
+
+  function automatic chunk_t chunk_values(int chunk, bit sine);
+    chunk_t values;
+    for (int i = 0; i < ChunkEntries; i++) begin
+      int unsigned index = (chunk * ChunkEntries + i) << SpanShift;
+      if (index < cg_acq_twiddle_pkg::TwiddleEntries) begin
+        values[i] = sine ? TwiddleSin[index] : TwiddleCos[index];
+      end else begin
+        values[i] = '0;
+      end
+    end
+    return values;
+  endfunction
 
   logic        [PositionWidth-1:0]                position_q;
   logic                                           inverse_q;
@@ -110,10 +129,26 @@ module cg_acq_fft_twiddle #(
   end
 
   // Read the table
+  // The table is cut into chunks of at most 4,096 bits because the flow
+  // refuses larger memories, and it keeps only the entries this stage uses.
+  logic [OctantWidth:0] entry;
+  logic [Chunks-1:0][TwiddleWidth-1:0] chunk_cos;
+  logic [Chunks-1:0][TwiddleWidth-1:0] chunk_sin;
+
+  assign entry = address_q >> SpanShift;
+
+  for (genvar c = 0; c < Chunks; c++) begin : gen_chunk
+    localparam chunk_t ChunkCos = chunk_values(c, 1'b0);
+    localparam chunk_t ChunkSin = chunk_values(c, 1'b1);
+
+    assign chunk_cos[c] = ChunkCos[entry[ChunkLog-1:0]];
+    assign chunk_sin[c] = ChunkSin[entry[ChunkLog-1:0]];
+  end
+
   always_ff @(posedge clk) begin
     if (step_i) begin
-      rom_cos_q <= TwiddleCos[address_q];
-      rom_sin_q <= TwiddleSin[address_q];
+      rom_cos_q <= chunk_cos[entry>>ChunkLog];
+      rom_sin_q <= chunk_sin[entry>>ChunkLog];
       quadrant_rom_q <= quadrant_q;
       mirror_rom_q <= mirror_q;
     end

@@ -51,6 +51,126 @@ package cg_acq_pkg;
 
   localparam int FftLatency = fft_stage_latency(FftStages);
 
+  // Decimator
+  localparam int DecimTaps = 201;
+  localparam int DecimHalf = 100;
+  localparam int DecimFactor = 10;
+  localparam int DecimShift = 24;
+  localparam int DecimLimit = 7;
+  localparam int DecimCoefWidth = 14;
+  localparam int DecimScaleWidth = 8;
+  localparam int SnapSampleBits = 4;
+  localparam int SnapMaxLength = 130944;
+  localparam int SnapIndexWidth = 17;
+  localparam int SnapRows = SnapMaxLength / 4;
+  localparam int SnapRowWidth = 15;
+  localparam int SnapWordWidth = 32;
+
+  // Filter coefficients h[0] to h[100], with h[200 - t] = h[t]
+  localparam int DecimCoef[DecimHalf+1] = '{
+      10,
+      13,
+      16,
+      18,
+      18,
+      17,
+      15,
+      11,
+      6,
+      0,
+      -6,
+      -13,
+      -19,
+      -25,
+      -29,
+      -32,
+      -32,
+      -29,
+      -24,
+      -16,
+      -5,
+      7,
+      21,
+      34,
+      47,
+      57,
+      63,
+      65,
+      62,
+      53,
+      38,
+      19,
+      -5,
+      -31,
+      -57,
+      -82,
+      -103,
+      -117,
+      -123,
+      -120,
+      -106,
+      -82,
+      -49,
+      -7,
+      39,
+      86,
+      131,
+      171,
+      199,
+      215,
+      214,
+      196,
+      159,
+      106,
+      40,
+      -36,
+      -117,
+      -196,
+      -266,
+      -321,
+      -355,
+      -363,
+      -343,
+      -293,
+      -214,
+      -110,
+      13,
+      147,
+      281,
+      406,
+      510,
+      584,
+      617,
+      603,
+      539,
+      423,
+      261,
+      59,
+      -171,
+      -414,
+      -652,
+      -867,
+      -1039,
+      -1148,
+      -1178,
+      -1115,
+      -948,
+      -674,
+      -293,
+      187,
+      752,
+      1385,
+      2061,
+      2754,
+      3435,
+      4075,
+      4644,
+      5117,
+      5471,
+      5691,
+      5766
+  };
+
   // Saturate to a signed width
   function automatic logic signed [47:0] saturate(logic signed [47:0] value, int unsigned width);
     logic signed [47:0] high;

@@ -1,12 +1,12 @@
-// FFT testbench driver
+// Acquisition testbench driver
 
-#include "fft_bench.h"
+#include "bench.h"
 
 #include <cstdio>
 #include <random>
 #include <stdexcept>
 
-#include "Vcg_acq_fft.h"
+#include "Vtb_acq.h"
 #include "verilated.h"
 
 namespace acq_tb {
@@ -21,26 +21,29 @@ int64_t sign_extend(uint64_t value, int width) {
 }
 }  // namespace
 
-FftBench::FftBench(uint64_t seed, int argc, char **argv) : seed_(seed) {
+Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed) {
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc, argv);
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-  top_ = std::make_unique<Vcg_acq_fft>(context_.get());
+  top_ = std::make_unique<Vtb_acq>(context_.get());
   top_->clk = 0;
   top_->rst_n = 0;
   top_->valid_i = 0;
+  top_->cap_in_valid = 0;
+  top_->cap_arm = 0;
+  top_->cap_read = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
   tick();
 }
 
-FftBench::~FftBench() { top_->final(); }
+Bench::~Bench() { top_->final(); }
 
-int FftBench::in_width() const { return 16; }
-int FftBench::out_width() const { return 24; }
+int Bench::in_width() const { return 16; }
+int Bench::out_width() const { return 24; }
 
-void FftBench::tick() {
+void Bench::tick() {
   top_->clk = 1;
   top_->eval();
   top_->clk = 0;
@@ -48,7 +51,7 @@ void FftBench::tick() {
   ++cycles_;
 }
 
-std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every, int idle_between) {
+std::vector<Frame> Bench::run(const std::vector<FftJob> &jobs, int gap_every, int idle_between) {
   std::vector<Frame> outputs;
   Frame current(kPoints);
   int filled = 0;
@@ -105,6 +108,41 @@ std::vector<Frame> FftBench::run(const std::vector<FftJob> &jobs, int gap_every,
   }
   if (outputs.size() != jobs.size()) throw std::runtime_error("output frames missing after the flush");
   return outputs;
+}
+
+void Bench::arm(const Capture &capture) {
+  top_->cap_arm = 1;
+  top_->cap_start = capture.start;
+  top_->cap_length = capture.length;
+  top_->cap_scale = capture.scale;
+  tick();
+  top_->cap_arm = 0;
+}
+
+void Bench::stream(const std::vector<Sample> &samples) {
+  for (const auto &x : samples) {
+    top_->cap_in_valid = 1;
+    top_->cap_in_index = next_index_++;
+    top_->cap_in_i = static_cast<uint8_t>(x.real());
+    top_->cap_in_q = static_cast<uint8_t>(x.imag());
+    tick();
+    top_->cap_in_valid = 0;
+    for (int c = 1; c < 10; ++c) tick();
+  }
+}
+
+bool Bench::capture_busy() {
+  top_->eval();
+  return top_->cap_busy;
+}
+
+uint32_t Bench::read_row(uint32_t row) {
+  top_->cap_read = 1;
+  top_->cap_read_row = row;
+  tick();
+  top_->cap_read = 0;
+  top_->eval();
+  return top_->cap_read_data;
 }
 
 }  // namespace acq_tb

@@ -1,4 +1,4 @@
-// FFT testbench driver
+// Acquisition testbench driver
 
 #pragma once
 
@@ -7,7 +7,7 @@
 #include <memory>
 #include <vector>
 
-class Vcg_acq_fft;
+class Vtb_acq;
 class VerilatedContext;
 
 namespace acq_tb {
@@ -20,14 +20,29 @@ struct FftJob {
   bool inverse = false;
 };
 
-class FftBench {
+class Bench {
  public:
-  FftBench(uint64_t seed, int argc, char **argv);
-  ~FftBench();
+  Bench(uint64_t seed, int argc, char **argv);
+  ~Bench();
 
   // Stream the jobs back to back and wait for the engine to flush them out;
   // the outputs come back in output position order
   std::vector<Frame> run(const std::vector<FftJob> &jobs, int gap_every = 0, int idle_between = 0);
+
+  // Drive the cleaned stream, one sample every ten cycles, from index
+  // next_index() on, and arm a capture when asked
+  struct Capture {
+    uint64_t start = 0;
+    uint32_t length = 0;
+    uint32_t scale = 128;
+  };
+  void arm(const Capture &capture);
+  void stream(const std::vector<Sample> &samples);
+  uint64_t next_index() const { return next_index_; }
+  bool capture_busy();
+
+  // Read one snapshot row through the search port
+  uint32_t read_row(uint32_t row);
 
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
@@ -40,8 +55,9 @@ class FftBench {
   void tick();
 
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vcg_acq_fft> top_;
+  std::unique_ptr<Vtb_acq> top_;
   uint64_t cycles_ = 0;
+  uint64_t next_index_ = 0;
   uint64_t first_input_ = 0;
   int bin_errors_ = 0;
   uint64_t first_output_ = 0;
