@@ -21,7 +21,7 @@ int64_t sign_extend(uint64_t value, int width) {
 }
 }  // namespace
 
-Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed) {
+Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 7919 + 1) {
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc, argv);
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
@@ -32,6 +32,10 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed) {
   top_->cap_in_valid = 0;
   top_->cap_arm = 0;
   top_->cap_read = 0;
+  top_->code_start = 0;
+  top_->code_rd_ready = 0;
+  top_->code_rsp_valid = 0;
+  top_->code_ready = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -143,6 +147,48 @@ uint32_t Bench::read_row(uint32_t row) {
   top_->cap_read = 0;
   top_->eval();
   return top_->cap_read_data;
+}
+
+std::vector<int64_t> Bench::code_block(int channel, int block, const std::vector<uint32_t> &pilot,
+                                       int &read_errors) {
+  std::vector<int64_t> samples;
+  top_->code_start = 1;
+  top_->code_channel = channel;
+  top_->code_block = block;
+  tick();
+  top_->code_start = 0;
+
+  // Answer one read at a time after two to five cycles
+  int64_t answer_at = -1;
+  uint32_t answer = 0;
+  for (int cycle = 0; cycle < 200000 && samples.size() < 8192; ++cycle) {
+    top_->code_rd_ready = (rng_() % 4) != 0;
+    top_->code_ready = (rng_() % 3) != 0;
+    top_->code_rsp_valid = answer_at == 0;
+    top_->code_rsp_data = answer;
+    top_->eval();
+    if (answer_at >= 0) --answer_at;
+    if (top_->code_rd_valid && top_->code_rd_ready) {
+      if (answer_at >= 0) ++read_errors;
+      const int engine = channel / 10;
+      const int slot = channel % 10;
+      if (top_->code_rd_engine != engine || top_->code_rd_slot != slot || top_->code_rd_word >= pilot.size()) {
+        ++read_errors;
+      } else {
+        answer = pilot[top_->code_rd_word];
+      }
+      answer_at = 2 + rng_() % 4;
+    }
+    if (top_->code_valid && top_->code_ready) {
+      samples.push_back(sign_extend(top_->code_sample, 16));
+      if (top_->code_last != (samples.size() == 8192)) ++read_errors;
+    }
+    tick();
+  }
+  top_->code_ready = 0;
+  top_->code_rsp_valid = 0;
+  top_->eval();
+  return samples;
 }
 
 }  // namespace acq_tb

@@ -5,6 +5,7 @@
 #include <complex>
 #include <cstdint>
 #include <memory>
+#include <random>
 #include <vector>
 
 class Vtb_acq;
@@ -44,6 +45,10 @@ class Bench {
   // Read one snapshot row through the search port
   uint32_t read_row(uint32_t row);
 
+  // Generate code block `block` of a channel, answering the reads from
+  // `pilot` (the channel's pilot words) with random stalls and latency
+  std::vector<int64_t> code_block(int channel, int block, const std::vector<uint32_t> &pilot, int &read_errors);
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }
@@ -62,6 +67,7 @@ class Bench {
   int bin_errors_ = 0;
   uint64_t first_output_ = 0;
   uint64_t seed_;
+  std::mt19937_64 rng_;
 };
 
 }  // namespace acq_tb

@@ -139,6 +139,32 @@ int check_captures(Bench &bench, std::mt19937_64 &rng) {
   return errors;
 }
 
+// Generate every code block of a Galileo and an L1C channel and compare
+// them with the model's code samples
+int check_code(Bench &bench, std::mt19937_64 &rng) {
+  int errors = 0;
+  for (const auto &[channel, period] : std::vector<std::pair<int, int>>{{7, 4}, {39, 10}}) {
+    std::vector<uint32_t> pilot(320);
+    for (auto &word : pilot) word = static_cast<uint32_t>(rng());
+    const auto code = cg::acq::code_samples(pilot, period);
+    for (int block = 0; block < period; ++block) {
+      int read_errors = 0;
+      const auto seen = bench.code_block(channel, block, pilot, read_errors);
+      int mismatches = seen.size() == 8192 ? 0 : 1;
+      for (size_t t = 0; t < seen.size(); ++t) {
+        const int64_t want = t < 4092 ? 16384 * code[4092 * block + t] : 0;
+        if (seen[t] != want && ++mismatches <= 3)
+          std::printf("  channel %d block %d sample %zu: expected %lld, seen %lld\n", channel, block, t,
+                      static_cast<long long>(want), static_cast<long long>(seen[t]));
+      }
+      std::printf("  channel %d, K %d, block %d: %d samples differ, %d read errors\n", channel, period, block,
+                  mismatches, read_errors);
+      errors += mismatches + read_errors;
+    }
+  }
+  return errors;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -188,6 +214,7 @@ const std::vector<Test> &tests() {
          }
          return errors;
        }},
+      {"code_blocks", 7, [](Bench &bench, std::mt19937_64 &rng) { return check_code(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

@@ -29,7 +29,24 @@ module tb_acq (
     output logic        [   cg_acq_pkg::SnapIndexWidth:0] cap_written,
     input  logic                                          cap_read,
     input  logic        [   cg_acq_pkg::SnapRowWidth-1:0] cap_read_row,
-    output logic        [  cg_acq_pkg::SnapWordWidth-1:0] cap_read_data
+    output logic        [  cg_acq_pkg::SnapWordWidth-1:0] cap_read_data,
+
+    // Code samples
+    input  logic                              code_start,
+    input  logic [  cg_pkg::ChannelWidth-1:0] code_channel,
+    input  logic [ cg_pkg::MsInCodeWidth-1:0] code_block,
+    output logic                              code_busy,
+    output logic                              code_rd_valid,
+    output logic [     cg_pkg::SlotWidth-1:0] code_rd_slot,
+    output logic [ cg_pkg::CodeWordWidth-1:0] code_rd_word,
+    output logic [   cg_pkg::EngineWidth-1:0] code_rd_engine,
+    input  logic                              code_rd_ready,
+    input  logic                              code_rsp_valid,
+    input  logic [                      31:0] code_rsp_data,
+    output logic                              code_valid,
+    input  logic                              code_ready,
+    output logic [cg_acq_pkg::FftInWidth-1:0] code_sample,
+    output logic                              code_last
 );
 
   logic                                         sample_valid;
@@ -82,5 +99,27 @@ module tb_acq (
       .read_row_i    (cap_read_row),
       .read_data_o   (cap_read_data)
   );
+
+  cg_pkg::cg_acq_rd_req_t code_req;
+
+  cg_acq_code u_code (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_i    (code_start),
+      .channel_i  (code_channel),
+      .block_i    (code_block),
+      .busy_o     (code_busy),
+      .rd_req_o   (code_req),
+      .rd_engine_o(code_rd_engine),
+      .rd_rsp_i   ('{ready: code_rd_ready, valid: code_rsp_valid, data: code_rsp_data}),
+      .valid_o    (code_valid),
+      .ready_i    (code_ready),
+      .sample_o   (code_sample),
+      .last_o     (code_last)
+  );
+
+  assign code_rd_valid = code_req.valid;
+  assign code_rd_slot  = code_req.slot;
+  assign code_rd_word  = code_req.word;
 
 endmodule
