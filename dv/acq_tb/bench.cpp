@@ -127,8 +127,8 @@ void Bench::stream(const std::vector<Sample> &samples) {
   for (const auto &x : samples) {
     top_->cap_in_valid = 1;
     top_->cap_in_index = next_index_++;
-    top_->cap_in_i = static_cast<uint8_t>(x.real());
-    top_->cap_in_q = static_cast<uint8_t>(x.imag());
+    top_->cap_in_i = static_cast<uint16_t>(x.real()) & 0xfff;
+    top_->cap_in_q = static_cast<uint16_t>(x.imag()) & 0xfff;
     tick();
     top_->cap_in_valid = 0;
     for (int c = 1; c < 10; ++c) tick();

@@ -90,7 +90,7 @@ std::vector<Sample> noise(std::mt19937_64 &rng, size_t count, double sigma) {
   std::normal_distribution<double> gauss(0.0, sigma);
   std::vector<Sample> samples(count);
   for (auto &x : samples) {
-    auto rail = [&]() { return std::max<int64_t>(-128, std::min<int64_t>(127, std::llround(gauss(rng)))); };
+    auto rail = [&]() { return std::max<int64_t>(-2048, std::min<int64_t>(2047, std::llround(gauss(rng)))); };
     x = {rail(), rail()};
   }
   return samples;
@@ -106,7 +106,7 @@ int check_captures(Bench &bench, std::mt19937_64 &rng) {
   };
   // The first capture starts before 200 samples have arrived, so it sees
   // the zero history; the later ones keep the history across captures.
-  const std::vector<Plan> plans = {{37, 64, 128, 30.0}, {2603, 200, 200, 60.0}, {5000, 132, 255, 200.0}};
+  const std::vector<Plan> plans = {{37, 64, 128, 480.0}, {2603, 200, 200, 960.0}, {5000, 132, 255, 3200.0}};
   StoredStream input;
   int errors = 0;
   for (const auto &plan : plans) {

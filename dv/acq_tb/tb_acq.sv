@@ -19,8 +19,8 @@ module tb_acq (
     // Capture path
     input  logic                                          cap_in_valid,
     input  logic        [        cg_pkg::SampleWidth-1:0] cap_in_index,
-    input  logic signed [                            7:0] cap_in_i,
-    input  logic signed [                            7:0] cap_in_q,
+    input  logic signed [                           11:0] cap_in_i,
+    input  logic signed [                           11:0] cap_in_q,
     input  logic                                          cap_arm,
     input  logic        [        cg_pkg::SampleWidth-1:0] cap_start,
     input  logic        [   cg_acq_pkg::SnapIndexWidth:0] cap_length,
@@ -69,7 +69,7 @@ module tb_acq (
   );
 
   cg_acq_decim #(
-      .InWidth(8)
+      .InWidth(12)
   ) u_decim (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -1,7 +1,7 @@
 // Acquisition decimator
 
 module cg_acq_decim #(
-    parameter  int unsigned InWidth     = 8,
+    parameter  int unsigned InWidth     = 12,
     localparam int unsigned IndexWidth  = cg_pkg::SampleWidth,
     localparam int unsigned ScaleWidth  = cg_acq_pkg::DecimScaleWidth,
     localparam int unsigned SampleBits  = cg_acq_pkg::SnapSampleBits,

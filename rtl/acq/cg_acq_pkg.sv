@@ -55,7 +55,7 @@ package cg_acq_pkg;
   localparam int DecimTaps = 201;
   localparam int DecimHalf = 100;
   localparam int DecimFactor = 10;
-  localparam int DecimShift = 24;
+  localparam int DecimShift = 28;
   localparam int DecimLimit = 7;
   localparam int DecimCoefWidth = 14;
   localparam int DecimScaleWidth = 8;
