@@ -36,6 +36,8 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->code_rd_ready = 0;
   top_->code_rsp_valid = 0;
   top_->code_ready = 0;
+  top_->cand_clear = 0;
+  top_->cand_valid = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -189,6 +191,30 @@ std::vector<int64_t> Bench::code_block(int channel, int block, const std::vector
   top_->code_rsp_valid = 0;
   top_->eval();
   return samples;
+}
+
+void Bench::clear_candidates(int period_samples) {
+  top_->cand_clear = 1;
+  top_->cand_period = period_samples;
+  tick();
+  top_->cand_clear = 0;
+}
+
+void Bench::offer(uint32_t value, int phase, int bin, int gap) {
+  top_->cand_valid = 1;
+  top_->cand_value = value;
+  top_->cand_phase = phase;
+  top_->cand_bin = static_cast<uint8_t>(bin) & 0x7f;
+  tick();
+  top_->cand_valid = 0;
+  for (int c = 0; c < gap; ++c) tick();
+}
+
+Bench::Entry Bench::candidate(int index) {
+  top_->cand_read = index;
+  top_->eval();
+  return {top_->cand_read_valid != 0, top_->cand_read_value, static_cast<int>(top_->cand_read_phase),
+          static_cast<int>(sign_extend(top_->cand_read_bin, 7))};
 }
 
 }  // namespace acq_tb

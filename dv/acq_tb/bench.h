@@ -49,6 +49,17 @@ class Bench {
   // `pilot` (the channel's pilot words) with random stalls and latency
   std::vector<int64_t> code_block(int channel, int block, const std::vector<uint32_t> &pilot, int &read_errors);
 
+  // Candidate list: clear it for a code period, offer one cell, read an entry
+  struct Entry {
+    bool valid = false;
+    uint32_t value = 0;
+    int phase = 0;
+    int bin = 0;
+  };
+  void clear_candidates(int period_samples);
+  void offer(uint32_t value, int phase, int bin, int gap);
+  Entry candidate(int index);
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }

@@ -24,7 +24,8 @@ ACQ_TB_CPP := \
   $(ACQ_TB_ROOT)/dv/acq_tb/main.cpp \
   $(ACQ_TB_ROOT)/dv/acq_tb/bench.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp \
-  $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp
+  $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp \
+  $(ACQ_TB_ROOT)/dv/model/cg_acq_search.cpp
 
 ACQ_TB_FLAGS := \
   --cc --exe --build \

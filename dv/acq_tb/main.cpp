@@ -14,6 +14,7 @@
 #include "cg_acq_fft.h"
 #include "bench.h"
 #include "cg_acq_model.h"
+#include "cg_acq_search.h"
 
 using acq_tb::Bench;
 using acq_tb::FftJob;
@@ -165,6 +166,56 @@ int check_code(Bench &bench, std::mt19937_64 &rng) {
   return errors;
 }
 
+// Offer cell streams with clustered peaks, some across the code period
+// boundary, and compare the list with the model after every cell
+int check_candidates(Bench &bench, std::mt19937_64 &rng) {
+  int errors = 0;
+  for (int period : {4, 10}) {
+    const int samples = 4092 * period;
+    bench.clear_candidates(samples);
+    cg::acq::CandidateList model(samples);
+    std::exponential_distribution<double> noise(1.0);
+    int cells = 0;
+    int mismatched = 0;
+    for (int round = 0; round < 3000; ++round) {
+      uint32_t value;
+      int phase;
+      int bin;
+      if (rng() % 4 == 0) {
+        // A peak with its side lobes near one of a few centres
+        static const int centres[] = {0, 3, 2046, 4091};
+        const int centre = rng() % 2 ? centres[rng() % 4] : samples - 1 - static_cast<int>(rng() % 3);
+        phase = ((centre + static_cast<int>(rng() % 13) - 6) % samples + samples) % samples;
+        bin = static_cast<int>(rng() % 7) - 3 + (rng() % 2 ? 40 : -38);
+        value = 1000000 + static_cast<uint32_t>(rng() % 4000000);
+      } else {
+        phase = static_cast<int>(rng() % samples);
+        bin = static_cast<int>(rng() % 81) - 40;
+        value = static_cast<uint32_t>(noise(rng) * 100000.0);
+      }
+      // Ties are frequent on purpose
+      if (rng() % 8 == 0) value &= ~0xffffu;
+      bench.offer(value, phase, bin, 1 + static_cast<int>(rng() % 3));
+      model.offer({static_cast<double>(value), phase, bin});
+      ++cells;
+      const auto &want = model.entries();
+      bool same = true;
+      for (int e = 0; e < 8; ++e) {
+        const auto seen = bench.candidate(e);
+        const bool expect = e < static_cast<int>(want.size());
+        if (seen.valid != expect) same = false;
+        else if (expect && (seen.value != static_cast<uint32_t>(want[e].value) || seen.phase != want[e].phase ||
+                            seen.bin != want[e].bin))
+          same = false;
+      }
+      if (!same && ++mismatched <= 3) std::printf("  period %d: list differs after cell %d\n", period, cells);
+    }
+    std::printf("  period %d ms: %d cells, list differs after %d of them\n", period, cells, mismatched);
+    errors += mismatched;
+  }
+  return errors;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -215,6 +266,7 @@ const std::vector<Test> &tests() {
          return errors;
        }},
       {"code_blocks", 7, [](Bench &bench, std::mt19937_64 &rng) { return check_code(bench, rng); }},
+      {"candidates", 8, [](Bench &bench, std::mt19937_64 &rng) { return check_candidates(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

@@ -46,7 +46,20 @@ module tb_acq (
     output logic                              code_valid,
     input  logic                              code_ready,
     output logic [cg_acq_pkg::FftInWidth-1:0] code_sample,
-    output logic                              code_last
+    output logic                              code_last,
+
+    // Candidate list
+    input  logic                                  cand_clear,
+    input  logic [cg_acq_pkg::CellPhaseWidth-1:0] cand_period,
+    input  logic                                  cand_valid,
+    input  logic [cg_acq_pkg::CellValueWidth-1:0] cand_value,
+    input  logic [cg_acq_pkg::CellPhaseWidth-1:0] cand_phase,
+    input  logic [  cg_acq_pkg::CellBinWidth-1:0] cand_bin,
+    input  logic [                           2:0] cand_read,
+    output logic                                  cand_read_valid,
+    output logic [cg_acq_pkg::CellValueWidth-1:0] cand_read_value,
+    output logic [cg_acq_pkg::CellPhaseWidth-1:0] cand_read_phase,
+    output logic [  cg_acq_pkg::CellBinWidth-1:0] cand_read_bin
 );
 
   logic                                         sample_valid;
@@ -121,5 +134,24 @@ module tb_acq (
   assign code_rd_valid = code_req.valid;
   assign code_rd_slot  = code_req.slot;
   assign code_rd_word  = code_req.word;
+
+  logic [cg_acq_pkg::CandEntries-1:0] cand_entry_valid;
+  cg_acq_pkg::cell_t [cg_acq_pkg::CandEntries-1:0] cand_entry;
+
+  cg_acq_cand u_cand (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_i      (cand_clear),
+      .period_i     (cand_period),
+      .cell_valid_i (cand_valid),
+      .cell_i       ('{value: cand_value, phase: cand_phase, bin: cand_bin}),
+      .entry_valid_o(cand_entry_valid),
+      .entry_o      (cand_entry)
+  );
+
+  assign cand_read_valid = cand_entry_valid[cand_read];
+  assign cand_read_value = cand_entry[cand_read].value;
+  assign cand_read_phase = cand_entry[cand_read].phase;
+  assign cand_read_bin   = cand_entry[cand_read].bin;
 
 endmodule

@@ -7,3 +7,4 @@ rtl/acq/cg_acq_fft.sv
 rtl/acq/cg_acq_decim.sv
 rtl/acq/cg_acq_snap.sv
 rtl/acq/cg_acq_code.sv
+rtl/acq/cg_acq_cand.sv

@@ -171,6 +171,20 @@ package cg_acq_pkg;
       5766
   };
 
+  // Candidate list
+  localparam int CandEntries = 8;
+  localparam int CandNearLags = 4;
+  localparam int CandNearBins = 2;
+  localparam int CellValueWidth = 32;
+  localparam int CellPhaseWidth = 16;
+  localparam int CellBinWidth = 7;
+
+  typedef struct packed {
+    logic [CellValueWidth-1:0] value;
+    logic [CellPhaseWidth-1:0] phase;
+    logic signed [CellBinWidth-1:0] bin;
+  } cell_t;
+
   // Saturate to a signed width
   function automatic logic signed [47:0] saturate(logic signed [47:0] value, int unsigned width);
     logic signed [47:0] high;
