@@ -38,6 +38,7 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->code_ready = 0;
   top_->cand_clear = 0;
   top_->cand_valid = 0;
+  top_->mix_start = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -215,6 +216,27 @@ Bench::Entry Bench::candidate(int index) {
   top_->eval();
   return {top_->cand_read_valid != 0, top_->cand_read_value, static_cast<int>(top_->cand_read_phase),
           static_cast<int>(sign_extend(top_->cand_read_bin, 7))};
+}
+
+std::vector<Sample> Bench::mix_window(int window, uint32_t frequency, int &exponent) {
+  std::vector<Sample> spectrum;
+  exponent = -1;
+  top_->mix_start = 1;
+  top_->mix_window = window;
+  top_->mix_frequency = frequency;
+  tick();
+  top_->mix_start = 0;
+  for (int cycle = 0; cycle < 40000 && spectrum.size() < 8192; ++cycle) {
+    top_->eval();
+    if (top_->mix_exponent_valid) {
+      exponent = top_->mix_exponent;
+      top_->store_exponent = top_->mix_exponent;
+    }
+    if (top_->store_valid)
+      spectrum.push_back(Sample{sign_extend(top_->store_re, 8), sign_extend(top_->store_im, 8)});
+    tick();
+  }
+  return spectrum;
 }
 
 }  // namespace acq_tb

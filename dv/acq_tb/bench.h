@@ -60,6 +60,10 @@ class Bench {
   void offer(uint32_t value, int phase, int bin, int gap);
   Entry candidate(int index);
 
+  // Mix one snapshot window into the FFT and collect the scaled spectrum in
+  // output order, with the exponent the mixer found
+  std::vector<Sample> mix_window(int window, uint32_t frequency, int &exponent);
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }

@@ -216,6 +216,51 @@ int check_candidates(Bench &bench, std::mt19937_64 &rng) {
   return errors;
 }
 
+// Capture two windows, then mix each at a Doppler offset, transform it and
+// scale it, and compare the stored spectrum and exponent with the model
+int check_spectra(Bench &bench, std::mt19937_64 &rng) {
+  const uint32_t length = 4092 + 8192;
+  const uint32_t scale = 128;
+  StoredStream input;
+  // Noise with an in-band CW, whose bins saturate
+  input.samples = noise(rng, 10 * length + 300, 250.0);
+  for (size_t n = 0; n < input.samples.size(); ++n) {
+    const double angle = 2.0 * M_PI * 1.0e6 * static_cast<double>(n) / 40.92e6;
+    const auto clip = [](double v) { return std::max<int64_t>(-2048, std::min<int64_t>(2047, std::llround(v))); };
+    input.samples[n] = {clip(input.samples[n].real() + 400.0 * std::cos(angle)),
+                        clip(input.samples[n].imag() + 400.0 * std::sin(angle))};
+  }
+  bench.arm({100, length, scale});
+  std::printf("  capturing %u samples\n", length);
+  bench.stream(input.samples);
+  const auto snapshot = cg::acq::capture(input, 100, length, scale);
+  int errors = 0;
+  const int32_t doppler = static_cast<int32_t>(-3250.0 * 4294967296.0 / 4092000.0);
+  for (const auto &[window, offset] : std::vector<std::pair<int, int>>{{0, 0}, {1, 3}, {0, 2}}) {
+    const uint32_t frequency = cg::acq::fraction_word(doppler, offset);
+    int exponent = -1;
+    const auto seen = bench.mix_window(window, frequency, exponent);
+    const int want_exponent = cg::acq::window_exponent(cg::acq::window_energy(snapshot, window));
+    const auto want = cg::acq::store_spectrum(
+        cg::acq::fft(cg::acq::mixed_window(snapshot, window, frequency), false), want_exponent);
+    int mismatches = seen.size() == 8192 ? 0 : 1;
+    int saturated = 0;
+    for (size_t p = 0; p < seen.size(); ++p) {
+      saturated += std::abs(want[p].i) == 127 || std::abs(want[p].q) == 127;
+      if (seen[p] == Sample{want[p].i, want[p].q}) continue;
+      if (++mismatches <= 3)
+        std::printf("  window %d position %zu: expected (%lld, %lld), seen (%lld, %lld)\n", window, p,
+                    static_cast<long long>(want[p].i), static_cast<long long>(want[p].q),
+                    static_cast<long long>(seen[p].real()), static_cast<long long>(seen[p].imag()));
+    }
+    if (exponent != want_exponent) ++mismatches;
+    std::printf("  window %d, offset %d: exponent %d (model %d), %d of 8192 bins differ, %d saturated\n", window,
+                offset, exponent, want_exponent, mismatches, saturated);
+    errors += mismatches;
+  }
+  return errors;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -267,6 +312,7 @@ const std::vector<Test> &tests() {
        }},
       {"code_blocks", 7, [](Bench &bench, std::mt19937_64 &rng) { return check_code(bench, rng); }},
       {"candidates", 8, [](Bench &bench, std::mt19937_64 &rng) { return check_candidates(bench, rng); }},
+      {"signal_spectrum", 9, [](Bench &bench, std::mt19937_64 &rng) { return check_spectra(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

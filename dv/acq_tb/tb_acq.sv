@@ -59,7 +59,22 @@ module tb_acq (
     output logic                                  cand_read_valid,
     output logic [cg_acq_pkg::CellValueWidth-1:0] cand_read_value,
     output logic [cg_acq_pkg::CellPhaseWidth-1:0] cand_read_phase,
-    output logic [  cg_acq_pkg::CellBinWidth-1:0] cand_read_bin
+    output logic [  cg_acq_pkg::CellBinWidth-1:0] cand_read_bin,
+
+    // Window mixer into the FFT and the spectrum scaler after it
+    input  logic                                 mix_start,
+    input  logic [  cg_acq_pkg::WindowWidth-1:0] mix_window,
+    input  logic [                         31:0] mix_frequency,
+    output logic                                 mix_busy,
+    output logic                                 mix_valid,
+    output logic [   cg_acq_pkg::FftInWidth-1:0] mix_re,
+    output logic [   cg_acq_pkg::FftInWidth-1:0] mix_im,
+    output logic                                 mix_exponent_valid,
+    output logic [cg_acq_pkg::ExponentWidth-1:0] mix_exponent,
+    input  logic [cg_acq_pkg::ExponentWidth-1:0] store_exponent,
+    output logic                                 store_valid,
+    output logic [cg_acq_pkg::SpectrumWidth-1:0] store_re,
+    output logic [cg_acq_pkg::SpectrumWidth-1:0] store_im
 );
 
   logic                                         sample_valid;
@@ -69,11 +84,11 @@ module tb_acq (
   cg_acq_fft u_fft (
       .clk      (clk),
       .rst_n    (rst_n),
-      .valid_i  (valid_i),
-      .ready_o  (ready_o),
-      .inverse_i(inverse_i),
-      .re_i     (re_i),
-      .im_i     (im_i),
+      .valid_i  (mix_busy ? mix_valid : valid_i),
+      .ready_o  (fft_ready),
+      .inverse_i(mix_busy ? 1'b0 : inverse_i),
+      .re_i     (mix_busy ? mix_re : re_i),
+      .im_i     (mix_busy ? mix_im : im_i),
       .valid_o  (valid_o),
       .inverse_o(inverse_o),
       .bin_o    (bin_o),
@@ -108,8 +123,8 @@ module tb_acq (
       .sample_i_i    (sample_i),
       .sample_q_i    (sample_q),
       .written_o     (cap_written),
-      .read_i        (cap_read),
-      .read_row_i    (cap_read_row),
+      .read_i        (cap_read || mix_read),
+      .read_row_i    (mix_read ? mix_read_row : cap_read_row),
       .read_data_o   (cap_read_data)
   );
 
@@ -153,5 +168,43 @@ module tb_acq (
   assign cand_read_value = cand_entry[cand_read].value;
   assign cand_read_phase = cand_entry[cand_read].phase;
   assign cand_read_bin   = cand_entry[cand_read].bin;
+
+  logic fft_ready;
+  logic mix_read;
+  logic [cg_acq_pkg::SnapRowWidth-1:0] mix_read_row;
+  logic mix_last;
+
+  assign ready_o = fft_ready && !mix_busy;
+
+  cg_acq_mix u_mix (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_i         (mix_start),
+      .window_i        (mix_window),
+      .frequency_i     (mix_frequency),
+      .busy_o          (mix_busy),
+      .read_o          (mix_read),
+      .read_row_o      (mix_read_row),
+      .read_data_i     (cap_read_data),
+      .valid_o         (mix_valid),
+      .ready_i         (fft_ready),
+      .re_o            (mix_re),
+      .im_o            (mix_im),
+      .last_o          (mix_last),
+      .exponent_valid_o(mix_exponent_valid),
+      .exponent_o      (mix_exponent)
+  );
+
+  cg_acq_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid_i   (valid_o),
+      .exponent_i(store_exponent),
+      .re_i      (re_o),
+      .im_i      (im_o),
+      .valid_o   (store_valid),
+      .re_o      (store_re),
+      .im_o      (store_im)
+  );
 
 endmodule

@@ -8,3 +8,5 @@ rtl/acq/cg_acq_decim.sv
 rtl/acq/cg_acq_snap.sv
 rtl/acq/cg_acq_code.sv
 rtl/acq/cg_acq_cand.sv
+rtl/acq/cg_acq_mix.sv
+rtl/acq/cg_acq_store.sv

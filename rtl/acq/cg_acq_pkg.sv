@@ -171,6 +171,13 @@ package cg_acq_pkg;
       5766
   };
 
+  // Search
+  localparam int SamplesPerMs = 4092;
+  localparam int WindowWidth = 5;
+  localparam int ExponentWidth = 4;
+  localparam int SpectrumWidth = 8;
+  localparam int SpectrumLimit = 127;
+
   // Candidate list
   localparam int CandEntries = 8;
   localparam int CandNearLags = 4;

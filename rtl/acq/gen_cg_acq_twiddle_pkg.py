@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the FFT twiddle table package cg_acq_twiddle_pkg.sv."""
+"""Write the FFT twiddle and mixer rotor tables, cg_acq_twiddle_pkg.sv."""
 import math
 import sys
 
@@ -8,6 +8,10 @@ QUARTER = POINTS // 4
 OCTANT = POINTS // 8
 WIDTH = 16
 ONE = 16384
+ROTOR_POINTS = 1024
+ROTOR_QUARTER = ROTOR_POINTS // 4
+ROTOR_ONE = 2047
+ROTOR_WIDTH = 12
 
 
 def quarter_sine(r):
@@ -16,6 +20,14 @@ def quarter_sine(r):
     # A value this close to a tie would need more than double precision.
     if 0 < r < QUARTER and abs(exact - math.floor(exact) - 0.5) < 1e-6:
         sys.exit(f"T({r}) is too close to a rounding tie")
+    return nearest
+
+
+def rotor_sine(r):
+    exact = ROTOR_ONE * math.sin(2.0 * math.pi * r / ROTOR_POINTS)
+    nearest = math.floor(exact + 0.5)
+    if 0 < r < ROTOR_QUARTER and abs(exact - math.floor(exact) - 0.5) < 1e-6:
+        sys.exit(f"R({r}) is too close to a rounding tie")
     return nearest
 
 
@@ -40,7 +52,15 @@ def main():
             sep = "," if i < OCTANT else ""
             lines.append(f"      {WIDTH}'d{value}{sep}")
         lines += ["  };", ""]
-    lines += ["endpackage", ""]
+    lines.append(f"  localparam int RotorWidth = {ROTOR_WIDTH};")
+    lines.append(f"  localparam int RotorEntries = {ROTOR_QUARTER + 1};")
+    lines.append("")
+    lines.append(f"  // R(r) = round({ROTOR_ONE} sin(2 pi r / {ROTOR_POINTS}))")
+    lines.append("  localparam logic [RotorWidth-1:0] RotorSin[RotorEntries] = '{")
+    for r in range(ROTOR_QUARTER + 1):
+        sep = "," if r < ROTOR_QUARTER else ""
+        lines.append(f"      {ROTOR_WIDTH}'d{rotor_sine(r)}{sep}")
+    lines += ["  };", "", "endpackage", ""]
     with open(out, "w") as handle:
         handle.write("\n".join(lines))
     print(f"wrote {out}")
