@@ -39,6 +39,7 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->cand_clear = 0;
   top_->cand_valid = 0;
   top_->mix_start = 0;
+  top_->corr_valid = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -237,6 +238,40 @@ std::vector<Sample> Bench::mix_window(int window, uint32_t frequency, int &expon
     tick();
   }
   return spectrum;
+}
+
+std::vector<Bench::CorrOutput> Bench::correlate(const std::vector<CorrInput> &inputs) {
+  std::vector<CorrOutput> outputs;
+  auto pack = [](auto get, int bits) {
+    uint64_t word = 0;
+    for (int l = 0; l < 4; ++l) word |= (static_cast<uint64_t>(get(l)) & ((uint64_t{1} << bits) - 1)) << (bits * l);
+    return word;
+  };
+  for (size_t n = 0; n < inputs.size() + 16; ++n) {
+    top_->corr_valid = n < inputs.size();
+    if (n < inputs.size()) {
+      const auto &in = inputs[n];
+      top_->corr_lane_on = (1u << in.lanes) - 1;
+      top_->corr_signal_re = pack([&](int l) { return in.signal[l][0]; }, 8);
+      top_->corr_signal_im = pack([&](int l) { return in.signal[l][1]; }, 8);
+      top_->corr_code_re = pack([&](int l) { return in.code[l][0]; }, 8);
+      top_->corr_code_im = pack([&](int l) { return in.code[l][1]; }, 8);
+      top_->corr_cosine = pack([&](int l) { return in.cosine[l]; }, 16);
+      top_->corr_sine = pack([&](int l) { return in.sine[l]; }, 16);
+      top_->corr_shift = pack([&](int l) { return in.shift[l]; }, 4);
+      top_->corr_partial_on = in.partial_on;
+      top_->corr_partial_re = static_cast<uint32_t>(in.partial[0]) & 0x1fffff;
+      top_->corr_partial_im = static_cast<uint32_t>(in.partial[1]) & 0x1fffff;
+    }
+    top_->eval();
+    if (top_->corr_out_valid) {
+      outputs.push_back({{sign_extend(top_->corr_out_partial_re, 21), sign_extend(top_->corr_out_partial_im, 21)},
+                         {sign_extend(top_->corr_out_re, 16), sign_extend(top_->corr_out_im, 16)}});
+    }
+    tick();
+  }
+  top_->corr_valid = 0;
+  return outputs;
 }
 
 }  // namespace acq_tb

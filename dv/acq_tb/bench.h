@@ -64,6 +64,23 @@ class Bench {
   // output order, with the exponent the mixer found
   std::vector<Sample> mix_window(int window, uint32_t frequency, int &exponent);
 
+  // Product sum: one input per cycle, outputs collected in order
+  struct CorrInput {
+    int lanes = 4;
+    int64_t signal[4][2];
+    int64_t code[4][2];
+    int32_t cosine[4];
+    int32_t sine[4];
+    int shift[4];
+    bool partial_on = false;
+    int64_t partial[2];
+  };
+  struct CorrOutput {
+    int64_t partial[2];
+    int64_t sum[2];
+  };
+  std::vector<CorrOutput> correlate(const std::vector<CorrInput> &inputs);
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }

@@ -1,6 +1,7 @@
 // Acquisition testbench runner
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -261,6 +262,59 @@ int check_spectra(Bench &bench, std::mt19937_64 &rng) {
   return errors;
 }
 
+// Product sums of random spectra, written out from the formula of the
+// specification, in passes with and without a partial sum
+int check_product_sum(Bench &bench, std::mt19937_64 &rng) {
+  std::vector<Bench::CorrInput> inputs;
+  std::vector<std::array<int64_t, 2>> want;
+  for (int n = 0; n < 4000; ++n) {
+    Bench::CorrInput in{};
+    in.lanes = 1 + static_cast<int>(rng() % 4);
+    // Full-scale rails now and then to reach the saturation of the sum
+    const bool loud = rng() % 5 == 0;
+    int64_t total[2] = {0, 0};
+    for (int l = 0; l < 4; ++l) {
+      for (int r = 0; r < 2; ++r) {
+        in.signal[l][r] = loud ? ((rng() & 1) ? 127 : -127) : static_cast<int64_t>(rng() % 255) - 127;
+        in.code[l][r] = loud ? ((rng() & 1) ? 127 : -127) : static_cast<int64_t>(rng() % 255) - 127;
+      }
+      const int m = static_cast<int>(rng() % 8192);
+      cg::acq::twiddle(loud ? 0 : m, in.cosine[l], in.sine[l]);
+      in.shift[l] = loud ? 0 : static_cast<int>(rng() % 12);
+      if (l >= in.lanes) continue;
+      const int64_t ai = in.signal[l][0], aq = in.signal[l][1], bi = in.code[l][0], bq = in.code[l][1];
+      const int64_t pi = ai * bi + aq * bq;
+      const int64_t pq = aq * bi - ai * bq;
+      const int h = in.shift[l];
+      const int64_t bias = int64_t{1} << (13 + h);
+      total[0] += (pi * in.cosine[l] + pq * in.sine[l] + bias) >> (14 + h);
+      total[1] += (pq * in.cosine[l] - pi * in.sine[l] + bias) >> (14 + h);
+    }
+    in.partial_on = rng() % 2;
+    for (int r = 0; r < 2; ++r) {
+      in.partial[r] = in.partial_on ? static_cast<int64_t>(rng() % 400001) - 200000 : 0;
+      total[r] += in.partial[r];
+    }
+    inputs.push_back(in);
+    want.push_back({total[0], total[1]});
+  }
+  const auto seen = bench.correlate(inputs);
+  int mismatches = seen.size() == inputs.size() ? 0 : 1;
+  int saturated = 0;
+  auto sat16 = [](int64_t v) { return std::max<int64_t>(-32768, std::min<int64_t>(32767, v)); };
+  for (size_t n = 0; n < std::min(seen.size(), want.size()); ++n) {
+    saturated += sat16(want[n][0]) != want[n][0] || sat16(want[n][1]) != want[n][1];
+    const bool same = seen[n].partial[0] == want[n][0] && seen[n].partial[1] == want[n][1] &&
+                      seen[n].sum[0] == sat16(want[n][0]) && seen[n].sum[1] == sat16(want[n][1]);
+    if (!same && ++mismatches <= 3)
+      std::printf("  input %zu: expected (%lld, %lld), seen (%lld, %lld)\n", n, static_cast<long long>(want[n][0]),
+                  static_cast<long long>(want[n][1]), static_cast<long long>(seen[n].partial[0]),
+                  static_cast<long long>(seen[n].partial[1]));
+  }
+  std::printf("  %zu product sums, %d differ, %d saturate\n", inputs.size(), mismatches, saturated);
+  return mismatches;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -313,6 +367,7 @@ const std::vector<Test> &tests() {
       {"code_blocks", 7, [](Bench &bench, std::mt19937_64 &rng) { return check_code(bench, rng); }},
       {"candidates", 8, [](Bench &bench, std::mt19937_64 &rng) { return check_candidates(bench, rng); }},
       {"signal_spectrum", 9, [](Bench &bench, std::mt19937_64 &rng) { return check_spectra(bench, rng); }},
+      {"product_sum", 10, [](Bench &bench, std::mt19937_64 &rng) { return check_product_sum(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

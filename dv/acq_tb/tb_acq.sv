@@ -74,7 +74,26 @@ module tb_acq (
     input  logic [cg_acq_pkg::ExponentWidth-1:0] store_exponent,
     output logic                                 store_valid,
     output logic [cg_acq_pkg::SpectrumWidth-1:0] store_re,
-    output logic [cg_acq_pkg::SpectrumWidth-1:0] store_im
+    output logic [cg_acq_pkg::SpectrumWidth-1:0] store_im,
+
+    // Product sum
+    input  logic                                corr_valid,
+    input  logic [                         3:0] corr_lane_on,
+    input  logic [                        31:0] corr_signal_re,
+    input  logic [                        31:0] corr_signal_im,
+    input  logic [                        31:0] corr_code_re,
+    input  logic [                        31:0] corr_code_im,
+    input  logic [                        63:0] corr_cosine,
+    input  logic [                        63:0] corr_sine,
+    input  logic [                        15:0] corr_shift,
+    input  logic                                corr_partial_on,
+    input  logic [cg_acq_pkg::PartialWidth-1:0] corr_partial_re,
+    input  logic [cg_acq_pkg::PartialWidth-1:0] corr_partial_im,
+    output logic                                corr_out_valid,
+    output logic [cg_acq_pkg::PartialWidth-1:0] corr_out_partial_re,
+    output logic [cg_acq_pkg::PartialWidth-1:0] corr_out_partial_im,
+    output logic [                        15:0] corr_out_re,
+    output logic [                        15:0] corr_out_im
 );
 
   logic                                         sample_valid;
@@ -205,6 +224,28 @@ module tb_acq (
       .valid_o   (store_valid),
       .re_o      (store_re),
       .im_o      (store_im)
+  );
+
+  cg_acq_corr u_corr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (corr_valid),
+      .lane_on_i   (corr_lane_on),
+      .signal_re_i (corr_signal_re),
+      .signal_im_i (corr_signal_im),
+      .code_re_i   (corr_code_re),
+      .code_im_i   (corr_code_im),
+      .cosine_i    (corr_cosine),
+      .sine_i      (corr_sine),
+      .shift_i     (corr_shift),
+      .partial_on_i(corr_partial_on),
+      .partial_re_i(corr_partial_re),
+      .partial_im_i(corr_partial_im),
+      .valid_o     (corr_out_valid),
+      .partial_re_o(corr_out_partial_re),
+      .partial_im_o(corr_out_partial_im),
+      .sum_re_o    (corr_out_re),
+      .sum_im_o    (corr_out_im)
   );
 
 endmodule

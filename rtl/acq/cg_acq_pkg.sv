@@ -177,6 +177,8 @@ package cg_acq_pkg;
   localparam int ExponentWidth = 4;
   localparam int SpectrumWidth = 8;
   localparam int SpectrumLimit = 127;
+  localparam int CorrLanes = 4;
+  localparam int PartialWidth = 21;
 
   // Candidate list
   localparam int CandEntries = 8;
