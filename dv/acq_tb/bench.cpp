@@ -40,6 +40,8 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->cand_valid = 0;
   top_->mix_start = 0;
   top_->corr_valid = 0;
+  top_->pow_clear = 0;
+  top_->pow_valid = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -272,6 +274,52 @@ std::vector<Bench::CorrOutput> Bench::correlate(const std::vector<CorrInput> &in
   }
   top_->corr_valid = 0;
   return outputs;
+}
+
+void Bench::clear_power() {
+  top_->pow_clear = 1;
+  tick();
+  top_->pow_clear = 0;
+}
+
+uint64_t Bench::noise() {
+  top_->eval();
+  return top_->pow_noise;
+}
+
+std::vector<Bench::PowerCell> Bench::power_block(const std::vector<Sample> &block, bool first, bool last,
+                                                 int offset, int period, int bin) {
+  std::vector<PowerCell> cells;
+  top_->pow_first = first;
+  top_->pow_last = last;
+  top_->pow_offset = offset;
+  top_->pow_period = period;
+  top_->pow_bin = static_cast<uint8_t>(bin) & 0x7f;
+  auto collect = [&]() {
+    if (top_->pow_cell_valid)
+      cells.push_back({top_->pow_cell_value, static_cast<int>(top_->pow_cell_phase),
+                       static_cast<int>(sign_extend(top_->pow_cell_bin, 7))});
+  };
+  for (int p = 0; p < 8192;) {
+    const bool stall = rng_() % 6 == 0;
+    top_->pow_valid = !stall;
+    unsigned lag = 0;
+    for (int b = 0; b < 13; ++b) lag |= ((p >> b) & 1u) << (12 - b);
+    top_->pow_lag = lag;
+    top_->pow_re = static_cast<uint32_t>(block[p].real()) & 0xffffff;
+    top_->pow_im = static_cast<uint32_t>(block[p].imag()) & 0xffffff;
+    top_->eval();
+    collect();
+    tick();
+    if (!stall) ++p;
+  }
+  top_->pow_valid = 0;
+  for (int c = 0; c < 20 || !top_->pow_idle; ++c) {
+    top_->eval();
+    collect();
+    tick();
+  }
+  return cells;
 }
 
 }  // namespace acq_tb

@@ -81,6 +81,18 @@ class Bench {
   };
   std::vector<CorrOutput> correlate(const std::vector<CorrInput> &inputs);
 
+  // Non-coherent row: stream one block of IFFT output in output order
+  // (lag = rev(position)), stalling now and then, and collect the cells
+  struct PowerCell {
+    uint32_t value;
+    int phase;
+    int bin;
+  };
+  void clear_power();
+  std::vector<PowerCell> power_block(const std::vector<Sample> &block, bool first, bool last, int offset,
+                                     int period, int bin);
+  uint64_t noise();
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }

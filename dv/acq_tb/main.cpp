@@ -315,6 +315,66 @@ int check_product_sum(Bench &bench, std::mt19937_64 &rng) {
   return mismatches;
 }
 
+// Rows of one, two and three blocks, from the formulas of the
+// specification: v = min(2^32 - 1, |Y|^2 >> 12), R = min(2^32 - 1, R + v)
+int check_power(Bench &bench, std::mt19937_64 &rng) {
+  int errors = 0;
+  uint64_t noise = 0;
+  bench.clear_power();
+  struct Row {
+    int blocks, k, period, bin;
+    int64_t amplitude;
+  };
+  for (const auto &row : std::vector<Row>{{1, 0, 4, -40, 1 << 16}, {2, 3, 4, 17, 1 << 20}, {3, 9, 10, 40, 1 << 18},
+                                          {2, 1, 10, 0, 1 << 22}}) {
+    const int samples = 4092 * row.period;
+    std::vector<uint64_t> total(4092, 0);
+    std::vector<Bench::PowerCell> seen;
+    for (int n = 0; n < row.blocks; ++n) {
+      std::vector<Sample> block(8192);
+      for (auto &y : block) {
+        // Full-scale rails now and then, so that v and R saturate
+        const bool loud = rng() % 50 == 0;
+        const int64_t range = loud ? (int64_t{1} << 23) : row.amplitude;
+        y = {static_cast<int64_t>(rng() % (2 * range)) - range, static_cast<int64_t>(rng() % (2 * range)) - range};
+      }
+      for (int p = 0; p < 8192; ++p) {
+        unsigned lag = 0;
+        for (int b = 0; b < 13; ++b) lag |= ((p >> b) & 1u) << (12 - b);
+        if (lag >= 4092) continue;
+        const uint64_t square = static_cast<uint64_t>(block[p].real() * block[p].real() + block[p].imag() * block[p].imag());
+        const uint64_t v = std::min<uint64_t>(0xffffffffu, square >> 12);
+        total[lag] = std::min<uint64_t>(0xffffffffu, total[lag] + v);
+      }
+      seen = bench.power_block(block, n == 0, n == row.blocks - 1, 4092 * row.k, samples, row.bin);
+    }
+    // Cells come in output order, lags 4,092 and above skipped
+    std::vector<Bench::PowerCell> want;
+    for (int p = 0; p < 8192; ++p) {
+      unsigned lag = 0;
+      for (int b = 0; b < 13; ++b) lag |= ((p >> b) & 1u) << (12 - b);
+      if (lag >= 4092) continue;
+      const int phase = ((4092 * row.k - static_cast<int>(lag)) % samples + samples) % samples;
+      want.push_back({static_cast<uint32_t>(total[lag]), phase, row.bin});
+      noise += total[lag];
+    }
+    int mismatches = seen.size() == want.size() ? 0 : 1;
+    for (size_t c = 0; c < std::min(seen.size(), want.size()); ++c) {
+      if (seen[c].value == want[c].value && seen[c].phase == want[c].phase && seen[c].bin == want[c].bin) continue;
+      if (++mismatches <= 3)
+        std::printf("  cell %zu: expected (%u, %d, %d), seen (%u, %d, %d)\n", c, want[c].value, want[c].phase,
+                    want[c].bin, seen[c].value, seen[c].phase, seen[c].bin);
+    }
+    std::printf("  row of %d blocks, k %d, K %d: %zu cells, %d differ\n", row.blocks, row.k, row.period, seen.size(),
+                mismatches);
+    errors += mismatches;
+  }
+  const uint64_t seen_noise = bench.noise();
+  std::printf("  noise sum %llu (expected %llu)\n", static_cast<unsigned long long>(seen_noise),
+              static_cast<unsigned long long>(noise));
+  return errors + (seen_noise != noise);
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -368,6 +428,7 @@ const std::vector<Test> &tests() {
       {"candidates", 8, [](Bench &bench, std::mt19937_64 &rng) { return check_candidates(bench, rng); }},
       {"signal_spectrum", 9, [](Bench &bench, std::mt19937_64 &rng) { return check_spectra(bench, rng); }},
       {"product_sum", 10, [](Bench &bench, std::mt19937_64 &rng) { return check_product_sum(bench, rng); }},
+      {"noncoherent_row", 11, [](Bench &bench, std::mt19937_64 &rng) { return check_power(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

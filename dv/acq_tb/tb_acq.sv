@@ -93,7 +93,25 @@ module tb_acq (
     output logic [cg_acq_pkg::PartialWidth-1:0] corr_out_partial_re,
     output logic [cg_acq_pkg::PartialWidth-1:0] corr_out_partial_im,
     output logic [                        15:0] corr_out_re,
-    output logic [                        15:0] corr_out_im
+    output logic [                        15:0] corr_out_im,
+
+    // Non-coherent row
+    input  logic        pow_clear,
+    input  logic        pow_first,
+    input  logic        pow_last,
+    input  logic [15:0] pow_offset,
+    input  logic [15:0] pow_period,
+    input  logic [ 6:0] pow_bin,
+    input  logic        pow_valid,
+    input  logic [12:0] pow_lag,
+    input  logic [23:0] pow_re,
+    input  logic [23:0] pow_im,
+    output logic        pow_cell_valid,
+    output logic [31:0] pow_cell_value,
+    output logic [15:0] pow_cell_phase,
+    output logic [ 6:0] pow_cell_bin,
+    output logic [51:0] pow_noise,
+    output logic        pow_idle
 );
 
   logic                                         sample_valid;
@@ -247,5 +265,30 @@ module tb_acq (
       .sum_re_o    (corr_out_re),
       .sum_im_o    (corr_out_im)
   );
+
+  cg_acq_pkg::cell_t pow_cell;
+
+  cg_acq_power u_power (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_i     (pow_clear),
+      .first_i     (pow_first),
+      .last_i      (pow_last),
+      .offset_i    (pow_offset),
+      .period_i    (pow_period),
+      .bin_i       (pow_bin),
+      .valid_i     (pow_valid),
+      .lag_i       (pow_lag),
+      .re_i        (pow_re),
+      .im_i        (pow_im),
+      .cell_valid_o(pow_cell_valid),
+      .cell_o      (pow_cell),
+      .noise_o     (pow_noise),
+      .idle_o      (pow_idle)
+  );
+
+  assign pow_cell_value = pow_cell.value;
+  assign pow_cell_phase = pow_cell.phase;
+  assign pow_cell_bin   = pow_cell.bin;
 
 endmodule

@@ -179,6 +179,8 @@ package cg_acq_pkg;
   localparam int SpectrumLimit = 127;
   localparam int CorrLanes = 4;
   localparam int PartialWidth = 21;
+  localparam int PowerShift = 12;
+  localparam int NoiseWidth = 52;
 
   // Candidate list
   localparam int CandEntries = 8;
