@@ -1790,10 +1790,13 @@ so they do not depend on ``f``:
    S_w[k] = sat127((X[k] + 2^(e_w - 1)) >>> e_w)   per rail
 
 ``bitlen(x)`` is the position of the highest set bit plus one. With
-the mixer's gain of 2,047 this places the noise at 16 to 32 LSB rms per rail.
-Larger bins saturate, which also removes most of an in-band CW that the
-notch filters do not. ``e_w`` is at most 11. The search exponent
-``e_max`` is the largest ``e_w`` of the windows that the search uses.
+the mixer's gain of 2,047 this places the noise at about 16 to 32 LSB rms
+per rail. Larger bins saturate, which also limits an in-band CW that the
+notch filters do not remove, although the bins beside it keep its leakage.
+``e_w`` is at most 11. The search exponent ``e_max`` is the largest ``e_w``
+of the windows that the search uses. It is needed by the first coherent
+sum, before the last windows are transformed, so the window energies must be
+taken from the snapshot when the search starts.
 
 Coherent sums
 ^^^^^^^^^^^^^
@@ -1803,7 +1806,7 @@ its ``M`` pairs of window ``w`` and code block ``c``:
 
 .. code-block:: text
 
-   A = S_w[(k + d) mod 8,192]
+   A = S_w[(k + d) mod 8,192]                            (0 to 8,191)
    B = C_c[k]
    P = (A.i B.i + A.q B.q,  A.q B.i - A.i B.q)          A times conj(B), exact
    m = (4,092 d w) mod 8,192                             (0 to 8,191)
@@ -1874,7 +1877,9 @@ leaves the others invalid with every field 0. A peak of value ``V`` above
 so ``ACQ_CFAR`` is the threshold over the mean cell in 1/16 steps. For
 ``N`` = 1 a noise cell exceeds ``t`` times the mean with probability
 ``exp(-t)``, so the reset value 352 (22.0) gives a false detection in
-about one Galileo search in 2,700.
+about one Galileo search in 2,700. For ``N`` = 2 the probability is
+``(1 + 2t) exp(-2t)``, and a factor of 200 (12.5) gives about the same
+rate.
 
 Search order
 ^^^^^^^^^^^^

@@ -413,6 +413,94 @@ void test_zero_snapshot() {
   }
 }
 
+
+// Start checks at their edges
+void test_start_checks() {
+  acq::StartRequest request;
+  request.held = true;
+  request.held_length = 32744;
+  CHECK(acq::start_accepted(request));
+  request.held_length = 32740;
+  CHECK(!acq::start_accepted(request));
+  request.held_length = 32744;
+  request.busy = true;
+  CHECK(!acq::start_accepted(request));
+  request.busy = false;
+  request.held = false;
+  CHECK(!acq::start_accepted(request));
+
+  request.capture = true;
+  request.capture_length = 32744;
+  request.capture_start = 1000;
+  request.last_strobe = 936;
+  CHECK(acq::start_accepted(request));
+  request.last_strobe = 937;
+  CHECK(!acq::start_accepted(request));
+  request.last_strobe = -1;
+  request.capture_start = 62;
+  CHECK(!acq::start_accepted(request));
+  request.capture_start = 63;
+  CHECK(acq::start_accepted(request));
+  request.capture_start = (uint64_t{1} << 31) - 2;
+  CHECK(acq::start_accepted(request));
+  request.capture_start = (uint64_t{1} << 31) - 1;
+  CHECK(!acq::start_accepted(request));
+  request.capture_start = 64;
+  request.capture_length = 0;
+  CHECK(!acq::start_accepted(request));
+
+  request.capture_length = acq::kSnapshotMax;
+  request.settings.period_ms = 10;
+  request.settings.coherent = 1;
+  request.settings.blocks = 20;
+  CHECK(acq::start_accepted(request));
+  request.settings.blocks = 21;
+  CHECK(!acq::start_accepted(request));
+  request.settings.blocks = 1;
+  request.settings.channel = 40;
+  CHECK(!acq::start_accepted(request));
+}
+
+// Register words and record bytes of a made-up result
+void test_result_layout() {
+  acq::SearchResult result;
+  result.noise_sum = 0x123456789AULL;
+  result.exponent = 10;
+  result.peaks[0] = {1000, 40919, -40, true, true};
+  result.peaks[1] = {500, 7, 3, true, false};
+  acq::SearchSettings settings;
+  settings.channel = 37;
+  settings.period_ms = 10;
+  settings.doppler_word = -2;
+  const auto words = acq::result_words(result);
+  CHECK_EQ(words.status, 0x13Cu);
+  CHECK_EQ(words.code[0], 40919u | (10229u << 16));
+  CHECK_EQ(words.bin[0], 0x3D8u);
+  CHECK_EQ(words.bin[1], 0x103u);
+  CHECK_EQ(words.bin[2], 0u);
+  CHECK_EQ(words.noise_hi, 0x12u);
+  const auto bytes = acq::acquisition_record(result, settings, 0x0102030405060708ULL, 9);
+  CHECK_EQ(bytes[0], 4);
+  CHECK_EQ(bytes[1], 1);
+  CHECK_EQ(bytes[2], 9);
+  CHECK_EQ(bytes[4], 37);
+  CHECK_EQ(bytes[5], 10);
+  CHECK_EQ(bytes[8], 0x08);
+  CHECK_EQ(bytes[15], 0x01);
+  CHECK_EQ(bytes[16], 0x9A);
+  CHECK_EQ(bytes[24], 0xFE);
+  CHECK_EQ(bytes[27], 0xFF);
+  CHECK_EQ(bytes[28], 0x60);
+  CHECK_EQ(bytes[29], 0x01);
+  CHECK_EQ(bytes[30], 10);
+  CHECK_EQ(bytes[31], 0x13);
+  CHECK_EQ(bytes[32], 0xE8);
+  CHECK_EQ(bytes[36], 0xD7);
+  CHECK_EQ(bytes[37], 0x9F);
+  CHECK_EQ(bytes[38], 0xD8);
+  CHECK_EQ(bytes[48], 0);
+}
+
 struct Scenario {
   tb::SignalKind kind = tb::SignalKind::kGalileoE1;
   int seed = 1;
@@ -464,12 +552,15 @@ Trial run_trial(const Scenario &scenario) {
   if (scenario.set_doppler) truth.doppler_hz = scenario.doppler;
   if (scenario.alternate_overlay)
     for (size_t b = 0; b < truth.overlay.size(); ++b) truth.overlay[b] = b & 1;
-  if (scenario.cw_amplitude > 0.0) synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
+  if (scenario.cw_amplitude > 0.0)
+    synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
 
   const uint64_t start = 3000 + scenario.seed * 17;
   if (scenario.set_phase) {
-    const double at_start = scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
-    truth.code_phase_chips = std::fmod(at_start + 1000.0 * truth.code_length(), truth.code_length());
+    const double length_chips = truth.code_length();
+    const double at_start =
+        scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
+    truth.code_phase_chips = std::fmod(at_start + 1000.0 * length_chips, length_chips);
   }
   const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
   Recorded input;
@@ -524,7 +615,8 @@ Trial run_trial(const Scenario &scenario) {
   trial.loss_search = 10.0 * std::log10(twin_ratio / fixed_ratio);
   trial.loss_total = 10.0 * std::log10(exact_ratio / fixed_ratio);
   std::printf("    twin: peak/mean %6.1f on the 4-bit snapshot, %6.1f unquantized, %s\n",
-              twin.peaks[0].value / twin.mean_cell, twin_exact.peaks[0].value / twin_exact.mean_cell,
+              twin.peaks[0].value / twin.mean_cell,
+              twin_exact.peaks[0].value / twin_exact.mean_cell,
               trial.twin_found ? "found" : "missed");
   return trial;
 }
@@ -533,6 +625,7 @@ Trial run_trial(const Scenario &scenario) {
 int run_seeds(Scenario scenario, const char *label) {
   int found = 0;
   int twin_found = 0;
+  int both = 0;
   double loss_search = 0.0;
   double loss_total = 0.0;
   for (int seed = 1; seed <= 10; ++seed) {
@@ -540,14 +633,18 @@ int run_seeds(Scenario scenario, const char *label) {
     const Trial trial = run_trial(scenario);
     found += trial.found;
     twin_found += trial.twin_found;
-    loss_search += trial.loss_search / 10.0;
-    loss_total += trial.loss_total / 10.0;
+    if (!trial.found || !trial.twin_found) continue;
+    ++both;
+    loss_search += trial.loss_search;
+    loss_total += trial.loss_total;
   }
   std::printf("  %s: found %d of 10", label, found);
-  if (scenario.twin)
-    std::printf(" (twin %d), loss against the twin %.2f dB on the 4-bit snapshot, %.2f dB on the "
-                "unquantized filter output",
-                twin_found, loss_search, loss_total);
+  if (scenario.twin && both > 0)
+    std::printf(" (twin %d); over the %d trials both find, loss against the twin %.2f dB on the "
+                "4-bit snapshot and %.2f dB on the unquantized filter output",
+                twin_found, both, loss_search / both, loss_total / both);
+  else if (scenario.twin)
+    std::printf(" (twin %d)", twin_found);
   std::printf("\n");
   return found;
 }
@@ -635,6 +732,40 @@ void test_l1c_long() {
   CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
 }
 
+
+// Detection rate over further seeds, a measurement outside CI
+void test_rates() {
+  struct Set {
+    tb::SignalKind kind;
+    int period;
+    int blocks;
+    int first;
+    int last;
+    const char *label;
+  };
+  const Set sets[] = {
+      {tb::SignalKind::kGalileoE1, 4, 1, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 1"},
+      {tb::SignalKind::kGpsL1c, 10, 1, 11, 40, "L1C pilot, 42 dB-Hz, M 4, N 1"},
+      {tb::SignalKind::kGalileoE1, 4, 2, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 2"},
+  };
+  for (const auto &set : sets) {
+    int found = 0;
+    int detected = 0;
+    for (int seed = set.first; seed <= set.last; ++seed) {
+      Scenario scenario;
+      scenario.kind = set.kind;
+      scenario.seed = seed;
+      scenario.settings.period_ms = set.period;
+      scenario.settings.blocks = set.blocks;
+      const Trial trial = run_trial(scenario);
+      found += trial.found;
+      detected += trial.found && trial.result.peaks[0].detected;
+    }
+    std::printf("  %s, seeds %d to %d: found %d of %d, found and detected %d\n", set.label,
+                set.first, set.last, found, set.last - set.first + 1, detected);
+  }
+}
+
 struct Case {
   const char *name;
   std::function<void()> run;
@@ -661,18 +792,21 @@ int main(int argc, char **argv) {
       {"rotor_and_exponent", test_rotor_and_exponent},
       {"candidate_list", test_candidate_list},
       {"zero_snapshot", test_zero_snapshot},
+      {"start_checks", test_start_checks},
+      {"result_layout", test_result_layout},
       {"trials_galileo_42", test_trials_galileo},
       {"trials_l1c_42", test_trials_l1c},
       {"trials_review_a1", test_review_a1},
       {"trials_review_a2", test_review_a2},
       {"trials_epoch_in_span", test_epoch_in_span},
       {"trials_l1c_long", test_l1c_long},
+      {"rates", test_rates},
   };
   int passed = 0;
   int failed = 0;
   for (const auto &c : cases) {
     const std::string name = c.name;
-    const bool trial = name.rfind("trials_", 0) == 0;
+    const bool trial = name.rfind("trials_", 0) == 0 || name == "rates";
     if (argc > 1 && std::string(argv[1]) == "units" ? trial : argc > 1 && argv[1] != name) continue;
     std::printf("%s\n", c.name);
     case_failures = 0;
