@@ -218,7 +218,10 @@ W2, and the review of the revised acquisition engine added A1 to A5.
      - model tests ``acq_selftest`` (list worked by hand) and
        ``acq_trials_review_a1`` (45 and 48 dB-Hz beside a ``k`` boundary
        and between bins, 8 of 8 found, second and third peaks apart and not
-       detected); the RTL trials are planned
+       detected); the RTL trials are planned. The RTL candidate list
+       alone is covered by ``candidates`` in the acquisition testbench,
+       which compares it with the model after each of 6,000 cells,
+       clusters across the code period boundary included
    * - A2
      - L1C pilot at 42 dB-Hz with a CW at +1 MHz 10 dB above the noise: an
        exponent fitted to the CW bin stores most noise bins as 0.
@@ -249,4 +252,6 @@ W2, and the review of the revised acquisition engine added A1 to A5.
      - The macro count of the acquisition memories was short.
      - medium
      - About 95 macros.
-     - planned (the synthesis report's macro list)
+     - the memory plan in the acquisition unit document (101 macros), and
+       ``make synth-cg_acq_fft`` for the FFT delay lines (15 macros); the
+       synthesis of the whole engine is planned

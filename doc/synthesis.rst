@@ -47,7 +47,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2
      - ``NUM_CORES`` passed to the flow
    * - ``SYN_UNITS``
-     - the units of ``PNR_UNITS``, the correlator engine, the TLP and the record writer
+     - the units of ``PNR_UNITS``, the correlator engine, the TLP, the record writer
+       and the acquisition FFT
      - units for ``synth-units``
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter and
@@ -361,9 +362,25 @@ column gives the worst path between registers.
      - 837.0
      - 837.0
      - ``make synth-cg_lock_est``
+   * - ``cg_acq_fft``
+     - 105,193
+     - 15
+     - 64,910.7
+     - 28.0
+     - 645.0
+     - ``make synth-cg_acq_fft``
 
 The channel controller and the record writer give their figures in their
 own unit documents.
+
+The acquisition FFT is read from ``rtl/acq/acq_unit.f``, because the
+acquisition engine is not yet part of ``rtl/cg_top.f``. Its 15 macros are
+the delay lines of stages 1 to 6, each a macro of half the delay and twice
+the sample width. The memory plan of the whole engine is in its unit
+document.
+Its worst path is a port path from ``valid_i`` through the step enable to
+``valid_o``, which keeps only the 20 % of the period that the port budgets
+leave.
 
 No path fails at synthesis. In the run measured above, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the

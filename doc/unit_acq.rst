@@ -8,6 +8,93 @@ product sums), so the engine is built around keeping that FFT busy. The
 search rules, the fixed-point formats and the registers are given in the
 interface specification. This document describes how the engine is built.
 
+The datapath units below are written and each passes its own test in the
+acquisition testbench. The engine top ``cg_acq`` is not written yet. Its
+sequencer, the spectrum banks with the ring of 21 signal windows, the
+partial-sum buffer, the registers of the ``0x00500`` block, the interrupt
+and the record are missing, so the block is still answered by
+``cg_reg_reserved`` at the top level and ``rtl/acq/acq.f`` is not part of
+``rtl/cg_top.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``cg_acq_decim``
+     - 201-tap decimating filter on the 12-bit front-end tap, two taps per
+       rail and cycle after folding the symmetric window, and the 4-bit
+       requantization
+   * - ``cg_acq_snap``
+     - snapshot memory of 32,768 rows of four samples, written by the
+       decimator and read by the mixer
+   * - ``cg_acq_code``
+     - BOC(1,1) code samples of one code block from the code memory's
+       acquisition read port, followed by zeros to 8,192 samples
+   * - ``cg_acq_mix``
+     - reads one signal window from the snapshot, mixes it with the rotor
+       of its fractional offset and finds the window exponent from its
+       energy
+   * - ``cg_acq_fft``
+     - the streaming FFT, forward and inverse
+   * - ``cg_acq_store``
+     - rounds and saturates FFT outputs to 8-bit spectrum rails at an
+       exponent
+   * - ``cg_acq_corr``
+     - product sum of up to four signal and code bins per cycle, turned by
+       the window phase, shifted to the search exponent and added to a
+       partial sum
+   * - ``cg_acq_power``
+     - squared magnitude of the inverse transform, the non-coherent row in
+       a macro, the code phase of each cell and the noise sum
+   * - ``cg_acq_cand``
+     - candidate list of eight cells with the neighbour exclusion
+
+Datapath units
+--------------
+
+The decimator keeps 201 input samples in flops, reset to zero so that the
+samples before index 0 count as zero. When the sample of an output arrives
+the window is copied into a folded register pair (taps ``t`` and ``200 -
+t`` side by side), and 51 steps of two coefficient pairs per rail form
+the sum while the history takes the next samples. An output is due every
+100 cycles and is ready about 60 cycles after its last sample. The
+capture starts on the sample whose index equals ``S`` and then takes every
+tenth sample, so a pause of the strobes only delays it.
+
+The code generator keeps two code words ahead of the sample it sends and
+has one read in flight at a time, which is enough for one chip every four
+cycles. The engine of a channel is found by comparison with the slot
+boundaries, with no divider.
+
+The mixer fetches snapshot rows into a two-row buffer, advances the phase
+by the frequency word per sample from ``j0 F`` (found with two partial
+products when the window starts) and looks the rotor up in a quarter-wave
+table of 257 entries. Its pipeline holds whole while the FFT does not take
+a sample. The exponent is valid in the cycle after the last sample, which
+is about 50 cycles before the first bin leaves the FFT.
+
+The product sum takes four lanes per cycle. Each lane forms the signal bin
+times the conjugate code bin, turns it by ``W(m)`` of its window, adds the
+rounding bias of ``14 + h`` and shifts. The four lanes and the partial sum
+from an earlier pass are added exactly in 21 bits, and the sum is also
+given saturated to 16 bits for the inverse FFT. Inactive lanes add zero.
+The unit has a latency of six cycles and takes one bin per cycle.
+
+The non-coherent row squares each 24-bit rail from three 12-bit products.
+Only lags 0 to 4,091 are kept, and these are the even output positions of
+the inverse FFT, so a lag arrives at most every second cycle. The previous
+row value is read when the lag arrives, and the new value is written back
+through a queue of four entries in the cycles without a read. The last
+block of a row gives the cells instead, with the code phase ``(4,092 k -
+l) mod 4,092 K`` and the bin, and adds them to the noise sum.
+
+The candidate list compares a cell with all eight entries in one cycle and
+rebuilds the list in the next, so it takes a cell every second cycle. The
+entries at least as large as the cell form a prefix of the sorted list, so
+the new place of every kept entry is the number of kept entries before it,
+plus one after the cell.
+
 Memory plan
 -----------
 
@@ -145,7 +232,10 @@ step leaves the macro output undefined.
 The twiddle table holds the first octant of ``cos`` and ``sin``
 (1,025 entries each), taken from the quarter-wave sine table of the
 interface specification. The address is folded into the octant, the table
-is read, and the result is unfolded by swapping and negating. The
+is read, and the result is unfolded by swapping and negating. Each
+multiplier keeps only the entries its stage pair uses, in chunks of 128
+entries, because the flow refuses a memory over 4,096 bits and would infer
+one from a larger constant table. The
 multiplier is pipelined over seven steps: exponent, fold, table, unfold,
 products, sum with the rounding bias, and shift with saturation.
 
@@ -172,3 +262,94 @@ frame to the next.
 A flush starts only after the input has waited eight cycles at a frame
 boundary, so a source that is a few cycles late with its next frame does
 not cost a whole flush frame.
+
+Testbench
+---------
+
+The acquisition testbench (``dv/acq_tb``) wraps the datapath units side by
+side in ``tb_acq`` and drives them from C++. Expected values come from the
+reference model, or where the model has no step function for a unit, from
+the formulas of the interface specification written out in the test. You
+build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
+``make test`` runs it as the ``acq_tb`` suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - ``fft_impulse``
+     - full-scale impulses at positions 0, 1, 4,097 and 8,191, forward and
+       inverse, back to back
+     - model FFT, bit for bit, and the latency
+   * - ``fft_random``
+     - random frames of 4 to 16 bits, alternating direction
+     - model FFT
+   * - ``fft_full_scale``
+     - rails at full scale, which saturate twiddle outputs
+     - model FFT
+   * - ``fft_stall``
+     - random input stalls inside frames
+     - model FFT
+   * - ``fft_flush``
+     - single frames, and frames that arrive 1, 100 and 8,190 cycles
+       after the previous one, while a flush is under way
+     - model FFT and the latency
+   * - ``capture``
+     - three captures from a Gaussian 12-bit stream, the first before 200
+       samples have arrived, at scales 128, 200 and 255
+     - model capture, every snapshot row
+   * - ``code_blocks``
+     - every code block of a Galileo (``K`` = 4) and an L1C (``K`` = 10)
+       channel, with random read stalls and latency
+     - model code samples
+   * - ``signal_spectrum``
+     - noise with an in-band CW, captured and then mixed at three
+       fractional offsets and windows, transformed and scaled
+     - model mixer, exponent, FFT and spectrum store
+   * - ``product_sum``
+     - 4,000 random product sums of one to four lanes with random ``m``,
+       ``h`` and partial sums, some at full scale
+     - the product sum formula
+   * - ``noncoherent_row``
+     - rows of one to three blocks with random stalls, some rails at full
+       scale
+     - the power and row formulas, the cell phases and the noise sum
+   * - ``candidates``
+     - 6,000 cells with clustered peaks, ties and neighbours across the
+       code period boundary, for ``K`` = 4 and 10
+     - model candidate list after every cell
+
+Every test above passes. No test of the whole search exists yet, so the
+seeded trials, the time target and the review trials are not run on the
+RTL.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - ``cg_acq_fft`` cells
+     - 105,193
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_fft`` macros
+     - 15
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_fft`` area
+     - 64,910.7 µm²
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_fft`` worst setup slack, WC
+     - 28.0 ps (port path ``valid_i`` to ``valid_o``)
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_fft`` worst register path slack, WC
+     - 645.0 ps (twiddle multiplier of stage pair 0)
+     - ``make synth-cg_acq_fft``
+
+The figures are before placement. The FFT is read from
+``rtl/acq/acq_unit.f`` because the engine is not in the top-level list.
+The other units have not been synthesized.
