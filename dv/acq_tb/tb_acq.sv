@@ -114,9 +114,18 @@ module tb_acq (
     output logic        pow_idle
 );
 
-  logic                                         sample_valid;
-  logic signed [cg_acq_pkg::SnapSampleBits-1:0] sample_i;
-  logic signed [cg_acq_pkg::SnapSampleBits-1:0] sample_q;
+  logic                                                    sample_valid;
+  logic signed            [cg_acq_pkg::SnapSampleBits-1:0] sample_i;
+  logic signed            [cg_acq_pkg::SnapSampleBits-1:0] sample_q;
+
+  cg_pkg::cg_acq_rd_req_t                                  code_req;
+  logic                   [   cg_acq_pkg::CandEntries-1:0] cand_entry_valid;
+  cg_acq_pkg::cell_t      [   cg_acq_pkg::CandEntries-1:0] cand_entry;
+  logic                                                    fft_ready;
+  logic                                                    mix_read;
+  logic                   [  cg_acq_pkg::SnapRowWidth-1:0] mix_read_row;
+  logic                                                    mix_last;
+  cg_acq_pkg::cell_t                                       pow_cell;
 
   cg_acq_fft u_fft (
       .clk      (clk),
@@ -165,7 +174,6 @@ module tb_acq (
       .read_data_o   (cap_read_data)
   );
 
-  cg_pkg::cg_acq_rd_req_t code_req;
 
   cg_acq_code u_code (
       .clk        (clk),
@@ -187,8 +195,6 @@ module tb_acq (
   assign code_rd_slot  = code_req.slot;
   assign code_rd_word  = code_req.word;
 
-  logic [cg_acq_pkg::CandEntries-1:0] cand_entry_valid;
-  cg_acq_pkg::cell_t [cg_acq_pkg::CandEntries-1:0] cand_entry;
 
   cg_acq_cand u_cand (
       .clk          (clk),
@@ -204,12 +210,8 @@ module tb_acq (
   assign cand_read_valid = cand_entry_valid[cand_read];
   assign cand_read_value = cand_entry[cand_read].value;
   assign cand_read_phase = cand_entry[cand_read].phase;
-  assign cand_read_bin   = cand_entry[cand_read].bin;
+  assign cand_read_bin = cand_entry[cand_read].bin;
 
-  logic fft_ready;
-  logic mix_read;
-  logic [cg_acq_pkg::SnapRowWidth-1:0] mix_read_row;
-  logic mix_last;
 
   assign ready_o = fft_ready && !mix_busy;
 
@@ -266,7 +268,6 @@ module tb_acq (
       .sum_im_o    (corr_out_im)
   );
 
-  cg_acq_pkg::cell_t pow_cell;
 
   cg_acq_power u_power (
       .clk         (clk),

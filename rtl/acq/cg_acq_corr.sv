@@ -103,9 +103,10 @@ module cg_acq_corr #(
     end
 
     // Add the rounding bias of the window's shift
+    logic signed [RoundWidth-1:0] bias;
+    assign bias = RoundWidth'(1) <<< (BaseShift - 1 + 32'(shift_q[2][l]));
+
     always_ff @(posedge clk) begin
-      logic signed [RoundWidth-1:0] bias;
-      bias = RoundWidth'(1) <<< (BaseShift - 1 + 32'(shift_q[2][l]));
       round_re_q[l] <= RoundWidth'($signed(re_cos_q[l])) + RoundWidth'($signed(im_sin_q[l])) + bias;
       round_im_q[l] <= RoundWidth'($signed(im_cos_q[l])) - RoundWidth'($signed(re_sin_q[l])) + bias;
     end

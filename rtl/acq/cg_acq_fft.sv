@@ -25,6 +25,7 @@ module cg_acq_fft #(
   localparam int unsigned Lead = 4 * FftPoints - FftLatency;
   localparam int unsigned IdleLimit = 8;
   localparam int unsigned IdleWidth = $clog2(IdleLimit);
+  localparam logic [CountWidth:0] PendingLimit = (CountWidth + 1)'(3 * FftPoints);
 
   logic [   FftStages:0][2*FftMaxWidth-1:0] link;
   logic [   FftStages:0]                    link_inverse;
@@ -177,7 +178,7 @@ module cg_acq_fft #(
   else $error("cg_acq_fft: restart with samples inside");
 
   // At most three frames in flight
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q <= (CountWidth + 1)'(3 * FftPoints))
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q <= PendingLimit)
   else $error("cg_acq_fft: %0d samples pending", pending_q);
 
   // verilator lint_on SYNCASYNCNET

@@ -200,32 +200,33 @@ module cg_acq_mix #(
     end
   end
 
+  logic [8:0] rotor_entry;
+  logic signed [RotorWidth-1:0] rotor_low;
+  logic signed [RotorWidth-1:0] rotor_high;
+
+  assign rotor_entry = {1'b0, angle_q[7:0]};
+  assign rotor_low   = $signed(RotorSin[rotor_entry]);
+  assign rotor_high  = $signed(RotorSin[9'(Quarter)-rotor_entry]);
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      logic [8:0] r;
-      logic signed [RotorWidth-1:0] low;
-      logic signed [RotorWidth-1:0] high;
-
-      r = {1'b0, angle_q[7:0]};
-      low = $signed(RotorSin[r]);
-      high = $signed(RotorSin[9'(Quarter)-r]);
       rotor_lane_q <= lane_q;
       unique case (angle_q[9:8])
         2'd0: begin
-          cosine_q <= high;
-          sine_q   <= low;
+          cosine_q <= rotor_high;
+          sine_q   <= rotor_low;
         end
         2'd1: begin
-          cosine_q <= -low;
-          sine_q   <= high;
+          cosine_q <= -rotor_low;
+          sine_q   <= rotor_high;
         end
         2'd2: begin
-          cosine_q <= -high;
-          sine_q   <= -low;
+          cosine_q <= -rotor_high;
+          sine_q   <= -rotor_low;
         end
         default: begin
-          cosine_q <= low;
-          sine_q   <= -high;
+          cosine_q <= rotor_low;
+          sine_q   <= -rotor_high;
         end
       endcase
     end

@@ -22,11 +22,11 @@ module cg_acq_snap #(
   localparam int unsigned LaneWidth = $clog2(Lanes);
   localparam int unsigned Depth = 2 ** RowWidth;
 
-  logic [    Lanes-1:0][2*SampleBits-1:0] row_q;
-  logic [LengthWidth-1:0]                 count_q;
-  logic                                   write_q;
-  logic [   RowWidth-1:0]                 write_row_q;
-  logic [  WordWidth-1:0]                 write_word;
+  logic [      Lanes-1:0][2*SampleBits-1:0] row_q;
+  logic [LengthWidth-1:0]                   count_q;
+  logic                                     write_q;
+  logic [   RowWidth-1:0]                   write_row_q;
+  logic [  WordWidth-1:0]                   write_word;
 
   // Collect four samples per row, I in the low nibble
   always_ff @(posedge clk) begin
