@@ -251,7 +251,7 @@ while IFS=$'\t' read -r id file line old new test; do
   dir="$out/$id"
   select=""
   case $suite in
-    tb | engine_tb | tlp_tb | ctrl_tb)
+    tb | engine_tb | tlp_tb | ctrl_tb | acq_tb)
       if grep -q "^planted $id " "$out/$suite.planted"; then
         dir="$out/shared_$suite"
         select="+mutant=$((10#${id#M}))"
