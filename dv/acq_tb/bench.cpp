@@ -42,6 +42,7 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->corr_valid = 0;
   top_->pow_clear = 0;
   top_->pow_valid = 0;
+  top_->det_start = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -320,6 +321,22 @@ std::vector<Bench::PowerCell> Bench::power_block(const std::vector<Sample> &bloc
     tick();
   }
   return cells;
+}
+
+bool Bench::detect(uint32_t value, uint32_t cells, uint16_t cfar, uint64_t noise, int &latency) {
+  top_->det_start = 1;
+  top_->det_value = value;
+  top_->det_cells = cells;
+  top_->det_cfar = cfar;
+  top_->det_noise = noise;
+  tick();
+  top_->det_start = 0;
+  for (latency = 1; latency < 20; ++latency) {
+    top_->eval();
+    if (top_->det_done) return top_->det_detected;
+    tick();
+  }
+  throw std::runtime_error("detection test never finished");
 }
 
 }  // namespace acq_tb

@@ -93,6 +93,9 @@ class Bench {
                                      int period, int bin);
   uint64_t noise();
 
+  // Detection test of one peak
+  bool detect(uint32_t value, uint32_t cells, uint16_t cfar, uint64_t noise, int &latency);
+
   uint64_t cycles() const { return cycles_; }
   // Cycles from the first input of the last run to its first output
   int bin_errors() const { return bin_errors_; }

@@ -375,6 +375,34 @@ int check_power(Bench &bench, std::mt19937_64 &rng) {
   return errors + (seen_noise != noise);
 }
 
+// Detection test on both sides of the threshold, from the formula
+// 16 V 81 4,092 K >= ACQ_CFAR noise, and never for a zero peak
+int check_detection(Bench &bench, std::mt19937_64 &rng) {
+  int mismatches = 0;
+  int detected = 0;
+  int latency = 0;
+  const int trials = 3000;
+  for (int n = 0; n < trials; ++n) {
+    const uint32_t cells = 81u * 4092u * static_cast<uint32_t>(1 + rng() % 10);
+    const uint32_t value = n % 50 == 0 ? 0u : static_cast<uint32_t>(rng());
+    const uint16_t cfar = n % 7 == 0 ? 0xffff : static_cast<uint16_t>(rng());
+    const unsigned __int128 peak = static_cast<unsigned __int128>(16) * value * cells;
+    // Put the noise sum at the threshold, or a little either side of it
+    unsigned __int128 noise = cfar == 0 ? rng() : peak / cfar;
+    noise += static_cast<int>(rng() % 5) - 2;
+    const uint64_t noise_sum = static_cast<uint64_t>(noise) & ((uint64_t{1} << 52) - 1);
+    const bool want = value > 0 && peak >= static_cast<unsigned __int128>(cfar) * noise_sum;
+    const bool seen = bench.detect(value, cells, cfar, noise_sum, latency);
+    detected += want;
+    if (seen != want && ++mismatches <= 3)
+      std::printf("  value %u cells %u cfar %u noise %llu: expected %d, seen %d\n", value, cells, cfar,
+                  static_cast<unsigned long long>(noise_sum), want, seen);
+  }
+  std::printf("  %d tests, %d detected, %d differ, result %d cycles after the start\n", trials, detected, mismatches,
+              latency);
+  return mismatches;
+}
+
 const std::vector<Test> &tests() {
   static const std::vector<Test> list = {
       {"fft_impulse", 1,
@@ -429,6 +457,7 @@ const std::vector<Test> &tests() {
       {"signal_spectrum", 9, [](Bench &bench, std::mt19937_64 &rng) { return check_spectra(bench, rng); }},
       {"product_sum", 10, [](Bench &bench, std::mt19937_64 &rng) { return check_product_sum(bench, rng); }},
       {"noncoherent_row", 11, [](Bench &bench, std::mt19937_64 &rng) { return check_power(bench, rng); }},
+      {"detection", 12, [](Bench &bench, std::mt19937_64 &rng) { return check_detection(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
   };
   return list;

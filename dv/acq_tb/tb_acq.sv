@@ -111,7 +111,16 @@ module tb_acq (
     output logic [15:0] pow_cell_phase,
     output logic [ 6:0] pow_cell_bin,
     output logic [51:0] pow_noise,
-    output logic        pow_idle
+    output logic        pow_idle,
+
+    // Detection test
+    input  logic        det_start,
+    input  logic [31:0] det_value,
+    input  logic [21:0] det_cells,
+    input  logic [15:0] det_cfar,
+    input  logic [51:0] det_noise,
+    output logic        det_done,
+    output logic        det_detected
 );
 
   logic                                                    sample_valid;
@@ -291,5 +300,17 @@ module tb_acq (
   assign pow_cell_value = pow_cell.value;
   assign pow_cell_phase = pow_cell.phase;
   assign pow_cell_bin   = pow_cell.bin;
+
+  cg_acq_detect u_detect (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (det_start),
+      .value_i   (det_value),
+      .cells_i   (det_cells),
+      .cfar_i    (det_cfar),
+      .noise_i   (det_noise),
+      .done_o    (det_done),
+      .detected_o(det_detected)
+  );
 
 endmodule

@@ -12,3 +12,4 @@ rtl/acq/cg_acq_mix.sv
 rtl/acq/cg_acq_store.sv
 rtl/acq/cg_acq_corr.sv
 rtl/acq/cg_acq_power.sv
+rtl/acq/cg_acq_detect.sv

@@ -181,6 +181,8 @@ package cg_acq_pkg;
   localparam int PartialWidth = 21;
   localparam int PowerShift = 12;
   localparam int NoiseWidth = 52;
+  localparam int CfarWidth = 16;
+  localparam int CellCountWidth = 22;
 
   // Candidate list
   localparam int CandEntries = 8;
