@@ -10,7 +10,8 @@ interface specification. This document describes how the engine is built.
 
 The datapath units below are written and each passes its own test in the
 acquisition testbench. The engine top ``cg_acq`` is not written yet. Its
-sequencer, the spectrum banks with the ring of 21 signal windows, the
+sequencer, the energy pass that finds the search exponent before the first
+product sum, the spectrum banks with the ring of 21 signal windows, the
 partial-sum buffer, the registers of the ``0x00500`` block, the interrupt
 and the record are missing, so the block is still answered by
 ``cg_reg_reserved`` at the top level and ``rtl/acq/acq.f`` is not part of
@@ -49,6 +50,8 @@ and the record are missing, so the block is still answered by
        a macro, the code phase of each cell and the noise sum
    * - ``cg_acq_cand``
      - candidate list of eight cells with the neighbour exclusion
+   * - ``cg_acq_detect``
+     - detection test of one peak against the noise sum, by multiplication
 
 Datapath units
 --------------
@@ -88,6 +91,11 @@ row value is read when the lag arrives, and the new value is written back
 through a queue of four entries in the cycles without a read. The last
 block of a row gives the cells instead, with the code phase ``(4,092 k -
 l) mod 4,092 K`` and the bin, and adds them to the noise sum.
+
+The detection test forms ``16 V`` times the cell count and ``ACQ_CFAR``
+times the noise sum from half-width products, adds them up in the next
+cycle and compares them in the third. It runs once per peak at the end of a
+search.
 
 The candidate list compares a cell with all eight entries in one cycle and
 rebuilds the list in the next, so it takes a cell every second cycle. The
@@ -320,10 +328,16 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
      - 6,000 cells with clustered peaks, ties and neighbours across the
        code period boundary, for ``K`` = 4 and 10
      - model candidate list after every cell
+   * - ``detection``
+     - 3,000 peaks with the noise sum within two of the threshold, zero
+       peaks and the largest factor
+     - the detection formula
 
 Every test above passes. No test of the whole search exists yet, so the
 seeded trials, the time target and the review trials are not run on the
-RTL.
+RTL. The planted faults M45 to M48 fall on these units. M45 to M47 are
+killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
+line keeps its delay from either pair phase.
 
 Results
 -------
