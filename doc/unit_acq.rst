@@ -10,8 +10,7 @@ interface specification. This document describes how the engine is built.
 
 The datapath units below are written and each passes its own test in the
 acquisition testbench. The engine top ``cg_acq`` is not written yet. Its
-sequencer, the energy pass that finds the search exponent before the first
-product sum, the spectrum banks with the ring of 21 signal windows, the
+sequencer that runs the energy passes for the search exponent, the spectrum banks with the ring of 21 signal windows, the
 partial-sum buffer, the registers of the ``0x00500`` block, the interrupt
 and the record are missing, so the block is still answered by
 ``cg_reg_reserved`` at the top level and ``rtl/acq/acq.f`` is not part of
@@ -75,7 +74,11 @@ by the frequency word per sample from ``j0 F`` (found with two partial
 products when the window starts) and looks the rotor up in a quarter-wave
 table of 257 entries. Its pipeline holds whole while the FFT does not take
 a sample. The exponent is valid in the cycle after the last sample, which
-is about 50 cycles before the first bin leaves the FFT.
+is about 50 cycles before the first bin leaves the FFT. Started with
+``energy_only_i``, the mixer makes a pass for the exponent alone, taking a
+whole row per cycle and sending nothing, which takes 2,051 cycles per
+window (``signal_spectrum``). The search needs such a pass over its windows
+for the search exponent before the first product sum.
 
 The product sum takes four lanes per cycle. Each lane forms the signal bin
 times the conjugate code bin, turns it by ``W(m)`` of its window, adds the
@@ -313,9 +316,10 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        channel, with random read stalls and latency
      - model code samples
    * - ``signal_spectrum``
-     - noise with an in-band CW, captured and then mixed at three
-       fractional offsets and windows, transformed and scaled
-     - model mixer, exponent, FFT and spectrum store
+     - noise with an in-band CW, captured at scale 16, an energy pass over
+       two windows, then three windows mixed at different fractional
+       offsets, transformed and scaled
+     - model exponent, mixer, FFT and spectrum store
    * - ``product_sum``
      - 4,000 random product sums of one to four lanes with random ``m``,
        ``h`` and partial sums, some at full scale

@@ -43,6 +43,7 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   top_->pow_clear = 0;
   top_->pow_valid = 0;
   top_->det_start = 0;
+  top_->mix_energy_only = 0;
   top_->eval();
   for (int i = 0; i < 4; ++i) tick();
   top_->rst_n = 1;
@@ -222,16 +223,24 @@ Bench::Entry Bench::candidate(int index) {
           static_cast<int>(sign_extend(top_->cand_read_bin, 7))};
 }
 
-std::vector<Sample> Bench::mix_window(int window, uint32_t frequency, int &exponent) {
+std::vector<Sample> Bench::mix_window(int window, uint32_t frequency, int &exponent, bool energy_only,
+                                      int *cycles) {
   std::vector<Sample> spectrum;
   exponent = -1;
   top_->mix_start = 1;
   top_->mix_window = window;
   top_->mix_frequency = frequency;
+  top_->mix_energy_only = energy_only;
   tick();
   top_->mix_start = 0;
   for (int cycle = 0; cycle < 40000 && spectrum.size() < 8192; ++cycle) {
     top_->eval();
+    if (energy_only && top_->mix_exponent_valid) {
+      exponent = top_->mix_exponent;
+      if (cycles) *cycles = cycle + 1;
+      tick();
+      return spectrum;
+    }
     if (top_->mix_exponent_valid) {
       exponent = top_->mix_exponent;
       top_->store_exponent = top_->mix_exponent;

@@ -62,7 +62,9 @@ class Bench {
 
   // Mix one snapshot window into the FFT and collect the scaled spectrum in
   // output order, with the exponent the mixer found
-  std::vector<Sample> mix_window(int window, uint32_t frequency, int &exponent);
+  // A pass for the energy alone returns no spectrum and counts its cycles
+  std::vector<Sample> mix_window(int window, uint32_t frequency, int &exponent, bool energy_only = false,
+                                 int *cycles = nullptr);
 
   // Product sum: one input per cycle, outputs collected in order
   struct CorrInput {

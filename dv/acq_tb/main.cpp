@@ -221,7 +221,7 @@ int check_candidates(Bench &bench, std::mt19937_64 &rng) {
 // scale it, and compare the stored spectrum and exponent with the model
 int check_spectra(Bench &bench, std::mt19937_64 &rng) {
   const uint32_t length = 4092 + 8192;
-  const uint32_t scale = 128;
+  const uint32_t scale = 16;
   StoredStream input;
   // Noise with an in-band CW, whose bins saturate
   input.samples = noise(rng, 10 * length + 300, 250.0);
@@ -236,6 +236,17 @@ int check_spectra(Bench &bench, std::mt19937_64 &rng) {
   bench.stream(input.samples);
   const auto snapshot = cg::acq::capture(input, 100, length, scale);
   int errors = 0;
+
+  // Pass over each window for its exponent alone first
+  for (int window : {0, 1}) {
+    int exponent = -1;
+    int cycles = 0;
+    bench.mix_window(window, 0, exponent, true, &cycles);
+    const int want = cg::acq::window_exponent(cg::acq::window_energy(snapshot, window));
+    std::printf("  window %d energy pass: exponent %d (model %d) in %d cycles\n", window, exponent, want, cycles);
+    errors += exponent != want;
+  }
+
   const int32_t doppler = static_cast<int32_t>(-3250.0 * 4294967296.0 / 4092000.0);
   for (const auto &[window, offset] : std::vector<std::pair<int, int>>{{0, 0}, {1, 3}, {0, 2}}) {
     const uint32_t frequency = cg::acq::fraction_word(doppler, offset);

@@ -12,6 +12,7 @@ module cg_acq_mix #(
     input  logic                     start_i,
     input  logic [  WindowWidth-1:0] window_i,
     input  logic [             31:0] frequency_i,
+    input  logic                     energy_only_i,
     output logic                     busy_o,
     output logic                     read_o,
     output logic [     RowWidth-1:0] read_row_o,
@@ -66,6 +67,11 @@ module cg_acq_mix #(
   // Sample pipeline
   logic                                           advance;
   logic                                           take;
+  logic                                           energy_only_q;
+  logic                                           take_row;
+  logic                                           count;
+  logic                                           last;
+  logic        [  EnergyWidth-1:0]                step_energy;
   logic        [PositionWidth-1:0]                position_q;
   logic                                           lane_valid_q;
   logic                                           lane_last_q;
@@ -82,19 +88,21 @@ module cg_acq_mix #(
   // Accept a window, and find its first phase j0 F from two halves of j0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q     <= 1'b0;
-      start_q      <= '0;
-      frequency_q  <= '0;
-      phase_load_q <= 1'b0;
-      phase_wait_q <= 1'b0;
+      active_q      <= 1'b0;
+      start_q       <= '0;
+      frequency_q   <= '0;
+      phase_load_q  <= 1'b0;
+      phase_wait_q  <= 1'b0;
+      energy_only_q <= 1'b0;
     end else begin
       phase_wait_q <= start_i;
       phase_load_q <= phase_wait_q;
       if (start_i) begin
-        active_q    <= 1'b1;
-        start_q     <= StartWidth'(window_i * SamplesPerMs);
-        frequency_q <= frequency_i;
-      end else if (take && position_q == PositionWidth'(Points - 1)) begin
+        active_q      <= 1'b1;
+        energy_only_q <= energy_only_i;
+        start_q       <= StartWidth'(window_i * SamplesPerMs);
+        frequency_q   <= frequency_i;
+      end else if (count && last) begin
         active_q <= 1'b0;
       end
     end
@@ -105,8 +113,10 @@ module cg_acq_mix #(
     phase_low_q  <= 32'(start_q[7:0] * frequency_q);
   end
 
-  // Fetch the rows ahead of the samples, one read in flight at a time
-  assign issue = active_q && fetching_q && !inflight_q && fill_q < 2'd2 && !start_i;
+  // Fetch the rows ahead of the samples
+  // A read may be issued into the room that the row taken this cycle frees,
+  // so the energy pass reads a row every cycle.
+  assign issue = active_q && fetching_q && fill_q + 2'(inflight_q) - 2'(pop) < 2'd2 && !start_i;
   assign read_o = issue;
   assign read_row_o = RowWidth'(start_q >> 2) + RowWidth'(fetch_row_q);
   assign push = inflight_q;
@@ -144,11 +154,28 @@ module cg_acq_mix #(
   end
 
   // Take one sample per step from the head row
-  // The pipeline holds whole while the FFT does not take the output.
+  // The pipeline holds whole while the FFT does not take the output. A pass
+  // for the energy alone takes a whole row per cycle and sends nothing.
   assign advance = !valid_o || ready_i;
-  assign take = advance && active_q && !phase_wait_q && !phase_load_q && fill_q != '0;
-  assign pop = take && position_q[1:0] == 2'd3;
+  assign take = !energy_only_q && advance && active_q && !phase_wait_q && !phase_load_q &&
+      fill_q != '0;
+  assign take_row = energy_only_q && active_q && fill_q != '0;
+  assign pop = take_row || (take && position_q[1:0] == 2'd3);
   assign current = rows_q[0][position_q[1:0]*2*Bits+:2*Bits];
+  assign count = take || take_row;
+  assign last = position_q == PositionWidth'(Points - (energy_only_q ? 4 : 1));
+
+  always_comb begin
+    step_energy = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      lane_t sample;
+      sample = rows_q[0][lane*2*Bits+:2*Bits];
+      if (energy_only_q || PositionWidth'(lane) == PositionWidth'(position_q[1:0])) begin
+        step_energy = step_energy + EnergyWidth'(sample.i * sample.i) +
+            EnergyWidth'(sample.q * sample.q);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,13 +187,14 @@ module cg_acq_mix #(
       position_q   <= '0;
       lane_valid_q <= 1'b0;
       energy_q     <= '0;
-    end else if (advance) begin
-      lane_valid_q <= take;
-      lane_last_q  <= take && position_q == PositionWidth'(Points - 1);
-      if (take) begin
-        position_q <= position_q + 1'b1;
-        energy_q   <= energy_q + EnergyWidth'(current.i * current.i) +
-            EnergyWidth'(current.q * current.q);
+    end else begin
+      if (advance) begin
+        lane_valid_q <= take;
+        lane_last_q  <= take && last;
+      end
+      if (count) begin
+        position_q <= position_q + (take_row ? PositionWidth'(4) : PositionWidth'(1));
+        energy_q   <= energy_q + step_energy;
       end
     end
   end
@@ -258,10 +286,9 @@ module cg_acq_mix #(
       exponent_valid_o <= 1'b0;
       exponent_o       <= '0;
     end else begin
-      exponent_valid_o <= take && position_q == PositionWidth'(Points - 1);
-      if (take && position_q == PositionWidth'(Points - 1)) begin
-        exponent_o <= exponent_of(
-            energy_q + EnergyWidth'(current.i * current.i) + EnergyWidth'(current.q * current.q));
+      exponent_valid_o <= count && last;
+      if (count && last) begin
+        exponent_o <= exponent_of(energy_q + step_energy);
       end
     end
   end
