@@ -134,7 +134,6 @@ module tb_acq (
   logic                                                    fft_ready;
   logic                                                    mix_read;
   logic                   [  cg_acq_pkg::SnapRowWidth-1:0] mix_read_row;
-  logic                                                    mix_last;
   cg_acq_pkg::cell_t                                       pow_cell;
 
   cg_acq_fft u_fft (
@@ -240,7 +239,7 @@ module tb_acq (
       .ready_i         (fft_ready),
       .re_o            (mix_re),
       .im_o            (mix_im),
-      .last_o          (mix_last),
+      .last_o          (),
       .exponent_valid_o(mix_exponent_valid),
       .exponent_o      (mix_exponent)
   );

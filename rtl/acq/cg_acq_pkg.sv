@@ -60,9 +60,7 @@ package cg_acq_pkg;
   localparam int DecimCoefWidth = 14;
   localparam int DecimScaleWidth = 8;
   localparam int SnapSampleBits = 4;
-  localparam int SnapMaxLength = 130944;
   localparam int SnapIndexWidth = 17;
-  localparam int SnapRows = SnapMaxLength / 4;
   localparam int SnapRowWidth = 15;
   localparam int SnapWordWidth = 32;
 

@@ -44,7 +44,7 @@ module cg_acq_power #(
 
   logic        [     Stages-1:0]                   valid_q;
   logic        [     Stages-1:0][RowAddrWidth-1:0] lag_q;
-  logic        [     Stages-1:0]                   first_q;
+  logic                                            first_q;
   logic        [     Stages-1:0]                   last_q;
   logic                                            used;
   logic                                            read;
@@ -82,7 +82,7 @@ module cg_acq_power #(
 
   always_ff @(posedge clk) begin
     lag_q   <= {lag_q[Stages-2:0], RowAddrWidth'(lag_i)};
-    first_q <= {first_q[Stages-2:0], first_i};
+    first_q <= first_i;
     last_q  <= {last_q[Stages-2:0], last_i};
   end
 
@@ -114,7 +114,7 @@ module cg_acq_power #(
   // overwrite the macro output.
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      previous_q <= first_q[0] ? '0 : row_data;
+      previous_q <= first_q ? '0 : row_data;
     end
   end
 
