@@ -369,11 +369,32 @@ column gives the worst path between registers.
      - 28.0
      - 645.0
      - ``make synth-cg_acq_fft``
+   * - ``cg_acq_corr``
+     - 42,583
+     - 0
+     - 5,353.0
+     - 382.5
+     - 814.3
+     - ``make synth-cg_acq_corr``
+   * - ``cg_acq_cand``
+     - 9,695
+     - 0
+     - 1,120.8
+     - 680.6
+     - 1,547.9
+     - ``make synth-cg_acq_cand``
+   * - ``cg_acq_power``
+     - 7,761
+     - 2
+     - 7,765.8
+     - 605.8
+     - 1,108.7
+     - ``make synth-cg_acq_power``
 
 The channel controller and the record writer give their figures in their
 own unit documents.
 
-The acquisition FFT is read from ``rtl/acq/acq_unit.f``, because the
+The acquisition units are read from ``rtl/acq/acq_unit.f``, because the
 acquisition engine is not yet part of ``rtl/cg_top.f``. Its 15 macros are
 the delay lines of stages 1 to 6, each a macro of half the delay and twice
 the sample width. The memory plan of the whole engine is in its unit

@@ -254,22 +254,6 @@ The inverse transform uses the conjugate twiddles and the rotation by +j,
 as the specification defines it, and the direction can change from one
 frame to the next.
 
-.. list-table:: FFT timing
-   :header-rows: 1
-
-   * - Figure
-     - Value
-     - Measured by
-   * - first output after first input, back to back
-     - 8,246 cycles
-     - ``fft_impulse`` in the acquisition testbench
-   * - first output after first input, single frame
-     - 8,253 cycles
-     - ``fft_flush`` in the acquisition testbench
-   * - idle cycles before a flush starts
-     - 8
-     -
-
 A flush starts only after the input has waited eight cycles at a frame
 boundary, so a source that is a few cycles late with its next frame does
 not cost a whole flush frame.
@@ -346,28 +330,72 @@ line keeps its delay from either pair phase.
 Results
 -------
 
+Synthesis figures are before placement, at the WC corner. The worst slack
+includes the port budgets, and the register column gives the worst path
+between registers.
+
 .. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Worst setup slack (ps)
+     - Worst register path slack (ps)
+     - Measured by
+   * - ``cg_acq_fft``
+     - 105,193
+     - 15
+     - 64,910.7
+     - 28.0
+     - 645.0
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_corr``
+     - 42,583
+     - 0
+     - 5,353.0
+     - 382.5
+     - 814.3
+     - ``make synth-cg_acq_corr``
+   * - ``cg_acq_cand``
+     - 9,695
+     - 0
+     - 1,120.8
+     - 680.6
+     - 1,547.9
+     - ``make synth-cg_acq_cand``
+   * - ``cg_acq_power``
+     - 7,761
+     - 2
+     - 7,765.8
+     - 605.8
+     - 1,108.7
+     - ``make synth-cg_acq_power``
+
+The units are read from ``rtl/acq/acq_unit.f`` because the engine is not in
+the top-level list. The FFT's worst path runs from ``valid_i`` through the
+step enable to ``valid_o`` and keeps only the part of the period that the
+port budgets leave, so the engine top must register the FFT's input and
+output handshakes. Its worst path between registers is the twiddle
+multiplier of stage pair 0. The decimator, snapshot, code generator,
+mixer, scaler and detection test have not been synthesized.
+
+.. list-table:: Timing in the testbench
    :header-rows: 1
 
    * - Figure
      - Value
      - Measured by
-   * - ``cg_acq_fft`` cells
-     - 105,193
-     - ``make synth-cg_acq_fft``
-   * - ``cg_acq_fft`` macros
-     - 15
-     - ``make synth-cg_acq_fft``
-   * - ``cg_acq_fft`` area
-     - 64,910.7 µm²
-     - ``make synth-cg_acq_fft``
-   * - ``cg_acq_fft`` worst setup slack, WC
-     - 28.0 ps (port path ``valid_i`` to ``valid_o``)
-     - ``make synth-cg_acq_fft``
-   * - ``cg_acq_fft`` worst register path slack, WC
-     - 645.0 ps (twiddle multiplier of stage pair 0)
-     - ``make synth-cg_acq_fft``
-
-The figures are before placement. The FFT is read from
-``rtl/acq/acq_unit.f`` because the engine is not in the top-level list.
-The other units have not been synthesized.
+   * - FFT, first output after first input, back to back
+     - 8,246 cycles
+     - ``fft_impulse``
+   * - FFT, first output after first input, single frame
+     - 8,253 cycles
+     - ``fft_flush``
+   * - energy pass of one window
+     - 2,051 cycles
+     - ``signal_spectrum``
+   * - detection test
+     - 3 cycles
+     - ``detection``
