@@ -38,7 +38,8 @@ start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_
   "$root/$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
 start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" FE_TB_JOBS=1 fe_tb
-suites="model engine_tb tb tlp_tb ctrl_tb fe_tb"
+start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
+suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -78,6 +79,7 @@ fi
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
+  "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
   echo "fe_tb notch_lobes"
@@ -145,6 +147,7 @@ run_one() {
     tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \

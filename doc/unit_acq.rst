@@ -1,0 +1,401 @@
+Acquisition engine
+==================
+
+``cg_acq`` searches one PRN at a time on a snapshot of the decimated
+front-end stream. One streaming 8,192-point FFT computes every transform of
+a search (code spectra, signal spectra and the inverse transforms of the
+product sums), so the engine is built around keeping that FFT busy. The
+search rules, the fixed-point formats and the registers are given in the
+interface specification. This document describes how the engine is built.
+
+The datapath units below are written and each passes its own test in the
+acquisition testbench. The engine top ``cg_acq`` is not written yet. Its
+sequencer that runs the energy passes for the search exponent, the spectrum banks with the ring of 21 signal windows, the
+partial-sum buffer, the registers of the ``0x00500`` block, the interrupt
+and the record are missing, so the block is still answered by
+``cg_reg_reserved`` at the top level and ``rtl/acq/acq.f`` is not part of
+``rtl/cg_top.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``cg_acq_decim``
+     - 201-tap decimating filter on the 12-bit front-end tap, two taps per
+       rail and cycle after folding the symmetric window, and the 4-bit
+       requantization
+   * - ``cg_acq_snap``
+     - snapshot memory of 32,768 rows of four samples, written by the
+       decimator and read by the mixer
+   * - ``cg_acq_code``
+     - BOC(1,1) code samples of one code block from the code memory's
+       acquisition read port, followed by zeros to 8,192 samples
+   * - ``cg_acq_mix``
+     - reads one signal window from the snapshot, mixes it with the rotor
+       of its fractional offset and finds the window exponent from its
+       energy
+   * - ``cg_acq_fft``
+     - the streaming FFT, forward and inverse
+   * - ``cg_acq_store``
+     - rounds and saturates FFT outputs to 8-bit spectrum rails at an
+       exponent
+   * - ``cg_acq_corr``
+     - product sum of up to four signal and code bins per cycle, turned by
+       the window phase, shifted to the search exponent and added to a
+       partial sum
+   * - ``cg_acq_power``
+     - squared magnitude of the inverse transform, the non-coherent row in
+       a macro, the code phase of each cell and the noise sum
+   * - ``cg_acq_cand``
+     - candidate list of eight cells with the neighbour exclusion
+   * - ``cg_acq_detect``
+     - detection test of one peak against the noise sum, by multiplication
+
+Datapath units
+--------------
+
+The decimator keeps 201 input samples in flops, reset to zero so that the
+samples before index 0 count as zero. When the sample of an output arrives
+the window is copied into a folded register pair (taps ``t`` and ``200 -
+t`` side by side), and 51 steps of two coefficient pairs per rail form
+the sum while the history takes the next samples. An output is due every
+100 cycles and is ready about 60 cycles after its last sample. The
+capture starts on the sample whose index equals ``S`` and then takes every
+tenth sample, so a pause of the strobes only delays it.
+
+The code generator keeps two code words ahead of the sample it sends and
+has one read in flight at a time, which is enough for one chip every four
+cycles. The engine of a channel is found by comparison with the slot
+boundaries, with no divider.
+
+The mixer fetches snapshot rows into a two-row buffer, advances the phase
+by the frequency word per sample from ``j0 F`` (found with two partial
+products when the window starts) and looks the rotor up in a quarter-wave
+table of 257 entries. Its pipeline holds whole while the FFT does not take
+a sample. The exponent is valid in the cycle after the last sample, which
+is about 50 cycles before the first bin leaves the FFT. Started with
+``energy_only_i``, the mixer makes a pass for the exponent alone, taking a
+whole row per cycle and sending nothing, which takes 2,051 cycles per
+window (``signal_spectrum``). The search needs such a pass over its windows
+for the search exponent before the first product sum.
+
+The product sum takes four lanes per cycle. Each lane forms the signal bin
+times the conjugate code bin, turns it by ``W(m)`` of its window, adds the
+rounding bias of ``14 + h`` and shifts. The four lanes and the partial sum
+from an earlier pass are added exactly in 21 bits, and the sum is also
+given saturated to 16 bits for the inverse FFT. Inactive lanes add zero.
+The unit has a latency of six cycles and takes one bin per cycle.
+
+The non-coherent row squares each 24-bit rail from three 12-bit products.
+Only lags 0 to 4,091 are kept, and these are the even output positions of
+the inverse FFT, so a lag arrives at most every second cycle. The previous
+row value is read when the lag arrives, and the new value is written back
+through a queue of four entries in the cycles without a read. The last
+block of a row gives the cells instead, with the code phase ``(4,092 k -
+l) mod 4,092 K`` and the bin, and adds them to the noise sum.
+
+The detection test forms ``16 V`` times the cell count and ``ACQ_CFAR``
+times the noise sum from half-width products, adds them up in the next
+cycle and compares them in the third. It runs once per peak at the end of a
+search.
+
+The candidate list compares a cell with all eight entries in one cycle and
+rebuilds the list in the next, so it takes a cell every second cycle. The
+entries at least as large as the cell form a prefix of the sorted list, so
+the new place of every kept entry is the number of kept entries before it,
+plus one after the cell.
+
+Memory plan
+-----------
+
+Every array over 4,096 bits is placed behind ``cg_ram_sp``, which tiles
+``fakeram7_2048x39`` macros. The macro is single-port with no write mask,
+so every array is laid out to need at most one access per cycle, and a
+row is always written whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Contents
+     - Size
+     - Row layout
+     - Accesses per cycle
+     - Macros
+   * - Snapshot
+     - 32 ms of 4-bit I/Q samples at 4.092 Msps (130,944 samples)
+     - 1,047,552 bits
+     - four samples per row, 32,736 rows
+     - one row write per four samples while capturing, one row read per
+       four samples while a signal window is transformed
+     - 16
+   * - Signal spectra
+     - ring of 21 banks, 8,192 bins of 8-bit I and Q each
+     - 2,752,512 bits
+     - bins ``k`` and ``k + 4096`` in one row, 4,096 rows per bank
+     - per bank, one read (correlator) or one write every second cycle
+       (FFT)
+     - 42
+   * - Code spectra
+     - up to 10 banks, 8,192 bins of 8-bit I and Q each
+     - 1,310,720 bits
+     - as the signal spectra
+     - as the signal spectra
+     - 20
+   * - Partial sums
+     - product sum of one pass, 8,192 bins
+     - 8,192 × 48 bits
+     - two bins per row, 4,096 rows of 96 bits
+     - a read of one row and a write of one row in alternate cycles
+     - 6
+   * - Non-coherent row
+     - squared magnitudes of the 4,092 lags in use
+     - 4,096 × 36 bits
+     - one lag per row
+     - a read and a write in alternate cycles, because only every second
+       IFFT output is a lag in use
+     - 2
+   * - FFT delay lines
+     - delays of 4,096 to 128 samples (stages 1 to 6)
+     - one complex sample of 17 to 22 bits per rail per entry
+     - two samples per row, so that one access per cycle serves a write
+       and a read in alternate cycles
+     - one
+     - 15
+   * - FFT delay lines
+     - delays of 64 samples and below
+     - at most 4,096 bits each
+     - flops
+     - one shift per step
+     - 0
+   * - Decimator history
+     - 201 input samples of the cleaned stream
+     - under 4,096 bits
+     - flops
+     - one shift per input sample
+     - 0
+   * - Candidate list
+     - eight cells with value, code phase and bin
+     - under 512 bits
+     - flops
+     -
+     - 0
+
+The engine therefore holds 101 macros. The FFT delay lines of stages 1 to
+3 fit two macros side by side and those of stages 4 to 6, with rails of 20
+to 22 bits, need three. Only the first of them fills its macros, because
+every delay line takes a whole macro column however short it is.
+
+The two bins of a spectrum row are the two outputs that leave the FFT in
+consecutive cycles. Because the output order is bit-reversed, those are
+bins ``k`` and ``k + 4096``, and the row is written once both are there.
+A correlator stream that reads bins in natural order reads each row twice,
+4,096 cycles apart, which is one access per cycle on a bank that no other
+stream uses at that time.
+
+FFT
+---
+
+The FFT (``cg_acq_fft``) is a radix-2² single-path delay-feedback
+pipeline of 13 butterfly stages with delays of 4,096 down to 1 sample.
+Stages pair up as BF2I and BF2II, the second stage of a pair applies the
+trivial rotation by −j (+j in an inverse frame), and a twiddle multiplier
+(``cg_acq_fft_twiddle``) follows every pair. The last stage, with a delay of
+one sample, is a single radix-2 stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``cg_acq_fft``
+     - stage chain, flow control and output bin numbering
+   * - ``cg_acq_fft_bf``
+     - one butterfly stage with its delay line, rounding and rotation
+   * - ``cg_acq_fft_delay``
+     - delay line, in flops up to 4,096 bits and in a macro above
+   * - ``cg_acq_fft_twiddle``
+     - twiddle address, table and complex multiplier
+   * - ``cg_acq_twiddle_pkg``
+     - the first octant of the twiddle table, written by
+       ``gen_cg_acq_twiddle_pkg.py``
+
+The pipeline moves one step for each accepted input sample. Every stage
+counts its own frame position from a reset value that equals minus the
+number of steps between the FFT input and that stage, so no control signal
+travels along the chain. The direction of a frame (forward or inverse) is
+taken by each stage on the first sample of the frame and passed on.
+
+The last sample of a frame reaches the output about one frame after it
+enters. When the input stops on a frame boundary and samples are still
+inside, the FFT feeds zeros to itself until the last real output has
+left, and ``ready_o`` is low during such a flush. As soon as no real
+sample is left inside, every position counter returns to its reset value,
+so the next frame can start at once. The input may also stop in the middle
+of a frame, in which case the whole pipeline waits.
+
+A delay line above 4,096 bits uses a macro of half its depth and twice the
+sample width. Pairs of samples are written on even steps and read on odd
+steps. The word read is held in a register, because the write in the next
+step leaves the macro output undefined.
+
+The twiddle table holds the first octant of ``cos`` and ``sin``
+(1,025 entries each), taken from the quarter-wave sine table of the
+interface specification. The address is folded into the octant, the table
+is read, and the result is unfolded by swapping and negating. Each
+multiplier keeps only the entries its stage pair uses, in chunks of 128
+entries, because the flow refuses a memory over 4,096 bits and would infer
+one from a larger constant table. The
+multiplier is pipelined over seven steps: exponent, fold, table, unfold,
+products, sum with the rounding bias, and shift with saturation.
+
+The inverse transform uses the conjugate twiddles and the rotation by +j,
+as the specification defines it, and the direction can change from one
+frame to the next.
+
+A flush starts only after the input has waited eight cycles at a frame
+boundary, so a source that is a few cycles late with its next frame does
+not cost a whole flush frame.
+
+Testbench
+---------
+
+The acquisition testbench (``dv/acq_tb``) wraps the datapath units side by
+side in ``tb_acq`` and drives them from C++. Expected values come from the
+reference model, or where the model has no step function for a unit, from
+the formulas of the interface specification written out in the test. You
+build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
+``make test`` runs it as the ``acq_tb`` suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - ``fft_impulse``
+     - full-scale impulses at positions 0, 1, 4,097 and 8,191, forward and
+       inverse, back to back
+     - model FFT, bit for bit, and the latency
+   * - ``fft_random``
+     - random frames of 4 to 16 bits, alternating direction
+     - model FFT
+   * - ``fft_full_scale``
+     - rails at full scale, which saturate twiddle outputs
+     - model FFT
+   * - ``fft_stall``
+     - random input stalls inside frames
+     - model FFT
+   * - ``fft_flush``
+     - single frames, and frames that arrive 1, 100 and 8,190 cycles
+       after the previous one, while a flush is under way
+     - model FFT and the latency
+   * - ``capture``
+     - three captures from a Gaussian 12-bit stream, the first before 200
+       samples have arrived, at scales 128, 200 and 255
+     - model capture, every snapshot row
+   * - ``code_blocks``
+     - every code block of a Galileo (``K`` = 4) and an L1C (``K`` = 10)
+       channel, with random read stalls and latency
+     - model code samples
+   * - ``signal_spectrum``
+     - noise with an in-band CW, captured at scale 16, an energy pass over
+       two windows, then three windows mixed at different fractional
+       offsets, transformed and scaled
+     - model exponent, mixer, FFT and spectrum store
+   * - ``product_sum``
+     - 4,000 random product sums of one to four lanes with random ``m``,
+       ``h`` and partial sums, some at full scale
+     - the product sum formula
+   * - ``noncoherent_row``
+     - rows of one to three blocks with random stalls, some rails at full
+       scale
+     - the power and row formulas, the cell phases and the noise sum
+   * - ``candidates``
+     - 6,000 cells with clustered peaks, ties and neighbours across the
+       code period boundary, for ``K`` = 4 and 10
+     - model candidate list after every cell
+   * - ``detection``
+     - 3,000 peaks with the noise sum within two of the threshold, zero
+       peaks and the largest factor
+     - the detection formula
+
+Every test above passes. No test of the whole search exists yet, so the
+seeded trials, the time target and the review trials are not run on the
+RTL. The planted faults M45 to M48 fall on these units. M45 to M47 are
+killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
+line keeps its delay from either pair phase.
+
+Results
+-------
+
+Synthesis figures are before placement, at the WC corner. The worst slack
+includes the port budgets, and the register column gives the worst path
+between registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Worst setup slack (ps)
+     - Worst register path slack (ps)
+     - Measured by
+   * - ``cg_acq_fft``
+     - 105,193
+     - 15
+     - 64,910.7
+     - 28.0
+     - 645.0
+     - ``make synth-cg_acq_fft``
+   * - ``cg_acq_corr``
+     - 42,583
+     - 0
+     - 5,353.0
+     - 382.5
+     - 814.3
+     - ``make synth-cg_acq_corr``
+   * - ``cg_acq_cand``
+     - 9,695
+     - 0
+     - 1,120.8
+     - 680.6
+     - 1,547.9
+     - ``make synth-cg_acq_cand``
+   * - ``cg_acq_power``
+     - 7,761
+     - 2
+     - 7,765.8
+     - 605.8
+     - 1,108.7
+     - ``make synth-cg_acq_power``
+
+The units are read from ``rtl/acq/acq_unit.f`` because the engine is not in
+the top-level list. The FFT's worst path runs from ``valid_i`` through the
+step enable to ``valid_o`` and keeps only the part of the period that the
+port budgets leave, so the engine top must register the FFT's input and
+output handshakes. Its worst path between registers is the twiddle
+multiplier of stage pair 0. The decimator, snapshot, code generator,
+mixer, scaler and detection test have not been synthesized.
+
+.. list-table:: Timing in the testbench
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - FFT, first output after first input, back to back
+     - 8,246 cycles
+     - ``fft_impulse``
+   * - FFT, first output after first input, single frame
+     - 8,253 cycles
+     - ``fft_flush``
+   * - energy pass of one window
+     - 2,051 cycles
+     - ``signal_spectrum``
+   * - detection test
+     - 3 cycles
+     - ``detection``
