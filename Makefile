@@ -5,12 +5,12 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TOP := cg_top
 
-.PHONY: all lint lint-verilator lint-slang elab test model-test tb engine-tb mutants clean model
+.PHONY: all lint lint-verilator lint-slang lint-acq elab test model-test tb engine-tb mutants clean model
 
 all: lint elab test
 
 # Lint the shipped build with both front ends
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-acq
 
 lint-verilator:
 	@echo "lint: verilator -Wall on $(TOP)"
@@ -21,6 +21,19 @@ lint-slang:
 	@echo "lint: slang on $(TOP)"
 	slang --quiet --top $(TOP) -f rtl/cg_top_sim.f
 	@echo "lint: slang clean"
+
+# Lint the acquisition units one by one until the engine top joins cg_top
+# Package parameters that another unit uses are unused in a single unit, so
+# that warning is off here only.
+ACQ_UNITS := cg_acq_fft cg_acq_decim cg_acq_snap cg_acq_code cg_acq_cand cg_acq_mix \
+             cg_acq_store cg_acq_corr cg_acq_power cg_acq_detect
+lint-acq:
+	@for unit in $(ACQ_UNITS); do \
+	  echo "lint: verilator -Wall and slang on $$unit"; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $$unit -f rtl/cg_top_sim.f -f rtl/acq/acq.f || exit 1; \
+	  slang --quiet --top $$unit -f rtl/cg_top_sim.f -f rtl/acq/acq.f || exit 1; \
+	done
+	@echo "lint: acquisition units clean"
 
 # Elaborate with Yosys and look for latches, loops and bad nets
 elab:
