@@ -100,6 +100,7 @@ CompositeCorrelator::CompositeCorrelator(const PilotCode &code, const OpenLoopSt
   }
   current_.i.assign(offsets_.size(), 0.0);
   current_.q.assign(offsets_.size(), 0.0);
+  current_.energy.assign(offsets_.size(), 0.0);
 }
 
 double CompositeCorrelator::replica(int8_t offset) const {
@@ -175,12 +176,14 @@ void CompositeCorrelator::sample(uint64_t n, int8_t i, int8_t q) {
   const int k = static_cast<int>(carr_phase_ >> 28);
   const double wi = i * kCos[k] + q * kSin[k];
   const double wq = q * kCos[k] - i * kSin[k];
+  const double gain = kCos[k] * kCos[k] + kSin[k] * kSin[k];
 
   // Correlate every tap
   for (size_t t = 0; t < offsets_.size(); ++t) {
     const double r = replica(offsets_[t]);
     current_.i[t] += r * wi;
     current_.q[t] += r * wq;
+    current_.energy[t] += r * r * gain;
   }
 
   // Close the millisecond when the prompt crosses its boundary
@@ -189,6 +192,7 @@ void CompositeCorrelator::sample(uint64_t n, int8_t i, int8_t q) {
     sums_.push_back(current_);
     current_.i.assign(offsets_.size(), 0.0);
     current_.q.assign(offsets_.size(), 0.0);
+    current_.energy.assign(offsets_.size(), 0.0);
   }
 }
 

@@ -65,6 +65,7 @@ class CompositeCorrelator {
     uint64_t sample = 0;  // dump sample that ends the millisecond
     std::vector<double> i;
     std::vector<double> q;
+    std::vector<double> energy;  // sum of r^2 (cos^2 + sin^2), the noise gain of a rail
   };
 
   CompositeCorrelator(const PilotCode &code, const OpenLoopStart &start, const LocalWaveform &local,

@@ -85,8 +85,9 @@ double Synth::composite(const Satellite &sat, double chips) const {
   const int64_t symbol_len = static_cast<int64_t>(sat.symbols.size());
   const double pilot = chip_sign(sat.pilot_code[chip]) *
                        chip_sign(sat.overlay[((period % overlay_len) + overlay_len) % overlay_len]);
-  const double data = chip_sign(sat.data_code[chip]) *
-                      chip_sign(sat.symbols[((period % symbol_len) + symbol_len) % symbol_len]);
+  const double data = !sat.data_enabled ? 0.0
+                                        : chip_sign(sat.data_code[chip]) *
+                                              chip_sign(sat.symbols[((period % symbol_len) + symbol_len) % symbol_len]);
 
   // Galileo E1: CBOC('+') on E1-B, CBOC('-') on E1-C
   if (sat.kind == SignalKind::kGalileoE1) {

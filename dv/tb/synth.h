@@ -40,6 +40,7 @@ struct Satellite {
   double echo_phase_cycles = 0.0;
 
   bool enabled = true;
+  bool data_enabled = true;  // false leaves the pilot alone at its share of the power
 
   int code_length() const { return kChipsPerMs * code_ms; }
   double code_rate() const { return kChipRate * (1.0 + doppler_hz / kCarrierL1); }
