@@ -91,7 +91,9 @@ RunResult run_pilot(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale, 
     start.ms_in_code = pos.ms_in_code;
     start.overlay_index = pos.overlay_index;
     start.b6_invert = s.kind == SignalKind::kGalileoE1;
-    for (uint8_t sel = 0; sel < 4; ++sel) correlators.emplace_back(code, start, cg::pilot_tap_waveform(sel), std::vector<int8_t>{0});
+    for (uint8_t sel = 0; sel < 4; ++sel) {
+      correlators.emplace_back(code, start, cg::pilot_tap_waveform(sel), std::vector<int8_t>{0});
+    }
     const cg::PilotKind kind = p == 0 ? cg::PilotKind::kCboc : cg::PilotKind::kTmboc;
     correlators.emplace_back(code, start, cg::matched_waveform(kind), std::vector<int8_t>{0});
   }

@@ -938,6 +938,7 @@ void Harness::on_loop_streams(const Sampled &s) {
       error("TLP result for channel %d", channel);
     } else {
       dut_results_[channel].push_back({s.tlp, s.info});
+      if (result_tap_) result_tap_(s.tlp, s.info);
     }
   }
   if (s.lock_fire) {

@@ -191,6 +191,11 @@ class Harness {
   };
   void set_dump_tap(std::function<void(const cg::DumpRecord &, const DumpExtra &)> tap) { dump_tap_ = std::move(tap); }
 
+  // Every TLP result on the loop stream probe, in stream order
+  void set_result_tap(std::function<void(const cg::TlpResult &, const cg::LoopInfo &)> tap) {
+    result_tap_ = std::move(tap);
+  }
+
   // Event-mark inputs; a rising edge is stamped from the strobes seen and
   // passed to the model as a mark
   void set_event_in(uint32_t bits);
@@ -281,6 +286,7 @@ class Harness {
   std::function<void(const AdcSample &)> adc_tap_;
   std::function<void(const StrobeSeen &)> strobe_tap_;
   std::function<void(const cg::DumpRecord &, const DumpExtra &)> dump_tap_;
+  std::function<void(const cg::TlpResult &, const cg::LoopInfo &)> result_tap_;
 
   // Event marks and PPS
   void stamp_marks();

@@ -1,6 +1,7 @@
 // Replica performance tests
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdlib>
@@ -10,6 +11,7 @@
 #include <vector>
 
 #include "cg_composite.h"
+#include "cg_snr_estimate.h"
 #include "cg_tlp_model.h"
 #include "host_ops.h"
 #include "test_util.h"
@@ -116,17 +118,13 @@ void run_until_dumps(Harness &h, const std::vector<ChannelPlan> &plans, uint64_t
       cycles, "dumps on every channel");
 }
 
-// Run length of the SNR test in milliseconds, a third with the satellites
-// on and two thirds with noise alone. The CG_SNR_MS environment variable
-// sets another length, up to 900 ms, which the watchdog allows.
-uint64_t snr_run_ms() {
+// Dumps of each pilot's phase in the SNR test. The CG_SNR_MS environment
+// variable sets another count, up to 200, which the watchdog allows.
+int snr_phase_ms() {
   const char *text = std::getenv("CG_SNR_MS");
-  if (text == nullptr) return 48;
-  return std::clamp<uint64_t>(std::strtoull(text, nullptr, 10), 12, 900);
+  if (text == nullptr) return 10;
+  return static_cast<int>(std::clamp<long>(std::strtol(text, nullptr, 10), 4, 200));
 }
-
-// Replica kinds of the SNR test
-enum ReplicaKind { kBoc11, kBoc61, kBoc11Blanked, kBoc61Blanked, kCboc, kTmboc };
 
 // Channel types: pilot_sel and BOC(6,1) blanking of each
 struct ChannelType {
@@ -138,243 +136,193 @@ constexpr ChannelType kTypeB = {2, true};
 constexpr ChannelType kTypeC = {1, true};
 constexpr ChannelType kTypeD = {3, false};
 
-ReplicaKind pilot_kind(uint8_t pilot_sel) {
-  static const ReplicaKind kinds[4] = {kBoc11, kBoc61, kBoc11Blanked, kBoc61Blanked};
-  return kinds[pilot_sel & 3];
-}
-
-ReplicaKind boc61_kind(bool blank) { return blank ? kBoc61Blanked : kBoc61; }
-
-// Series of one tap rail over the dumps, and the kind of replica behind it
-struct Series {
-  ReplicaKind kind;
-  std::vector<double> values;
-};
-
-double mean_without(const std::vector<double> &values, int skip) {
-  double sum = 0.0;
-  int count = 0;
-  for (size_t d = 0; d < values.size(); ++d) {
-    if (static_cast<int>(d) == skip) continue;
-    sum += values[d];
-    ++count;
-  }
-  return sum / count;
-}
-
-// Noise variance of a replica kind, pooled over every series of that kind,
-// each about its own mean, leaving out one dump (none with skip -1)
-double pooled_variance(const std::vector<Series> &series, ReplicaKind kind, int skip) {
-  double sum = 0.0;
-  double degrees = 0.0;
-  for (const Series &s : series) {
-    if (s.kind != kind) continue;
-    const double mean = mean_without(s.values, skip);
-    for (size_t d = 0; d < s.values.size(); ++d) {
-      if (static_cast<int>(d) != skip) sum += (s.values[d] - mean) * (s.values[d] - mean);
-    }
-    degrees += static_cast<double>(s.values.size()) - (skip >= 0 ? 2.0 : 1.0);
-  }
-  return sum / degrees;
-}
-
-// Squared mean of a prompt series, less the bias its own scatter adds
-double signal_power(const std::vector<double> &values, int skip) {
-  const double mean = mean_without(values, skip);
-  double scatter = 0.0;
-  int count = 0;
-  for (size_t d = 0; d < values.size(); ++d) {
-    if (static_cast<int>(d) == skip) continue;
-    scatter += (values[d] - mean) * (values[d] - mean);
-    ++count;
-  }
-  return mean * mean - scatter / (count - 1) / count;
-}
-
-// Delete-one jackknife standard error of an estimate over n units
-double jackknife_error(int units, const std::function<double(int)> &estimate) {
-  std::vector<double> partial(units);
-  double mean = 0.0;
-  for (int d = 0; d < units; ++d) mean += (partial[d] = estimate(d)) / units;
-  double spread = 0.0;
-  for (double value : partial) spread += (value - mean) * (value - mean);
-  return std::sqrt(spread * (units - 1) / units);
-}
-
-// One row of the SNR table
+// One row of the SNR table: the channel type and tap that carry the pure
+// replica, and its local waveform
 struct LossRow {
   const char *label;
-  cg::PilotKind pilot;
-  ReplicaKind kind;
-  int peak_channel;
-  int peak_tap;
+  int type;
+  int tap;
   cg::LocalWaveform waveform;
 };
 
 }  // namespace
 
 void test_replica_snr_loss(Harness &h) {
-  const uint64_t run_ms = snr_run_ms();
-  const int signal_ms = static_cast<int>(run_ms / 3);
-  const int noise_ms = static_cast<int>(run_ms - run_ms / 3);
-  const double cn0 = 62.0;
+  const int phase_ms = snr_phase_ms();
+  const double cn0 = 86.0;
+
+  // A quieter ADC input keeps the strong pilot and the noise inside the
+  // requantizer's range, with a step of one noise sigma
+  h.synth().set_noise_sigma(16.0);
   const int cboc = add_galileo(h, cn0);
   const int tmboc = add_l1c(h, cn0);
   const int sats[2] = {cboc, tmboc};
-  h.info("CBOC and TMBOC pilots at %.0f dB-Hz for %d ms, then noise alone for %d ms", cn0, signal_ms, noise_ms);
+  for (int sat : sats) h.synth().sat(sat).data_enabled = false;
+  h.synth().sat(tmboc).enabled = false;
+  h.info("CBOC pilot alone for %d ms, then TMBOC pilot alone for %d ms, both at %.0f dB-Hz less the data share",
+         phase_ms, phase_ms, cn0);
 
-  // Four peak channels per satellite on the true code phase, one per
-  // channel type, and sixteen more of types A and B 5 to 170 chips off it
+  // Twenty channels per pilot on the true code phase, types A to D in turn
+  static const ChannelType types[4] = {kTypeA, kTypeB, kTypeC, kTypeD};
   std::vector<ChannelPlan> plans;
   for (int s = 0; s < 2; ++s) {
     for (int j = 0; j < 20; ++j) {
-      static const ChannelType types[4] = {kTypeA, kTypeB, kTypeC, kTypeD};
-      const ChannelType type = j < 4 ? types[j] : types[j % 2];
       ChannelPlan plan;
       plan.channel = 20 * s + j;
       plan.sat = sats[s];
       plan.settings = settings_for(h.synth().sat(sats[s]));
-      plan.settings.pilot_sel = type.pilot_sel;
-      plan.settings.b6_blank = type.b6_blank;
+      plan.settings.pilot_sel = types[j % 4].pilot_sel;
+      plan.settings.b6_blank = types[j % 4].b6_blank;
       plan.settings.off_ve = -96;
       plan.settings.off_e = -32;
       plan.settings.off_l = 32;
       plan.settings.off_vl = 96;
       plan.settings.off_e6 = -32;
       plan.settings.off_l6 = 32;
-      plan.offset = j < 4 ? 0.0 : 5.5 + 11.0 * (j - 4);
       plans.push_back(plan);
     }
   }
-  start_all(h, plans);
 
-  // Signal phase
-  run_until_dumps(h, plans, signal_ms + 1);
+  // Rows: every pure replica, carried by its first channel of each pilot
+  const LossRow rows[6] = {{"pilot BOC(1,1)", 0, kP, cg::pilot_tap_waveform(0)},
+                           {"pilot BOC(6,1)", 2, kP, cg::pilot_tap_waveform(1)},
+                           {"pilot BOC(1,1) blanked", 1, kP, cg::pilot_tap_waveform(2)},
+                           {"pilot BOC(6,1) blanked", 3, kP, cg::pilot_tap_waveform(3)},
+                           {"BOC(6,1) taps", 0, kP6, cg::boc61_tap_waveform(false)},
+                           {"BOC(6,1) taps blanked", 1, kP6, cg::boc61_tap_waveform(true)}};
+  const uint64_t apply = start_all(h, plans);
 
-  // Switch the satellites off. Samples already in flight still carry them,
-  // so the noise phase starts 64 samples later.
-  for (int sat : sats) h.synth().sat(sat).enabled = false;
-  const uint64_t noise_from = h.sample() + 64;
-  h.info("satellites off from sample %llu", static_cast<unsigned long long>(noise_from));
-  std::vector<size_t> first_noise(plans.size());
-  run_until_dumps(h, plans, signal_ms + noise_ms + 4);
-  for (size_t n = 0; n < plans.size(); ++n) {
-    const auto &log = h.dump_log(plans[n].channel);
-    size_t d = 1;
-    while (d < log.size() && log[d - 1].sample < noise_from) ++d;
-    first_noise[n] = d;
+  // Correlators on the same samples give each replica's noise gain: the
+  // six rows and the matched composite of each pilot
+  std::vector<std::unique_ptr<cg::CompositeCorrelator>> gains;
+  for (int s = 0; s < 2; ++s) {
+    const ChannelPlan &plan = plans[20 * s];
+    const Satellite &sat = h.synth().sat(plan.sat);
+    const cg::OpenLoopStart start = open_loop_start(apply, plan.position, plan.settings.b6_invert);
+    for (const LossRow &row : rows) {
+      gains.push_back(std::make_unique<cg::CompositeCorrelator>(pilot_code(sat), start, row.waveform,
+                                                                std::vector<int8_t>{0}));
+    }
+    const cg::PilotKind pilot = s == 0 ? cg::PilotKind::kCboc : cg::PilotKind::kTmboc;
+    gains.push_back(std::make_unique<cg::CompositeCorrelator>(pilot_code(sat), start, cg::matched_waveform(pilot),
+                                                              std::vector<int8_t>{0}));
   }
-  h.run_until(
-      [&] {
-        for (size_t n = 0; n < plans.size(); ++n) {
-          if (h.dump_log(plans[n].channel).size() < first_noise[n] + noise_ms) return false;
-        }
-        return true;
-      },
-      (noise_ms + 4) * 520'000, "noise dumps");
+  h.set_strobe_tap([&](const Harness::StrobeSeen &seen) {
+    for (auto &gain : gains) gain->sample(seen.index, seen.i, seen.q);
+  });
 
-  // Taps that carry the same replica at the same position agree
+  // Run the CBOC phase, then swap the pilots. Samples in flight still
+  // carry the old one, so the TMBOC phase counts from 64 samples later.
+  run_until_dumps(h, plans, phase_ms + 2);
+  h.synth().sat(cboc).enabled = false;
+  h.synth().sat(tmboc).enabled = true;
+  const uint64_t swap = h.sample() + 64;
+  h.info("pilots swapped at sample %llu", static_cast<unsigned long long>(swap));
+  size_t first_tmboc = 1;
+  {
+    const auto &log = h.dump_log(20);
+    while (first_tmboc < log.size() && log[first_tmboc - 1].sample < swap) ++first_tmboc;
+  }
+  run_until_dumps(h, plans, first_tmboc + phase_ms + 1);
+  h.set_strobe_tap(nullptr);
+
+  // Dumps of each phase: full milliseconds only, the CBOC ones before the swap
+  const size_t first[2] = {1, first_tmboc};
+  for (int s = 0; s < 2; ++s) {
+    const auto &log = h.dump_log(20 * s);
+    h.check(log.size() >= first[s] + phase_ms, "pilot %d: %zu dumps", s, log.size());
+    if (s == 0) h.check(log[phase_ms].sample < swap, "CBOC phase overlaps the swap");
+  }
+
+  // Taps with the same replica at the same position agree on every channel
   int mismatches = 0;
   for (int s = 0; s < 2; ++s) {
-    const auto &a_log = h.dump_log(20 * s + 0);
-    const auto &b_log = h.dump_log(20 * s + 1);
-    const auto &c_log = h.dump_log(20 * s + 2);
-    const auto &d_log = h.dump_log(20 * s + 3);
-    const size_t count = std::min({a_log.size(), b_log.size(), c_log.size(), d_log.size()});
-    for (size_t d = 0; d < count; ++d) {
-      mismatches += !(c_log[d].acc[kP] == a_log[d].acc[kP6]) + !(c_log[d].acc[kP] == d_log[d].acc[kP6]);
-      mismatches += !(d_log[d].acc[kP] == b_log[d].acc[kP6]) + !(d_log[d].acc[kP] == c_log[d].acc[kP6]);
+    const auto &a0 = h.dump_log(20 * s);
+    for (int j = 0; j < 20; ++j) {
+      const auto &log = h.dump_log(20 * s + j);
+      const auto &same = h.dump_log(20 * s + j % 4);
+      const auto &c_log = h.dump_log(20 * s + 2);
+      const auto &d_log = h.dump_log(20 * s + 3);
+      const auto &b_log = h.dump_log(20 * s + 1);
+      for (size_t d = 0; d < first[s] + phase_ms; ++d) {
+        mismatches += !(log[d].acc[kP] == same[d].acc[kP]) + !(log[d].acc[kP6] == same[d].acc[kP6]);
+        if (j == 0) {
+          mismatches += !(c_log[d].acc[kP] == a0[d].acc[kP6]) + !(c_log[d].acc[kP] == d_log[d].acc[kP6]);
+          mismatches += !(d_log[d].acc[kP] == b_log[d].acc[kP6]) + !(d_log[d].acc[kP] == c_log[d].acc[kP6]);
+        }
+      }
     }
   }
   h.check(mismatches == 0, "%d dumps differ between taps that carry the same replica", mismatches);
 
-  // Noise series of types A and B, with the composites formed from the
-  // pilot and BOC(6,1) taps at the same offsets
+  // Loss of each row against the matched composite of the same dumps
   const double a = std::sqrt(10.0 / 11.0);
   const double b = std::sqrt(1.0 / 11.0);
-  std::vector<Series> noise;
-  for (size_t n = 0; n < plans.size(); ++n) {
-    const cg::Settings &set = plans[n].settings;
-    const bool type_a = set.pilot_sel == kTypeA.pilot_sel;
-    const bool type_b = set.pilot_sel == kTypeB.pilot_sel;
-    if (!type_a && !type_b) continue;
-    const auto &log = h.dump_log(plans[n].channel);
-    for (int rail = 0; rail < 2; ++rail) {
-      auto series = [&](ReplicaKind kind, const std::function<double(const cg::DumpRecord &)> &value) {
-        Series s{kind, {}};
-        for (int d = 0; d < noise_ms; ++d) s.values.push_back(value(log[first_noise[n] + d]));
-        noise.push_back(s);
-      };
-      auto tap = [rail](const cg::DumpRecord &dump, int t) {
-        return static_cast<double>(rail ? dump.acc[t].q : dump.acc[t].i);
-      };
-      for (int t = kVe; t <= kVl; ++t) {
-        series(pilot_kind(set.pilot_sel), [&](const cg::DumpRecord &dump) { return tap(dump, t); });
-      }
-      for (int t = kE6; t <= kL6; ++t) {
-        series(boc61_kind(set.b6_blank), [&](const cg::DumpRecord &dump) { return tap(dump, t); });
-      }
-      for (int t = kE; t <= kL; ++t) {
-        series(type_a ? kCboc : kTmboc, [&](const cg::DumpRecord &dump) {
-          return type_a ? a * tap(dump, t) + b * tap(dump, t + 4) : tap(dump, t) + tap(dump, t + 4);
-        });
-      }
-    }
-  }
-
-  // Rows: every pure replica on both pilots
-  std::vector<LossRow> rows;
-  for (int s = 0; s < 2; ++s) {
-    const cg::PilotKind pilot = s == 0 ? cg::PilotKind::kCboc : cg::PilotKind::kTmboc;
-    const int base = 20 * s;
-    rows.push_back({"pilot BOC(1,1)", pilot, kBoc11, base + 0, kP, cg::pilot_tap_waveform(0)});
-    rows.push_back({"pilot BOC(6,1)", pilot, kBoc61, base + 2, kP, cg::pilot_tap_waveform(1)});
-    rows.push_back({"pilot BOC(1,1) blanked", pilot, kBoc11Blanked, base + 1, kP, cg::pilot_tap_waveform(2)});
-    rows.push_back({"pilot BOC(6,1) blanked", pilot, kBoc61Blanked, base + 3, kP, cg::pilot_tap_waveform(3)});
-    rows.push_back({"BOC(6,1) taps", pilot, kBoc61, base + 0, kP6, cg::boc61_tap_waveform(false)});
-    rows.push_back({"BOC(6,1) taps blanked", pilot, kBoc61Blanked, base + 1, kP6, cg::boc61_tap_waveform(true)});
-  }
-
-  // Loss of each row against the matched composite of the same samples.
-  // The standard error is a delete-one-millisecond jackknife within each
-  // phase, the two variances added.
-  h.info("%-6s %-24s %9s %9s %8s %8s %8s %8s", "pilot", "replica", "measured", "model", "diff", "std err", "signal",
-         "noise");
+  h.info("%-6s %-24s %9s %9s %8s %8s %6s", "pilot", "replica", "measured", "model", "diff", "std err", "dumps");
   double worst_diff = 0.0;
   double worst_error = 0.0;
-  for (const LossRow &row : rows) {
-    const bool is_cboc = row.pilot == cg::PilotKind::kCboc;
+  double worst_tap = 0.0;
+  for (int s = 0; s < 2; ++s) {
+    const bool is_cboc = s == 0;
     const char *pilot_name = is_cboc ? "CBOC" : "TMBOC";
-    const auto &peak_log = h.dump_log(row.peak_channel);
-    const auto &pair_log = h.dump_log(is_cboc ? 0 : 21);
-    std::vector<double> peak, composite;
-    for (int d = 1; d <= signal_ms; ++d) {
-      peak.push_back(peak_log[d].acc[row.peak_tap].i);
-      const double x = pair_log[d].acc[kP].i;
-      const double y = pair_log[d].acc[kP6].i;
-      composite.push_back(is_cboc ? a * x + b * y : x + y);
+    const cg::PilotKind pilot = is_cboc ? cg::PilotKind::kCboc : cg::PilotKind::kTmboc;
+    const auto &pair_log = h.dump_log(20 * s + (is_cboc ? 0 : 1));
+    const auto &matched = gains[7 * s + 6]->sums();
+    for (int r = 0; r < 6; ++r) {
+      const LossRow &row = rows[r];
+      const auto &peak_log = h.dump_log(20 * s + row.type);
+      const auto &own = gains[7 * s + r]->sums();
+      std::vector<double> pure, composite;
+      double pure_gain = 0.0;
+      double composite_gain = 0.0;
+      for (size_t d = first[s]; d < first[s] + phase_ms; ++d) {
+        const uint64_t sample = peak_log[d].sample;
+        auto at = [&](const std::vector<cg::CompositeCorrelator::Sum> &sums) {
+          const auto it = std::find_if(sums.begin(), sums.end(), [&](const auto &x) { return x.sample == sample; });
+          if (it == sums.end()) throw TestAbort("no correlator sum ends at dump sample " + std::to_string(sample));
+          return *it;
+        };
+        const auto own_sum = at(own);
+        const auto matched_sum = at(matched);
+        const double x = pair_log[d].acc[kP].i;
+        const double y = pair_log[d].acc[kP6].i;
+        pure.push_back(peak_log[d].acc[row.tap].i);
+        composite.push_back(is_cboc ? a * x + b * y : x + y);
+        pure_gain += own_sum.energy[0];
+        composite_gain += matched_sum.energy[0];
+
+        // The design's taps are the correlations the gains belong to
+        worst_tap = std::max({worst_tap, std::abs(pure.back() - own_sum.i[0]),
+                              std::abs(composite.back() - matched_sum.i[0])});
+      }
+      const cg::LossEstimate e = cg::paired_loss(pure, composite, pure_gain, composite_gain);
+
+      // Print the composite's scatter beside the white-noise figure once per pilot
+      if (r == 0) {
+        double mean = 0.0;
+        double square = 0.0;
+        for (double v : composite) {
+          mean += v / composite.size();
+          square += v * v / composite.size();
+        }
+        const double count = static_cast<double>(composite.size());
+        const double scatter = std::sqrt(std::max(0.0, square - mean * mean) * count / (count - 1.0));
+        h.info("%s composite: mean %.0f, scatter %.0f per dump, requantized white noise alone %.0f", pilot_name, mean,
+               scatter, std::sqrt(composite_gain / composite.size() * (1.0 + 1.0 / 12.0)));
+      }
+      const double model = cg::snr_degradation_db(pilot, row.waveform);
+      const double diff = e.loss_db - model;
+      h.info("%-6s %-24s %9.3f %9.3f %8.3f %8.3f %6d", pilot_name, row.label, e.loss_db, model, diff,
+             e.std_error_db, e.dumps);
+      worst_diff = std::max(worst_diff, std::abs(diff));
+      worst_error = std::max(worst_error, e.std_error_db);
+      h.check(std::isfinite(e.loss_db) && std::abs(diff) <= 0.3, "%s on %s: measured %.3f dB, model %.3f dB",
+              row.label, pilot_name, e.loss_db, model);
+      h.check(e.std_error_db < 0.05, "%s on %s: standard error %.3f dB is not well under 0.1 dB", row.label,
+              pilot_name, e.std_error_db);
     }
-    const ReplicaKind composite_kind = is_cboc ? kCboc : kTmboc;
-    auto loss = [&](int skip_signal, int skip_noise) {
-      const double gain = signal_power(peak, skip_signal) / signal_power(composite, skip_signal);
-      return db(gain * pooled_variance(noise, composite_kind, skip_noise) /
-                pooled_variance(noise, row.kind, skip_noise));
-    };
-    const double measured = loss(-1, -1);
-    const double signal_error = jackknife_error(signal_ms, [&](int d) { return loss(d, -1); });
-    const double noise_error = jackknife_error(noise_ms, [&](int d) { return loss(-1, d); });
-    const double std_error = std::hypot(signal_error, noise_error);
-    const double model = cg::snr_degradation_db(row.pilot, row.waveform);
-    const double diff = measured - model;
-    h.info("%-6s %-24s %9.3f %9.3f %8.3f %8.3f %8.3f %8.3f", pilot_name, row.label, measured, model, diff, std_error,
-           signal_error, noise_error);
-    worst_diff = std::max(worst_diff, std::abs(diff));
-    worst_error = std::max(worst_error, std_error);
-    h.check(std::isfinite(measured) && std::abs(diff) <= 0.3, "%s on %s: measured %.3f dB, model %.3f dB",
-            row.label, pilot_name, measured, model);
-    h.check(std_error < 0.05, "%s on %s: standard error %.3f dB is not well under 0.1 dB", row.label, pilot_name,
-            std_error);
   }
+  h.check(worst_tap <= 1e-6, "taps differ from the replica correlation by %.3g", worst_tap);
   h.info("largest difference %.3f dB (target 0.3), largest standard error %.3f dB", worst_diff, worst_error);
 }
 
@@ -403,6 +351,50 @@ Combined combine_dump(const cg::DumpRecord &dump) {
     }
   }
   return c;
+}
+
+// TLP results seen on the loop stream, per channel
+class ResultLog {
+ public:
+  explicit ResultLog(Harness &h) : h_(h) {
+    h_.set_result_tap([this](const cg::TlpResult &result, const cg::LoopInfo &) {
+      results_[result.channel].push_back(result);
+    });
+  }
+  ~ResultLog() { h_.set_result_tap(nullptr); }
+  ResultLog(const ResultLog &) = delete;
+  ResultLog &operator=(const ResultLog &) = delete;
+
+  const std::vector<cg::TlpResult> &of(int channel) const { return results_[channel]; }
+
+  // Result of the dump that ends on a sample, or none
+  const cg::TlpResult *find(int channel, uint64_t sample) const {
+    for (const cg::TlpResult &r : results_[channel]) {
+      if ((r.sample & 0xFFFFFFFFull) == (sample & 0xFFFFFFFFull)) return &r;
+    }
+    return nullptr;
+  }
+
+ private:
+  Harness &h_;
+  std::array<std::vector<cg::TlpResult>, cg::kNumChannels> results_;
+};
+
+// Largest change of e_c = 2^16 N / D when each rail of E, P and L may be
+// off by up to its own radius, plus the truncation
+double code_error_bound(const double e[2], const double p[2], const double l[2], double radius_e, double radius_p,
+                        double radius_l) {
+  const double root2 = std::sqrt(2.0);
+  const double p_norm = std::hypot(p[0], p[1]);
+  const double delta_norm = std::hypot(l[0] - e[0], l[1] - e[1]);
+  const double dp = root2 * radius_p;
+  const double dd = root2 * (radius_e + radius_l);
+  const double low = p_norm - dp;
+  if (low <= 0.0) return 1e30;
+  const double exact = ((l[0] - e[0]) * p[0] + (l[1] - e[1]) * p[1]) / (p_norm * p_norm);
+  const double numerator = dd * p_norm + delta_norm * dp + dd * dp;
+  const double denominator = 2.0 * p_norm * dp + dp * dp;
+  return 65536.0 * (numerator + std::abs(exact) * denominator) / (low * low) + 1.0;
 }
 
 }  // namespace
@@ -444,6 +436,7 @@ void test_dual_combination(Harness &h) {
     plan.settings.tlp_mode = cg::tlp_mode(cases[n].code_mode, true, cg::kCarrierPll, false, true, false);
     plans.push_back(plan);
   }
+  const ResultLog results(h);
   const uint64_t apply = start_all(h, plans);
 
   // Composite correlators on the same samples, with exact weights
@@ -461,7 +454,10 @@ void test_dual_combination(Harness &h) {
   run_until_dumps(h, plans, 10);
   h.set_strobe_tap(nullptr);
 
-  // Every combined E, P and L against the composite correlation
+  // Let the last dumps through the processor
+  h.run_cycles(4000);
+
+  // Every TLP result of the design against the composite correlation
   for (size_t n = 0; n < plans.size(); ++n) {
     const Case &c = cases[n];
     const ChannelPlan &plan = plans[n];
@@ -469,58 +465,95 @@ void test_dual_combination(Harness &h) {
                                                                          : cg::PilotKind::kTmboc);
     const double rho_error = std::abs(c.rho / 16384.0 - matched.rho);
     const double beta_error = std::abs(c.beta / 16384.0 - matched.beta);
-    cg::TlpModel tlp;
+    const bool tm61 = c.code_mode == cg::kCodeTm61;
     int compared = 0;
     int least_shift = 99;
     int most_shift = 0;
-    double worst_ratio = 0.0;
     double worst_linear = 0.0;
+    double worst_prompt = 0.0;
+    double worst_code = 0.0;
     for (const cg::DumpRecord &dump : h.dump_log(plan.channel)) {
       const auto &sums = references[n]->sums();
       const auto sum = std::find_if(sums.begin(), sums.end(), [&](const auto &s) { return s.sample == dump.sample; });
-      if (sum == sums.end()) {
-        h.error("%s: no composite correlation ends at dump sample %llu", c.label,
-                static_cast<unsigned long long>(dump.sample));
+      const cg::TlpResult *result = results.find(plan.channel, dump.sample);
+      if (sum == sums.end() || result == nullptr) {
+        h.error("%s: dump at sample %llu has %s", c.label, static_cast<unsigned long long>(dump.sample),
+                result == nullptr ? "no TLP result" : "no composite correlation");
         continue;
       }
-      const Combined combined = combine_dump(dump);
-      const double scale = std::ldexp(1.0, combined.shift);
-      least_shift = std::min(least_shift, combined.shift);
-      most_shift = std::max(most_shift, combined.shift);
+
+      // The exponent follows the normalization rule
+      const int shift = cg::tlp::normalize_shift(dump.acc);
+      h.check(result->exponent == shift, "%s: exponent %d, normalization gives %d", c.label, result->exponent,
+              shift);
+      const double scale = std::ldexp(1.0, result->exponent);
+      least_shift = std::min<int>(least_shift, result->exponent);
+      most_shift = std::max<int>(most_shift, result->exponent);
+
+      // Each rail of E, P and L: the taps against the composite, and the
+      // radius within which the 16-bit combination must fall
+      double reference[3][2];
+      double radius[3];
       for (int t = 0; t < 3; ++t) {
+        radius[t] = 0.0;
         for (int rail = 0; rail < 2; ++rail) {
-          const double reference = rail ? sum->q[t] : sum->i[t];
+          reference[t][rail] = rail ? sum->q[t] : sum->i[t];
           const double v = rail ? dump.acc[kE + t].q : dump.acc[kE + t].i;
           const double v6 = rail ? dump.acc[kE6 + t].q : dump.acc[kE6 + t].i;
-
-          // Both taps together are the composite replica
           const double linear = matched.rho * v + matched.beta * v6;
-          worst_linear = std::max(worst_linear, std::abs(linear - reference));
-          h.check(std::abs(linear - reference) <= 1e-6 * (1.0 + std::abs(reference)),
-                  "%s: tap %d rail %d, taps give %.3f, composite %.3f", c.label, t, rail, linear, reference);
-
-          // The 16-bit combination, within its weight rounding, the
-          // normalization shift and the final rounding
-          const double bound = rho_error * std::abs(v) + beta_error * std::abs(v6) +
-                               (std::abs(c.rho) + std::abs(c.beta)) * (scale - 1.0) / 16384.0 + scale / 2.0 + 1e-9;
-          const double error = std::abs(combined.y[t][rail] * scale - reference);
-          worst_ratio = std::max(worst_ratio, error / bound);
-          h.check(error <= bound, "%s: tap %d rail %d, combined %.1f, composite %.1f, bound %.1f", c.label, t, rail,
-                  combined.y[t][rail] * scale, reference, bound);
+          worst_linear = std::max(worst_linear, std::abs(linear - reference[t][rail]));
+          h.check(std::abs(linear - reference[t][rail]) <= 1e-6 * (1.0 + std::abs(reference[t][rail])),
+                  "%s: tap %d rail %d, taps give %.3f, composite %.3f", c.label, t, rail, linear,
+                  reference[t][rail]);
+          radius[t] = std::max(radius[t], rho_error * std::abs(v) + beta_error * std::abs(v6) +
+                                              (std::abs(c.rho) + std::abs(c.beta)) * (scale - 1.0) / 16384.0 +
+                                              scale / 2.0 + 1e-9);
         }
       }
 
-      // The loop model's prompt is the same combination
-      const cg::TlpResult result = tlp.process(dump);
-      h.check(result.exponent == combined.shift && result.prompt_i == combined.y[1][0] &&
-                  result.prompt_q == combined.y[1][1],
-              "%s: TLP model prompt (%d, %d) << %d, combination (%d, %d) << %d", c.label, result.prompt_i,
-              result.prompt_q, result.exponent, combined.y[1][0], combined.y[1][1], combined.shift);
+      // The design's combined prompt
+      const double prompt[2] = {result->prompt_i * scale, result->prompt_q * scale};
+      for (int rail = 0; rail < 2; ++rail) {
+        const double error = std::abs(prompt[rail] - reference[1][rail]);
+        worst_prompt = std::max(worst_prompt, error / radius[1]);
+        h.check(error <= radius[1], "%s: prompt rail %d %.1f, composite %.1f, bound %.1f", c.label, rail,
+                prompt[rail], reference[1][rail], radius[1]);
+      }
+
+      // The design's code error. The dot product takes the combined E and
+      // L, so it checks them against the composite too; TM61 takes the
+      // uncombined BOC(6,1) pair and the uncombined prompt.
+      double expected;
+      double bound;
+      if (tm61) {
+        const double e6[2] = {static_cast<double>(dump.acc[kE6].i), static_cast<double>(dump.acc[kE6].q)};
+        const double p[2] = {static_cast<double>(dump.acc[kP].i), static_cast<double>(dump.acc[kP].q)};
+        const double l6[2] = {static_cast<double>(dump.acc[kL6].i), static_cast<double>(dump.acc[kL6].q)};
+        const double d = p[0] * p[0] + p[1] * p[1];
+        expected = d > 0.0 ? 65536.0 * ((l6[0] - e6[0]) * p[0] + (l6[1] - e6[1]) * p[1]) / d : 0.0;
+        bound = code_error_bound(e6, p, l6, scale, scale, scale);
+      } else {
+        const double d = reference[1][0] * reference[1][0] + reference[1][1] * reference[1][1];
+        expected = d > 0.0 ? 65536.0 *
+                                 ((reference[2][0] - reference[0][0]) * reference[1][0] +
+                                  (reference[2][1] - reference[0][1]) * reference[1][1]) /
+                                 d
+                           : 0.0;
+        bound = code_error_bound(reference[0], reference[1], reference[2], radius[0], radius[1], radius[2]);
+      }
+      expected = std::clamp(expected, -131072.0, 131071.0);
+      const double code_error = std::abs(result->code_error - expected);
+      worst_code = std::max(worst_code, code_error / bound);
+      h.check(code_error <= bound, "%s: code error %d, composite gives %.1f, bound %.1f", c.label,
+              result->code_error, expected, bound);
       ++compared;
     }
     h.check(compared >= 10, "%s: only %d dumps compared", c.label, compared);
-    h.info("%-28s %d dumps, shifts %d to %d, taps against composite %.2g, combination error %.2f of its bound",
-           c.label, compared, least_shift, most_shift, worst_linear, worst_ratio);
+    h.check(results.of(plan.channel).size() == h.dump_log(plan.channel).size(), "%s: %zu TLP results for %zu dumps",
+            c.label, results.of(plan.channel).size(), h.dump_log(plan.channel).size());
+    h.info("%-28s %d results, shifts %d to %d, taps against composite %.2g, prompt %.2f and code error %.2f of "
+           "their bounds",
+           c.label, compared, least_shift, most_shift, worst_linear, worst_prompt, worst_code);
   }
 }
 
@@ -585,13 +618,15 @@ void test_multipath_discriminators(Harness &h) {
   }
   h.info("%zu satellites at %.0f dB-Hz, %zu with a reflected path of amplitude %.2f", echo_sats.size() + 1, cn0,
          echo_sats.size(), echo_amplitude);
+  const ResultLog results(h);
   start_all(h, plans);
   run_until_dumps(h, plans, dumps + 1);
+  h.run_cycles(4000);
 
-  // Code error of the loop model against the double-precision twin on
-  // every dump, and the mean error after the partial first dump
-  cg::TlpModel tlp;
-  cg::TlpTwin twin(tlp);
+  // Code error of the design against the double-precision twin on every
+  // dump, and the mean error after the partial first dump
+  cg::TlpModel coefs;
+  cg::TlpTwin twin(coefs);
   std::vector<double> mean_fixed(cg::kNumChannels, 0.0), mean_twin(cg::kNumChannels, 0.0);
   std::vector<double> spread(cg::kNumChannels, 0.0);
   int compared = 0;
@@ -601,7 +636,12 @@ void test_multipath_discriminators(Harness &h) {
     std::vector<double> errors;
     for (int d = 0; d <= dumps; ++d) {
       const cg::DumpRecord &dump = log[d];
-      const cg::TlpResult fixed = tlp.process(dump);
+      const cg::TlpResult *seen = results.find(plan.channel, dump.sample);
+      if (seen == nullptr) {
+        h.error("channel %d dump %d: no TLP result", plan.channel, d);
+        continue;
+      }
+      const cg::TlpResult &fixed = *seen;
       const cg::TwinResult exact = twin.process(dump);
 
       // Error bound from the 16-bit taps: each combined rail is within

@@ -29,7 +29,7 @@ const std::vector<TestCase> &test_table() {
       {"meas_read_during_stall", test_meas_read_during_stall, 2'000'000},
       {"fifo_overflow", test_fifo_overflow, 1'500'000},
       {"rotation_access", test_rotation_access, 6'000'000},
-      {"replica_snr_loss", test_replica_snr_loss, 400'000'000},
+      {"replica_snr_loss", test_replica_snr_loss, 180'000'000},
       {"dual_combination", test_dual_combination, 8'000'000},
       {"multipath_discriminators", test_multipath_discriminators, 12'000'000},
       {"axi_mem_check", test_axi_mem_check, 500'000},
