@@ -152,12 +152,16 @@ Tests
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
        `Replica performance`_)
+   * - ``model/snr_selftest``
+     - the paired SNR loss estimator on the model, its mean against the
+       expressions and its standard error against the spread over 30 seeds
    * - ``tb/dual_combination``
-     - the dual combination of E, P and L against a double-precision
+     - the TLP's combined prompt and code error against a double-precision
        composite correlation, for CBOC, blanked TMBOC and TM61 mode
    * - ``tb/multipath_discriminators``
-     - dot-product and double-delta code errors against the double-precision
-       twin with a reflected path at six delays, and the error envelope
+     - the TLP's dot-product and double-delta code errors against the
+       double-precision twin with a reflected path at six delays, and the
+       error envelope
    * - ``tb/axi_mem_check``
      - the testbench memory against a software master: W ahead of AW,
        response delays and stalls, reordering across IDs only, injected
@@ -395,8 +399,7 @@ Invariants
        ``engine_tb/random_mix``, and every measurement record of the
        ``tb/records_*`` tests, compared byte for byte
    * - The dual combination equals the composite correlation
-     - ``tb/dual_combination``, on the dumps through the TLP model until the
-       testbench observes the TLP result
+     - ``tb/dual_combination``, on the TLP results of the top
 
 Corner cases of the requirements
 --------------------------------
@@ -429,11 +432,14 @@ clear), so no update moves a channel.
 Post-correlation SNR loss
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb/replica_snr_loss`` runs a Galileo CBOC('-') pilot and an L1C TMBOC
-pilot at 62 dB-Hz each on all 40 channels. On each satellite, four channels
-sit on the true code phase, one of each type below, and sixteen more of
-types A and B sit 5 to 170 chips away from it. Taps are at -1.5, -0.5, 0,
-0.5 and 1.5 chips on the pilot and at -0.5, 0 and 0.5 chips on BOC(6,1).
+``tb/replica_snr_loss`` runs a Galileo CBOC('-') pilot alone for 10 ms and
+then an L1C TMBOC pilot alone for 10 ms, both without their data components.
+Each satellite is set to 86 dB-Hz, so the Galileo pilot has 83 dB-Hz and the
+L1C pilot 84.8 dB-Hz once the data share is removed. The synthesizer's noise
+is 16 LSB per rail, so the reset requantizer scale of 16 gives a step of one
+noise sigma and keeps the pilot and the noise inside the requantizer's
+range. Twenty channels sit on each pilot's true code phase, five of each
+type below. The loss uses the taps at 0 chips (P and P6).
 
 .. list-table::
    :header-rows: 1
@@ -459,28 +465,42 @@ types A and B sit 5 to 170 chips away from it. Taps are at -1.5, -0.5, 0,
      - 0
      - pilot BOC(6,1) blanked
 
-The loss of a replica ``r`` is
-``10 log10((mu_r^2 / V_r) / (mu_c^2 / V_c))``. The signal term ``mu^2`` is
-the squared mean over the first third of the run of the in-phase rail of
-the peak channel's tap at 0 chips that carries the replica, less the bias that its own scatter adds. The noise term
-``V`` is the variance per dump over the other two thirds, during which the
-satellites are switched off. It is pooled over both rails of every tap that
-carries the replica on types A and B, each rail about its own mean. Noise
-is measured without the satellites because the expressions assume white
-noise. At 62 dB-Hz, the code cross-correlation of the other pilot and of
-the data component would add about as much variance as the thermal noise.
+The loss of a replica ``r`` against the matched composite ``c`` is
+``10 log10(g^2 G_c / G_r)``. Here ``g`` is the mean of the in-phase rail of
+``r`` over the pilot's dumps divided by that of ``c`` on the same dumps, and
+``G`` is the noise gain of a replica, the sum of ``r^2 (cos^2 + sin^2)``
+over the wiped samples of those dumps with the carrier table of the slot
+arithmetic. The composite is formed in double precision from the taps of
+one channel: ``sqrt(10/11) P + sqrt(1/11) P6`` on type A for CBOC and
+``P + P6`` on type B for TMBOC.
 
-The composite ``c`` is the matched one, formed in double precision from the
-same dumps by the dual combination: ``sqrt(10/11) P + sqrt(1/11) P6`` on
-type A for CBOC and ``P + P6`` on type B for TMBOC. ``tb/dual_combination``
-shows that these sums equal a correlation with the composite replica. Both
-terms of the loss therefore pass the same 4-bit requantizer and 3-bit
-wipeoff, and the implementation losses cancel. The standard error of each
-loss is a delete-one-millisecond jackknife within each phase, and the two
-variances are added. The test fails when a loss is more than 0.3 dB from the
-model or a standard error is 0.05 dB or more. It also checks that taps with
-the same replica at the same position (for example P of type C and P6 of
-type A) give equal dumps.
+The requantized noise is white, so every rail has a noise variance of
+``sigma^2 G`` and the noise ratio ``G_c / G_r`` carries no error. Only
+``g`` does. Because ``r`` and ``c`` correlate the same samples, their noise
+is shared in part, and the standard error of ``g`` is taken from the scatter
+of ``r - g c`` over the ``n`` dumps:
+``sqrt(sum (r - g c)^2 / (n (n - 1))) / |mean c|``. The standard error of
+the loss is ``20 log10(e)`` times its relative value.
+
+The pilots run alone and strong because the error of ``g`` falls with the
+signal energy of the weak replicas. The other pilot and the data component
+add a code cross-correlation that grows with the signal, and at 62 dB-Hz
+the BOC(6,1) rows would need seconds of signal. Up to 86 dB-Hz the
+four-level CBOC signal stays in the linear range of the requantizer. With
+20 LSB of noise the requantizer clips at 84 dB-Hz, and the self-test run as
+``CG_NOISE_SIGMA=20 snr_model_selftest 30 10 84`` shows a bias of 0.63 to
+0.67 dB on the CBOC BOC(6,1) rows.
+
+The noise gains come from double-precision correlators in the model
+(``cg::CompositeCorrelator``) on the same samples, one for each row's
+replica and one for each matched composite. The test checks that their
+correlations equal the design's taps and the composite formed from them,
+so the gains belong to the replicas that the design used. The test fails
+when a loss is more than 0.3 dB from the model, a standard error is
+0.05 dB or more, or a correlation differs by more than 1e-6. It also checks
+that every channel of a type gives the same P and P6 dumps, and that taps
+with the same replica at the same position give equal dumps (for example P
+of type C and P6 of type A).
 
 The model (``cg::snr_degradation``) gives each loss as the squared
 normalized cross-correlation at zero delay, from "1-Bit Processing of
@@ -521,13 +541,89 @@ Correlators". The paper gives no blanked replica against CBOC. The model
 takes it from the sum over the two chip classes of equation (18) with the
 CBOC weights, which is the same calculation.
 
-The table gives the losses of two runs of 48 ms (16 ms of signal, 32 ms of
-noise), measured with
+``model/snr_selftest`` checks the estimator on the model before the top
+level uses it. It runs each pilot alone with the test's settings and
+timing for 30 seeds (the TMBOC pilot is measured 12 to 22 ms after its
+handoff), correlates the requantized samples with every pure replica and the
+matched composite in double precision, and applies the same estimator. It
+fails when a row's mean is more than four standard errors of the mean
+(plus 0.02 dB) from the expression, or when the spread over the seeds is
+not between 0.6 and 1.33 times the mean of the estimator's own standard
+error. The table gives the results of ``make -f dv/model/Makefile.inc
+snr-model-selftest`` in dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pilot
+     - Replica
+     - Model
+     - Mean
+     - Spread
+     - Own error
+   * - CBOC
+     - BOC(1,1)
+     - -0.414
+     - -0.414
+     - 0.002
+     - 0.001
+   * - CBOC
+     - BOC(6,1)
+     - -10.414
+     - -10.418
+     - 0.017
+     - 0.014
+   * - CBOC
+     - BOC(1,1) blanked
+     - -0.975
+     - -0.975
+     - 0.003
+     - 0.003
+   * - CBOC
+     - BOC(6,1) blanked
+     - -19.578
+     - -19.579
+     - 0.041
+     - 0.044
+   * - TMBOC
+     - BOC(1,1)
+     - -1.122
+     - -1.120
+     - 0.006
+     - 0.003
+   * - TMBOC
+     - BOC(6,1)
+     - -18.329
+     - -18.339
+     - 0.051
+     - 0.038
+   * - TMBOC
+     - BOC(1,1) blanked
+     - -0.561
+     - -0.559
+     - 0.006
+     - 0.003
+   * - TMBOC
+     - BOC(6,1) blanked
+     - -9.165
+     - -9.180
+     - 0.044
+     - 0.019
+
+Every mean is within 0.016 dB of the expression. On CBOC the spread over
+the seeds is 0.87 to 1.16 times the estimator's own standard error. On
+TMBOC it is 1.35 to 2.37 times, so the own error understates the spread
+and the self-test fails. It is listed in ``dv/known_failures.txt``. When the
+TMBOC pilot is measured in the first 10 ms after its handoff instead, the
+same rows give 0.70 to 0.95. At a Doppler of -86 Hz, one seed's prompt
+turned by up to 9 degrees and its BOC(6,1) rail moved by 10 % of the
+composite from dump to dump. The cause is not found.
+
+The next table gives the top-level losses in dB, measured with
 ``make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=1`` and
-``SEED=2``, and of one run of 150 ms with ``CG_SNR_MS=150`` and
-``SEED=3``. The pilot taps and the BOC(6,1) taps with the same replica gave
-equal dumps, so they share a row. Losses and their standard errors (e) are
-in dB.
+``SEED=2``. The pilot taps and the BOC(6,1) taps with the same replica gave
+equal dumps, so they share a row. Each figure has 10 dumps, and ``e`` is
+its standard error.
 
 .. list-table::
    :header-rows: 1
@@ -539,98 +635,86 @@ in dB.
      - e
      - Seed 2
      - e
-     - 150 ms
-     - e
    * - CBOC
      - BOC(1,1)
      - -0.414
-     - -0.486
-     - 0.075
-     - -0.400
-     - 0.068
-     - -0.398
-     - 0.041
+     - -0.415
+     - 0.002
+     - -0.415
+     - 0.001
    * - CBOC
      - BOC(6,1)
      - -10.414
-     - -10.052
-     - 0.271
-     - -10.441
-     - 0.340
-     - -10.554
-     - 0.159
+     - -10.406
+     - 0.017
+     - -10.406
+     - 0.011
    * - CBOC
      - BOC(1,1) blanked
      - -0.975
-     - -1.269
-     - 0.136
-     - -0.743
-     - 0.150
-     - -0.990
-     - 0.092
+     - -0.975
+     - 0.003
+     - -0.977
+     - 0.002
    * - CBOC
      - BOC(6,1) blanked
      - -19.578
-     - -19.339
-     - 0.501
-     - -19.189
-     - 0.797
-     - -19.779
-     - 0.402
+     - -19.514
+     - 0.060
+     - -19.635
+     - 0.055
    * - TMBOC
      - BOC(1,1)
      - -1.122
-     - -1.054
-     - 0.156
-     - -1.381
-     - 0.140
-     - -1.094
-     - 0.095
+     - -1.126
+     - 0.005
+     - -1.120
+     - 0.003
    * - TMBOC
      - BOC(6,1)
      - -18.329
-     - -17.430
-     - 0.362
-     - -18.240
-     - 0.394
-     - -18.213
-     - 0.249
+     - -18.308
+     - 0.069
+     - -18.313
+     - 0.038
    * - TMBOC
      - BOC(1,1) blanked
      - -0.561
-     - -0.684
-     - 0.094
-     - -0.643
-     - 0.079
-     - -0.558
-     - 0.044
+     - -0.560
+     - 0.003
+     - -0.559
+     - 0.003
    * - TMBOC
      - BOC(6,1) blanked
      - -9.165
-     - -8.945
-     - 0.202
-     - -8.885
-     - 0.184
-     - -9.221
-     - 0.122
+     - -9.172
+     - 0.020
+     - -9.180
+     - 0.021
 
-The 150 ms run meets the 0.3 dB target on every row, with a largest
-difference of 0.200 dB (blanked BOC(6,1) on CBOC). Its standard errors are
-0.041 to 0.095 dB on the BOC(1,1) rows, where the noise term dominates, and
-0.122 to 0.402 dB on the BOC(6,1) rows, where the weak signal term
-dominates. Only two rows are under 0.05 dB, so the test still fails and is
-listed in ``dv/known_failures.txt``. In the 48 ms runs every difference is
-within 2.5 standard errors, and the largest are 0.899 dB (seed 1, BOC(6,1)
-on TMBOC) and 0.389 dB (seed 2, blanked BOC(6,1) on CBOC).
+Every loss is within 0.064 dB of the model, far inside the 0.3 dB target,
+and every difference is within 1.1 standard errors. The standard errors are
+0.001 to 0.021 dB on six of the eight rows. The two weakest replicas miss
+the 0.05 dB limit: blanked BOC(6,1) on CBOC (0.060 and 0.055 dB) and
+BOC(6,1) on TMBOC with seed 1 (0.069 dB). The test therefore fails and is
+listed in ``dv/known_failures.txt``.
 
-The error falls as the square root of the length. Every row under 0.05 dB
-would need about 0.55 s of signal for the BOC(1,1) rows and 10 s for
-blanked BOC(6,1) on CBOC. At the nominal 60,000 to 80,000 core cycles per
-second the default 48 ms run takes five to six minutes, 0.55 s takes about
-an hour, and 10 s takes most of a day, so the target precision does not fit
-a CI job. On the loaded machine the 48 ms runs took 32 minutes each and the
-150 ms run 51 minutes (63 M core cycles at 20,800 per second), all on the
-build before the loop chain was connected in the top.
+The TMBOC standard errors at the top level understate the spread, as the
+self-test shows, so their real precision is worse than printed. The
+test prints the scatter of the composite over the dumps beside the
+white-noise figure from the noise gain. With seed 2 the TMBOC composite
+scattered by 2.4 % of its mean per dump, 17 times the white noise, while the
+CBOC composite scattered by 1.7 times the white noise. A scatter common to
+the pure and the composite rail cancels in the paired estimator, so the
+part that reaches ``g`` is smaller, but its source is not found. Seed 2
+also reports TLP results that differ from the model on channels 20 to 39,
+which is a separate design failure.
+
+Each run takes about 9.5 M core cycles (10 ms per pilot and the setup),
+406 s at 23,400 core cycles per second for seed 2 on the shared machine.
+Halving the errors of the two weakest rows needs four times the signal
+energy. That is 40 ms per pilot, or about 6 dB more signal, which clips the
+CBOC pilot in the requantizer.
 
 Dual-combination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -654,18 +738,27 @@ test checks two things:
   raw taps. The terms are the weight rounding, the truncation of the
   normalization and the final rounding.
 
-The TLP model's prompt and exponent must equal that combination. The
-testbench does not observe the TLP result yet, so the invariant is checked on
-the dumps through the TLP model, and the TLP's own combined prompt is not
-compared yet. The test passes with the TLP connected in the top, because its
-channels run with the loops open.
+The test takes every TLP result of the four channels from the top's
+``tlp_result`` stream and checks, for every dump:
+
+* The exponent equals the normalization shift of the dump's taps.
+* The prompt, scaled by ``2^s``, is within the bound above of the composite
+  correlation at 0 chips.
+* The code error is within the change that these bounds allow of
+  ``2^16 N / D`` formed from the composite E, P and L in double precision,
+  plus one for the truncation. TM61 takes the uncombined P, E6 and L6, so
+  its reference uses the raw taps with a radius of ``2^s`` per rail.
+* There is exactly one result per dump.
+
+The dot product takes the combined E and L, so the code error checks them
+against the composite too.
 
 With ``make -f dv/tb/Makefile test TEST=dual_combination SEED=1``, all 40
-dumps passed. The raw taps matched the composite correlation within
-1.2e-9, and the normalization shifts were 0 and 1. The largest combination
-error was 0.98 of its bound for CBOC and 0.67 for TMBOC, where both weights
-are exact. The bound is reached when the shift is 0, because the final
-rounding can then take its full half unit.
+results passed. The raw taps matched the composite correlation within
+1.6e-9, and the normalization shifts were 0 and 1. The largest prompt error
+was 0.61 of its bound for CBOC and 0.67 for TMBOC, where both weights are
+exact. The largest code error was 0.28 of its bound in dot-product mode and
+0.20 in TM61 mode.
 
 Multipath
 ~~~~~~~~~
@@ -675,8 +768,9 @@ with a reflected path of half the direct amplitude, in phase and in
 opposition, at delays of 0.05 to 1 chip, and a thirteenth pilot without
 one. Each reflected pilot has a dot-product and a double-delta channel, with
 the combination at the CBOC weights, E and L at -1/16 and 1/16 chip and VE
-and VL at -1/8 and 1/8 chip. The code error of the TLP model (``e_c`` of the
-specification) is compared on every dump with the double-precision twin
+and VL at -1/8 and 1/8 chip. The code error of every TLP result on the top's
+``tlp_result`` stream (``e_c`` of the specification) is compared with the
+double-precision twin on the same dump
 within the error its 16-bit taps allow:
 ``2^16 sqrt(2) u (2 |y_P| + 3 |d|) / |y_P|^2 + 2``, where ``d`` is the
 discriminator's early-late difference and ``u`` is 3 for the dot product
@@ -687,16 +781,20 @@ settle. The double-delta processing is that of "MBOC: The New Optimized
 Spreading Modulation Recommended for Galileo L1 OS and GPS L1C" (Inside
 GNSS, May/June 2006), section "Multipath Performance with Double-Delta
 Processing". The clean pilot's own error must stay under 0.01 chip, and the
-envelope points are printed, not checked against a target.
+envelope points are printed, not checked against a target. Note that the
+double-delta channels run with combine set, which the specification advises
+against because the uncombined VE and VL then no longer cancel the far lobes
+of the combined E and L. Their envelope includes that bias.
 
 With ``make -f dv/tb/Makefile test TEST=multipath_discriminators SEED=1``,
-all 510 code errors were within 0.13 of their bound. The gains were
-7.188e5 per chip for the dot product and 5.407e5 for double delta, and the
-twin's agreed to four digits. Without a reflection, both settled 0.0036
-chip behind the direct path. The table gives the envelope points in chips,
-positive when the prompt settles behind the direct path. With 16 dumps at
-48 dB-Hz, each point has a standard error of 0.002 to 0.007 chip, so the
-shape of the envelope is only roughly resolved.
+all 510 code errors were within 0.09 of their bound. The gains were
+8.592e5 per chip for the dot product and 5.955e5 for double delta, and the
+twin's agreed to four digits. Without a reflection, the dot product settled
+0.0094 chip and double delta 0.0099 chip behind the direct path, close to
+the 0.01 chip limit. The table gives the envelope points in chips, positive
+when the prompt settles behind the direct path. With 16 dumps at 48 dB-Hz,
+each point has a standard error of 0.0015 to 0.0064 chip, so the shape of
+the envelope is only roughly resolved.
 
 .. list-table::
    :header-rows: 1
@@ -707,39 +805,35 @@ shape of the envelope is only roughly resolved.
      - Double delta, in phase
      - Double delta, opposed
    * - 0.05
-     - 0.0110
-     - -0.0206
-     - 0.0068
-     - -0.0133
+     - 0.0108
+     - -0.0183
+     - 0.0152
+     - -0.0173
    * - 0.10
-     - 0.0046
-     - -0.0033
-     - -0.0087
-     - 0.0200
-   * - 0.20
-     - 0.0204
-     - -0.0227
-     - 0.0069
-     - -0.0104
-   * - 0.35
-     - 0.0180
-     - -0.0132
-     - -0.0001
-     - 0.0063
-   * - 0.50
-     - 0.0046
+     - 0.0067
+     - -0.0086
      - -0.0052
-     - -0.0071
-     - -0.0019
+     - 0.0092
+   * - 0.20
+     - 0.0197
+     - -0.0231
+     - 0.0091
+     - -0.0034
+   * - 0.35
+     - 0.0167
+     - -0.0165
+     - 0.0030
+     - -0.0051
+   * - 0.50
+     - -0.0039
+     - 0.0052
+     - -0.0097
+     - 0.0143
    * - 1.00
-     - -0.0031
-     - 0.0086
-     - 0.0046
-     - 0.0064
-
-The testbench does not observe the TLP result yet, so the code error comes
-from the TLP model on the design's dumps. The comparison of the TLP
-result's ``code_error`` with the twin waits for that observation point.
+     - 0.0003
+     - 0.0042
+     - 0.0029
+     - 0.0028
 
 Planted test bugs
 -----------------
@@ -1004,9 +1098,9 @@ Simulation speed
 The top level simulates at 60,000 to 80,000 core cycles per second on one
 idle core with assertions on (the ``tb`` tests print their own rate), which
 is 0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
-0.4 M cycles per second. Tests are sized to fit: the longest top-level test
-(``replica_snr_loss``) runs about 21 M core cycles and the next
-(``accum_saturation``) about 13 M.
+0.4 M cycles per second. Tests are sized to fit: the longest open-loop top-level test
+(``accum_saturation``) runs about 13 M core cycles and the next
+(``replica_snr_loss``) about 9.5 M.
 
 The builds below were measured on ``tb/open_loop_all40`` (1,338,760 core
 cycles, all 40 slots running) with ``make -f dv/tb/Makefile build`` and the

@@ -98,8 +98,11 @@ RunResult run_pilot(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale, 
     correlators.emplace_back(code, start, cg::matched_waveform(kind), std::vector<int8_t>{0});
   }
 
-  // Feed requantized samples until every correlator has its dumps
-  const size_t wanted = static_cast<size_t>(signal_ms) + 1;
+  // Feed requantized samples until every correlator has its dumps. The
+  // TMBOC pilot is measured after the CBOC phase, as the top-level test
+  // does, because the estimate depends on the time since the handoff.
+  const size_t skip = only == 1 ? static_cast<size_t>(signal_ms) + 2 : 0;
+  const size_t wanted = static_cast<size_t>(signal_ms) + 1 + skip;
   for (uint64_t n = 0;; ++n) {
     int8_t i = 0;
     int8_t q = 0;
@@ -123,7 +126,7 @@ RunResult run_pilot(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale, 
       std::vector<double> x, y;
       double pure_energy = 0.0;
       double matched_energy = 0.0;
-      for (size_t d = 1; d < wanted; ++d) {
+      for (size_t d = 1 + skip; d < wanted; ++d) {
         x.push_back(pure[d].i[0]);
         y.push_back(matched[d].i[0]);
         pure_energy += pure[d].energy[0];
