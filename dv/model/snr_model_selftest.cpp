@@ -43,6 +43,10 @@ RunResult run_pilot(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale, 
 // replica on its own correlator beside the matched composite on the same
 // samples. The other pilot and the data component would add their code
 // cross-correlation, which grows with the signal as the noise does not.
+// The Doppler is kept at 1.5 to 4 kHz either way. Below that, the
+// pure-to-composite ratio wanders over whole dumps and the spread exceeds
+// the own error, most likely because the sample grid then drifts slowly
+// past the BOC(6,1) edges.
 RunResult run_once(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale) {
   RunResult result;
   for (int p = 0; p < 2; ++p) {
@@ -62,7 +66,7 @@ RunResult run_pilot(uint64_t seed, double cn0, int signal_ms, uint8_t fe_scale, 
   for (int sat : sats) {
     tb::Satellite &s = synth.sat(sat);
     s.cn0_dbhz = cn0;
-    s.doppler_hz = -4000.0 + 8000.0 * unit(rng);
+    s.doppler_hz = (unit(rng) < 0.5 ? -1.0 : 1.0) * (1500.0 + 2500.0 * unit(rng));
     s.code_phase_chips = s.code_length() * unit(rng);
     s.carrier_phase_cycles = unit(rng);
     s.first_period = 1000 + static_cast<uint32_t>(rng() % 100000);

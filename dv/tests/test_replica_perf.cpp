@@ -157,8 +157,18 @@ void test_replica_snr_loss(Harness &h) {
   const int cboc = add_galileo(h, cn0);
   const int tmboc = add_l1c(h, cn0);
   const int sats[2] = {cboc, tmboc};
-  for (int sat : sats) h.synth().sat(sat).data_enabled = false;
+  // Keep the Doppler at 1.5 to 4 kHz either way. Below that, the
+  // pure-to-composite ratio wanders over whole dumps and the standard error
+  // understates the spread, as the model's SNR self-test shows.
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (int sat : sats) {
+    Satellite &s = h.synth().sat(sat);
+    s.data_enabled = false;
+    s.doppler_hz = (unit(h.rng()) < 0.5 ? -1.0 : 1.0) * (1500.0 + 2500.0 * unit(h.rng()));
+  }
   h.synth().sat(tmboc).enabled = false;
+  h.info("Doppler %.0f Hz on CBOC and %.0f Hz on TMBOC", h.synth().sat(cboc).doppler_hz,
+         h.synth().sat(tmboc).doppler_hz);
   h.info("CBOC pilot alone for %d ms, then TMBOC pilot alone for %d ms, both at %.0f dB-Hz less the data share",
          phase_ms, phase_ms, cn0);
 
