@@ -427,7 +427,10 @@ Three top-level tests measure the replicas against the synthesizer's pilots.
 Each hands its channels off open loop on the synthesizer's true code phase
 and Doppler, with 1 ms dumps and overlay wipe, and every dump is still
 compared bit for bit with the model. The loops are open (``tlp_mode`` bit 7
-clear), so no update moves a channel.
+clear), so no update moves a channel. Each test writes zeros to every
+coefficient word of its channels before the handoff, because the
+coefficient memory is not reset and the TLP results would otherwise differ
+from the model's.
 
 Post-correlation SNR loss
 ~~~~~~~~~~~~~~~~~~~~~~~~~

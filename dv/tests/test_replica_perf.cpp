@@ -82,6 +82,16 @@ uint64_t start_all(Harness &h, std::vector<ChannelPlan> &plans) {
   for (size_t n = 0; n < plans.size(); ++n) {
     ChannelPlan &plan = plans[n];
     load_code(h, plan.channel, h.synth().sat(plan.sat));
+
+    // Clear every coefficient word, because the coefficient memory is not reset
+    for (int bank = 0; bank < 2; ++bank) {
+      for (int set = 0; set < 2; ++set) {
+        for (int k = 0; k < 8; ++k) {
+          h.check(h.write(cg::TlpModel::address(plan.channel, bank, set, k), 0), "channel %d: coefficient refused",
+                  plan.channel);
+        }
+      }
+    }
     h.check(write_settings(h, plan.channel, plan.settings), "channel %d: settings refused", plan.channel);
     if (n % 10 == 9 || n + 1 == plans.size()) h.info("loaded %zu of %zu channels", n + 1, plans.size());
   }
