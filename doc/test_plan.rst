@@ -707,8 +707,6 @@ Every loss is within 0.087 dB of the model, far inside the 0.3 dB target.
 Seed 1 passes with standard errors of 0.001 to 0.040 dB. With seed 2 the
 blanked BOC(6,1) replica on CBOC has a standard error of 0.051 dB, just over
 the 0.05 dB limit, and its difference of 0.087 dB is 1.7 standard errors.
-Seed 2 also fails on TLP results that differ from the model on channels 20
-to 39, which is a design failure outside this measurement.
 
 The test prints the scatter of the composite over the dumps beside the
 white-noise figure from the noise gain. On CBOC the two agree (532 and 665
