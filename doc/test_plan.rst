@@ -677,29 +677,29 @@ its standard error.
    * - TMBOC
      - BOC(1,1)
      - -1.122
-     - -1.116
-     - 0.004
+     - -1.120
+     - 0.002
      - -1.118
      - 0.004
    * - TMBOC
      - BOC(6,1)
      - -18.329
-     - -18.382
-     - 0.037
+     - -18.371
+     - 0.039
      - -18.354
      - 0.037
    * - TMBOC
      - BOC(1,1) blanked
      - -0.561
-     - -0.557
-     - 0.003
+     - -0.559
+     - 0.002
      - -0.559
      - 0.003
    * - TMBOC
      - BOC(6,1) blanked
      - -9.165
-     - -9.197
-     - 0.018
+     - -9.181
+     - 0.015
      - -9.178
      - 0.024
 
@@ -709,14 +709,16 @@ blanked BOC(6,1) replica on CBOC has a standard error of 0.051 dB, just over
 the 0.05 dB limit, and its difference of 0.087 dB is 1.7 standard errors.
 
 The test prints the scatter of the composite over the dumps beside the
-white-noise figure from the noise gain. On CBOC the two agree (532 and 665
-against 632). On TMBOC the composite scattered by 28 % of its mean per dump
-with seed 1 and by 2.3 % with seed 2, far beyond the noise. A scatter that
-the pure rail shares cancels in the paired estimator, and the losses show
-no sign of it, but its source is not found.
+white-noise figure from the noise gain. On CBOC the two agree (531 and 665
+against 632). On TMBOC the composite scattered by 1,173 with seed 1 but by
+10,634 with seed 2, which is 2.3 % of its mean per dump and 17 times the
+noise. An earlier seed 1 run, before the coefficient writes moved the
+handoff by 900 samples, scattered by 28 %. A scatter that the pure rail
+shares cancels in the paired estimator, and the losses show no sign of it,
+but its source is not found.
 
-Each run takes about 9.5 M core cycles (10 ms per pilot and the setup),
-713 s at 13,300 core cycles per second for seed 1 on the shared machine.
+Each run takes about 9.6 M core cycles (10 ms per pilot and the setup),
+489 s at 19,500 core cycles per second for seed 1 on the shared machine.
 Halving the errors of the two weakest rows needs four times the signal
 energy. That is 40 ms per pilot, or about 6 dB more signal, which would clip the
 CBOC pilot in the requantizer.
@@ -761,9 +763,10 @@ against the composite too.
 With ``make -f dv/tb/Makefile test TEST=dual_combination SEED=1``, all 40
 results passed. The raw taps matched the composite correlation within
 1.6e-9, and the normalization shifts were 0 and 1. The largest prompt error
-was 0.61 of its bound for CBOC and 0.67 for TMBOC, where both weights are
-exact. The largest code error was 0.28 of its bound in dot-product mode and
-0.20 in TM61 mode.
+was 0.64 of its bound for CBOC and 0.67 for TMBOC, where both weights are
+exact. The largest code error was 0.43 of its bound in dot-product mode and
+0.20 in TM61 mode. Seed 2 also passed, with a prompt error of up to 0.94 of
+its bound.
 
 Multipath
 ~~~~~~~~~
@@ -793,7 +796,7 @@ of the combined E and L. Their envelope includes that bias.
 
 With ``make -f dv/tb/Makefile test TEST=multipath_discriminators SEED=1``,
 all 510 code errors were within 0.09 of their bound. The gains were
-8.592e5 per chip for the dot product and 5.955e5 for double delta, and the
+8.591e5 per chip for the dot product and 5.952e5 for double delta, and the
 twin's agreed to four digits. Without a reflection, the dot product settled
 0.0094 chip and double delta 0.0099 chip behind the direct path, close to
 the 0.01 chip limit. The table gives the envelope points in chips, positive
@@ -811,14 +814,14 @@ the envelope is only roughly resolved.
      - Double delta, opposed
    * - 0.05
      - 0.0108
-     - -0.0183
+     - -0.0184
      - 0.0152
      - -0.0173
    * - 0.10
      - 0.0067
      - -0.0086
      - -0.0052
-     - 0.0092
+     - 0.0093
    * - 0.20
      - 0.0197
      - -0.0231
@@ -833,7 +836,7 @@ the envelope is only roughly resolved.
      - -0.0039
      - 0.0052
      - -0.0097
-     - 0.0143
+     - 0.0144
    * - 1.00
      - 0.0003
      - 0.0042
