@@ -278,6 +278,7 @@ void Harness::step() {
       adc_fall_tick_ = t + adc_ticks_ / 2;
       settle_lossy();
       pins_.k = synth_.index();
+      synth_.set_gain_word(top_->agc_gain);
       synth_.next(pins_.i, pins_.q);
       top_->adc_i = static_cast<uint8_t>(pins_.i);
       top_->adc_q = static_cast<uint8_t>(pins_.q);

@@ -39,6 +39,31 @@ int64_t floor_div(int64_t a, int64_t b) {
 
 }  // namespace
 
+double PulsedInterferer::envelope(double t) const {
+  if (pair_rate_hz <= 0.0 || peak_amplitude == 0.0) return 0.0;
+  const double period = 1.0 / pair_rate_hz;
+
+  // Nearest pair, and its neighbour before, since a pulse tail can overlap
+  const double local = t - first_peak_s;
+  const double pair = std::floor(local / period);
+  const double shape = 4.0 * std::log(2.0) / (width_s * width_s);
+  double sum = 0.0;
+  for (double n = pair - 1.0; n <= pair + 1.0; n += 1.0) {
+    const double start = first_peak_s + n * period;
+    if (start < first_peak_s) continue;
+    for (double peak : {start, start + spacing_s}) {
+      const double d = t - peak;
+      sum += std::exp(-shape * d * d);
+    }
+  }
+  return peak_amplitude * sum;
+}
+
+double Synth::rf_gain_db() const {
+  if (!rf_gain_.enabled) return 0.0;
+  return rf_gain_.db_per_step * (static_cast<double>(gain_word_) - rf_gain_.unity_word);
+}
+
 double Satellite::chips_at(uint64_t k) const {
   return code_phase_chips + code_rate() * static_cast<double>(k) / kSampleRate;
 }
@@ -134,15 +159,37 @@ void Synth::next(int8_t &adc_i, int8_t &adc_q) {
     im += cw.amplitude * std::sin(angle);
   }
 
+  // Add pulse pairs
+  for (const PulsedInterferer &pulses : pulsed_) {
+    const double envelope = pulses.envelope(t);
+    if (envelope == 0.0) continue;
+    const double angle = kTwoPi * frac_part(pulses.phase_cycles + pulses.freq_hz * t);
+    re += envelope * std::cos(angle);
+    im += envelope * std::sin(angle);
+  }
+
   // Add thermal noise
   if (noise_on_) {
     re += noise_sigma_ * gauss_(noise_rng_);
     im += noise_sigma_ * gauss_(noise_rng_);
   }
 
+  // Apply the antenna step and the RF gain, skipped at 0 dB so that the
+  // samples of a run without them stay bit for bit as they were
+  const double gain_db = input_gain_db_ + rf_gain_db();
+  if (gain_db != 0.0) {
+    const double gain = std::pow(10.0, gain_db / 20.0);
+    re *= gain;
+    im *= gain;
+  }
+  re += dc_i_;
+  im += dc_q_;
+
   // Quantize to 8 bits
-  auto quantize = [](double x) {
-    return static_cast<int8_t>(std::clamp(std::lround(x), -128l, 127l));
+  auto quantize = [this](double x) {
+    const long value = std::lround(x);
+    if (value < -128 || value > 127) ++adc_clips_;
+    return static_cast<int8_t>(std::clamp(value, -128l, 127l));
   };
   adc_i = quantize(re);
   adc_q = quantize(im);

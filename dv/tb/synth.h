@@ -55,6 +55,28 @@ struct Interferer {
   double phase_cycles = 0.0;
 };
 
+// DME-like pulse pairs: Gaussian pulses on a carrier offset, one pair per
+// period of the pair rate
+struct PulsedInterferer {
+  double freq_hz = 0.0;
+  double peak_amplitude = 0.0;  // in ADC LSB at the pulse peak
+  double pair_rate_hz = 2700.0;
+  double spacing_s = 12e-6;     // first to second pulse of a pair
+  double width_s = 3.5e-6;      // at half amplitude
+  double first_peak_s = 10e-6;  // first pulse peak after synth sample 0
+  double phase_cycles = 0.0;
+
+  // Envelope in ADC LSB at time t
+  double envelope(double t) const;
+};
+
+// RF gain driven by the gain word; the unity word leaves the input as it is
+struct RfGainModel {
+  bool enabled = false;
+  double db_per_step = 1.0;
+  int unity_word = 32;
+};
+
 // Code position in the terms of a handoff command
 struct HandoffPosition {
   uint32_t code_frac = 0;
@@ -78,6 +100,24 @@ class Synth {
 
   void add_interferer(const Interferer &cw) { cws_.push_back(cw); }
   std::vector<Interferer> &interferers() { return cws_; }
+  void add_pulsed(const PulsedInterferer &pulses) { pulsed_.push_back(pulses); }
+  std::vector<PulsedInterferer> &pulsed() { return pulsed_; }
+
+  // Antenna power step in dB, applied to signal, noise and interferers
+  void set_input_gain_db(double db) { input_gain_db_ = db; }
+  double input_gain_db() const { return input_gain_db_; }
+
+  // RF gain from the agc_gain pins, then the ADC's own offset on each rail
+  RfGainModel &rf_gain() { return rf_gain_; }
+  void set_gain_word(uint32_t word) { gain_word_ = word; }
+  double rf_gain_db() const;
+  void set_dc_offset(double i, double q) {
+    dc_i_ = i;
+    dc_q_ = q;
+  }
+
+  // Rails that clipped at the ADC since construction
+  uint64_t adc_clips() const { return adc_clips_; }
 
   // Thermal noise per rail in ADC LSB; it also scales the signal amplitude
   // for the set C/N0, so the noise can be switched off on its own
@@ -105,6 +145,13 @@ class Synth {
   std::normal_distribution<double> gauss_{0.0, 1.0};
   std::vector<Satellite> sats_;
   std::vector<Interferer> cws_;
+  std::vector<PulsedInterferer> pulsed_;
+  RfGainModel rf_gain_;
+  uint32_t gain_word_ = 32;
+  double input_gain_db_ = 0.0;
+  double dc_i_ = 0.0;
+  double dc_q_ = 0.0;
+  uint64_t adc_clips_ = 0;
   double noise_sigma_ = 20.0;
   bool noise_on_ = true;
   uint64_t index_ = 0;
