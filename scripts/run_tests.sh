@@ -31,7 +31,7 @@ build_start=$(date +%s)
 tb_jobs=$(( jobs > 2 ? jobs - 2 : 1 ))
 echo "test: building with $jobs jobs"
 start_build model make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
-  "$build/model/loop_model_selftest"
+  "$build/model/loop_model_selftest" "$build/model/fe_model_selftest"
 start_build engine_tb make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=1 engine_tb
 start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_jobs build
 start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
@@ -67,6 +67,7 @@ fi
 {
   echo "model selftest"
   echo "model loop_selftest"
+  echo "model fe_selftest"
   echo "tlp_model selftest"
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
@@ -123,6 +124,8 @@ run_one() {
     model)
       if [ "$name" = loop_selftest ]; then
         timeout "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
+      elif [ "$name" = fe_selftest ]; then
+        timeout "$limit" "$build/model/fe_model_selftest" > "$log" 2>&1
       else
         timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1
       fi ;;

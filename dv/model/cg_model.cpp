@@ -4,6 +4,7 @@
 
 #include <algorithm>
 
+#include "cg_fe_model.h"
 #include "cg_model_rec.h"
 
 namespace cg {
@@ -59,9 +60,7 @@ enum : uint32_t {
   kRegMeasSampleLo = 0x120,
   kRegMeasSampleHi = 0x124,
   kRegEpochDrops = 0x128,
-  kRegFeCtrl = 0x200,
   kRegFeStatus = 0x204,
-  kRegFeGain = 0x208,
 };
 
 // Channel registers
@@ -204,8 +203,7 @@ class ModelImpl {
   uint64_t epoch_next = 0;
   bool epoch_enable = false;
   uint32_t epoch_drops = 0;
-  uint8_t fe_scale = 16;
-  uint8_t fe_gain = 32;
+  FrontEndModel fe;
   LoopHook *loops = nullptr;
 
   uint32_t irq_mask() const { return kIrqMask; }
@@ -335,8 +333,7 @@ void ModelImpl::reset() {
   epoch_next = 0;
   epoch_enable = false;
   epoch_drops = 0;
-  fe_scale = 16;
-  fe_gain = 32;
+  fe.reset();
   rec.reset();
   epoch_observed = false;
   if (loops) loops->reset();
@@ -349,8 +346,10 @@ void ModelImpl::strobe(int8_t adc_i, int8_t adc_q) {
   const uint32_t n32 = uint32_t(n);
 
   // Requantize and tabulate the wipeoff for every carrier index
-  last_i = requantize(adc_i, fe_scale);
-  last_q = requantize(adc_q, fe_scale);
+  fe.step(adc_i, adc_q);
+  irq_status |= fe.take_irq();
+  last_i = fe.out_i();
+  last_q = fe.out_q();
   for (int k = 0; k < 16; ++k) {
     wipe_i[k] = last_i * kCos[k] + last_q * kSin[k];
     wipe_q[k] = last_q * kCos[k] - last_i * kSin[k];
@@ -952,15 +951,10 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
       meas_full[meas_read] = false;
       meas_read ^= 1;
       return true;
-    case kRegFeCtrl:
-      fe_scale = uint8_t(data);
-      return true;
-    case kRegFeGain:
-      fe_gain = data & 63;
-      return true;
     default:
       break;
   }
+  if (FrontEndModel::owns(addr)) return fe.write(addr, data);
   if (!RecModel::owns(addr)) return false;
   const bool okay = rec.write(addr, data);
   if (rec.meas_enabled()) hand_banks_to_writer();
@@ -1067,16 +1061,11 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
     case kRegEpochDrops:
       data = epoch_drops;
       return true;
-    case kRegFeCtrl:
-      data = fe_scale;
-      return true;
     case kRegFeStatus:
-      data = strobe_recent;
-      return true;
-    case kRegFeGain:
-      data = fe_gain;
+      data = uint32_t(strobe_recent) | fe.status_bits();
       return true;
     default:
+      if (FrontEndModel::owns(addr)) return fe.read(addr, data);
       return RecModel::owns(addr) && rec.read(addr, data);
   }
 }
@@ -1108,6 +1097,7 @@ uint32_t Model::irq_status() const { return impl_->irq_status; }
 bool Model::irq() const { return (impl_->irq_status & impl_->irq_enable) != 0; }
 
 RecModel &Model::rec() { return impl_->rec; }
+FrontEndModel &Model::front_end() { return impl_->fe; }
 
 void Model::observe_epoch(bool taken) {
   impl_->epoch_observed = true;

@@ -200,6 +200,7 @@ class LoopHook {
 
 class ModelImpl;
 class RecModel;
+class FrontEndModel;
 
 // Bit-exact model of the block as seen at its ports, registers and
 // internal records. Time advances only by strobe(); register accesses and
@@ -273,6 +274,9 @@ class Model {
 
   // Record path: rings, record sources, PPS and event marks
   RecModel &rec();
+
+  // Front-end chain between the FIFO and the strobe rails
+  FrontEndModel &front_end();
 
   // Epoch flag of the next strobe as the design showed it, which decides
   // epoch drops while the record writer owns the banks

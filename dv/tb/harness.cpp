@@ -10,6 +10,7 @@
 #include <string>
 
 #include "Vtb_top.h"
+#include "cg_fe_model.h"
 #include "cg_model_rec.h"
 #include "regmap.h"
 #include "verilated.h"
@@ -818,7 +819,10 @@ void Harness::resync(bool force) {
   if (resync_count_ == 0) return;
   if (resync_count_ < kResyncLength && !force) return;
 
-  const uint8_t scale = stream_scale();
+  // Bring the model up to the first unresolved strobe, so that its front end
+  // holds the filter state that the first of them met
+  process_events(false);
+  const cg::FrontEndModel start = stream_front_end();
 
   // Unresolved strobes are the newest ones, because processing stops at them
   const size_t count = resync_count_;
@@ -833,10 +837,12 @@ void Harness::resync(bool force) {
   bool found = false;
   for (size_t d = 0; d <= kResyncSearch && d + count <= adc_queue_.size(); ++d) {
     bool all = true;
+    cg::FrontEndModel trial = start;
     for (size_t j = 0; j < count && all; ++j) {
       const AdcSample &adc = adc_queue_[d + j];
       const StrobeSeen &seen = strobes[j]->strobe;
-      all = cg::requantize(adc.i, scale) == seen.i && cg::requantize(adc.q, scale) == seen.q;
+      trial.step(adc.i, adc.q);
+      all = trial.out_i() == seen.i && trial.out_q() == seen.q;
     }
     if (all) {
       offset = d;
@@ -867,22 +873,25 @@ void Harness::resync(bool force) {
   resync_ = false;
 }
 
-// Scale of the requantizer, back at 16 after a pending core reset
-uint8_t Harness::stream_scale() {
-  uint32_t scale = 16;
+// Front end that the next unresolved strobe meets, at its reset state after
+// a pending core reset. Register writes still queued behind the model are
+// not in it, so a test does not write the front end across a reset.
+cg::FrontEndModel Harness::stream_front_end() {
   bool reset_pending = false;
   for (const Event &event : events_) reset_pending |= event.kind == EventKind::kCoreReset;
-  if (!reset_pending) model_.read(reg::kFeCtrl, scale);
-  return static_cast<uint8_t>(scale & 0xFF);
+  if (reset_pending) return cg::FrontEndModel();
+  return model_.front_end();
 }
 
 // Queued samples in front of the oldest one whose requantized rails equal
 // those of a strobe; these are the samples the FIFO dropped
 size_t Harness::lossy_match(const StrobeSeen &seen) {
-  const uint8_t scale = stream_scale();
+  const cg::FrontEndModel start = stream_front_end();
   for (size_t d = 0; d <= kResyncSearch && d < adc_queue_.size(); ++d) {
     const AdcSample &adc = adc_queue_[d];
-    if (cg::requantize(adc.i, scale) == seen.i && cg::requantize(adc.q, scale) == seen.q) return d;
+    cg::FrontEndModel trial = start;
+    trial.step(adc.i, adc.q);
+    if (trial.out_i() == seen.i && trial.out_q() == seen.q) return d;
   }
   error("strobe %llu carries (%d, %d), which no ADC sample in flight requantizes to",
         static_cast<unsigned long long>(seen.index), seen.i, seen.q);
@@ -1213,6 +1222,7 @@ void Harness::process_events(bool force) {
         break;
       }
       case EventKind::kAccess:
+        if (hold_front_end_commit(event, force)) return;
         if (!event.access->compared) apply_access(event);
         break;
       case EventKind::kCoreReset:
@@ -1327,6 +1337,7 @@ void Harness::apply_access(Event &event) {
   } else {
     okay = model_.read(access.addr, data);
     access.candidates.emplace_back(okay, data);
+    if (cg::FrontEndModel::owns(access.addr) || access.addr == reg::kFeStatus) add_front_end_candidates(access, data);
     bool any = false;
     for (const auto &[candidate_okay, candidate_data] : access.candidates) {
       any |= (loose_response || candidate_okay == !access.slverr) && ((candidate_data ^ access.rdata) & ~loose) == 0;
@@ -1337,6 +1348,57 @@ void Harness::apply_access(Event &event) {
   access.compared = true;
   access.model_okay = okay;
   access.model_data = data;
+}
+
+// An immediate FE_COMMIT takes the first sample that the pacer pops in or
+// after the cycle of the write's response, and that sample reaches the
+// probe kPopToProbe cycles after its pop. The model is told that sample as
+// a timed commit once its strobe has been seen.
+bool Harness::hold_front_end_commit(const Event &event, bool force) {
+  const Access &access = *event.access;
+  if (!access.write || access.addr != reg::kFeCommit || access.compared || (access.data & 3) != 0) return false;
+  uint64_t index = model_.next_sample() + kFrontEndLead;
+  bool found = false;
+  for (const Event &later : events_) {
+    if (later.kind == EventKind::kStrobe && later.cycle >= access.response_cycle + kPopToProbe) {
+      index = later.strobe.index;
+      found = true;
+      break;
+    }
+  }
+  if (!found && !force) return true;
+  if (!found) error("no strobe seen for the immediate FE_COMMIT answered in cycle %llu",
+                    static_cast<unsigned long long>(access.response_cycle));
+  model_.front_end().commit_on(static_cast<uint32_t>(index));
+  return false;
+}
+
+// The chain updates its state registers as a sample passes each stage,
+// before the sample's strobe reaches the probe, so a front-end read may show
+// the state after one or two samples more than the model has taken
+void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
+  std::vector<AdcSample> ahead;
+  for (size_t n = 1; n < events_.size() && ahead.size() < kFrontEndLead; ++n) {
+    if (events_[n].kind == EventKind::kCoreReset) return;
+    if (events_[n].kind != EventKind::kStrobe) continue;
+    if (!events_[n].resolved) break;
+    ahead.push_back(events_[n].adc);
+  }
+  if (!resync_) {
+    for (size_t n = 0; n < adc_queue_.size() && ahead.size() < kFrontEndLead; ++n) ahead.push_back(adc_queue_[n]);
+  }
+  cg::FrontEndModel trial = model_.front_end();
+  for (const AdcSample &adc : ahead) {
+    trial.step(adc.i, adc.q);
+    uint32_t data = 0;
+    bool okay = true;
+    if (access.addr == reg::kFeStatus) {
+      data = (model_data & 1) | trial.status_bits();
+    } else {
+      okay = trial.read(access.addr, data);
+    }
+    access.candidates.emplace_back(okay, data);
+  }
 }
 
 void Harness::post_model_event(std::function<void(cg::Model &)> call) {

@@ -15,6 +15,7 @@
 
 #include "axi_mem.h"
 #include "cg_loop_model.h"
+#include "cg_fe_model.h"
 #include "cg_model.h"
 #include "synth.h"
 
@@ -237,13 +238,15 @@ class Harness {
   void check_gap();
   void trim_adc_queue();
   void settle_lossy();
-  uint8_t stream_scale();
+  cg::FrontEndModel stream_front_end();
   size_t lossy_match(const StrobeSeen &seen);
 
   // Model side
   void process_events(bool force);
   void apply_strobe(Event &event);
   void apply_access(Event &event);
+  void add_front_end_candidates(Access &access, uint32_t model_data);
+  bool hold_front_end_commit(const Event &event, bool force);
   void order_rotation(const Event &strobe);  // rotation.cpp
   void resync(bool force);
   void match_dumps(int channel);
@@ -312,6 +315,8 @@ class Harness {
   std::deque<Event> events_;
   static constexpr uint64_t kReadWindow = 24;   // cycles a read may lag a strobe
   static constexpr uint64_t kDumpLag = 600;     // samples a dump may take to the probe
+  static constexpr size_t kFrontEndLead = 3;    // samples the chain may be ahead of the probe
+  static constexpr uint64_t kPopToProbe = 28;   // cycles from the pacer pop to the strobe probe
 
   // Dumps
   std::array<std::deque<cg::DumpRecord>, cg::kNumChannels> model_dumps_;

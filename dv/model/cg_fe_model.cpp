@@ -1,0 +1,567 @@
+// Sample front-end model
+
+#include "cg_fe_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace cg {
+
+namespace {
+
+enum FeReg : uint32_t {
+  kRegFeCtrl = 0x200,
+  kRegFeGain = 0x208,
+  kRegFeStage = 0x20C,
+  kRegFeCommit = 0x210,
+  kRegFeApply = 0x214,
+  kRegFeApplied = 0x218,
+  kRegFeSample = 0x21C,
+  kRegDcCtrl = 0x220,
+  kRegDcI = 0x224,
+  kRegDcQ = 0x228,
+  kRegBlankCtrl = 0x230,
+  kRegBlankAuto = 0x234,
+  kRegBlankCount = 0x238,
+  kRegBlankThresh = 0x23C,
+  kRegBlankWindow = 0x240,
+  kRegAgcCtrl = 0x250,
+  kRegAgcTarget = 0x254,
+  kRegAgcHigh = 0x258,
+  kRegAgcLow = 0x25C,
+  kRegAgcWindows = 0x260,
+  kRegReqClips = 0x264,
+  kRegNotchSep = 0x270,
+  kRegNotchBase = 0x280,
+  kRegNotchEnd = 0x2C0,
+};
+
+enum NotchReg : uint32_t {
+  kNotchCtrl = 0x00,
+  kNotchInit = 0x04,
+  kNotchDet = 0x08,
+  kNotchZ = 0x0C,
+  kNotchPower = 0x10,
+  kNotchStatus = 0x14,
+};
+
+// Bits each staged register keeps
+constexpr uint32_t kStageMask = 0x00000F3F;
+constexpr uint32_t kDcCtrlMask = 0x0000000F;
+constexpr uint32_t kBlankCtrlMask = 0x00FF0FFF;
+constexpr uint32_t kBlankAutoMask = 0xFFFF00FF;
+constexpr uint32_t kAgcCtrlMask = 0x00FFFF1F;
+constexpr uint32_t kAgcTargetMask = 0x0000FFFF;
+constexpr uint32_t kNotchSepMask = 0x0000FFFF;
+constexpr uint32_t kNotchCtrlMask = 0x0F1FFF03;
+
+constexpr double kTwoPi = 6.283185307179586476925286766559;
+constexpr double kSampleRateHz = 40.92e6;
+
+int64_t sat(int64_t v, int bits) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  return std::clamp(v, -high - 1, high);
+}
+
+int64_t rnd(int64_t v, int shift) { return (v + (int64_t(1) << (shift - 1))) >> shift; }
+
+int32_t sign16(uint32_t v) { return static_cast<int16_t>(v & 0xFFFF); }
+
+uint32_t saturating_increment(uint32_t v) { return v == 0xFFFFFFFFu ? v : v + 1; }
+
+int notch_mode(const FeSettings &s, int n) { return (s.stage >> (8 + 2 * n)) & 3; }
+
+}  // namespace
+
+double notch_frequency(int32_t zsr, int32_t zsi) {
+  return std::atan2(static_cast<double>(zsi), static_cast<double>(zsr)) / kTwoPi * kSampleRateHz;
+}
+
+void FrontEndModel::reset() { *this = FrontEndModel(); }
+
+bool FrontEndModel::owns(uint32_t addr) {
+  if (addr >= kRegNotchBase && addr < kRegNotchEnd) return (addr & 0x1F) <= kNotchStatus && (addr & 3) == 0;
+  switch (addr) {
+    case kRegFeCtrl:
+    case kRegFeGain:
+    case kRegFeStage:
+    case kRegFeCommit:
+    case kRegFeApply:
+    case kRegFeApplied:
+    case kRegFeSample:
+    case kRegDcCtrl:
+    case kRegDcI:
+    case kRegDcQ:
+    case kRegBlankCtrl:
+    case kRegBlankAuto:
+    case kRegBlankCount:
+    case kRegBlankThresh:
+    case kRegBlankWindow:
+    case kRegAgcCtrl:
+    case kRegAgcTarget:
+    case kRegAgcHigh:
+    case kRegAgcLow:
+    case kRegAgcWindows:
+    case kRegReqClips:
+    case kRegNotchSep:
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool FrontEndModel::write(uint32_t addr, uint32_t data) {
+  // Staged registers refuse writes while a commit is pending
+  auto staged = [&](uint32_t &field, uint32_t mask) {
+    if (pending_) return false;
+    field = data & mask;
+    return true;
+  };
+
+  if (addr >= kRegNotchBase && addr < kRegNotchEnd) {
+    const int n = static_cast<int>((addr - kRegNotchBase) / 0x20);
+    switch (addr & 0x1F) {
+      case kNotchCtrl:
+        return staged(staged_.notch_ctrl[n], kNotchCtrlMask);
+      case kNotchInit:
+        return staged(staged_.notch_init[n], 0xFFFFFFFF);
+      case kNotchDet:
+        return staged(staged_.notch_det[n], 0xFFFFFFFF);
+      case kNotchZ:
+      case kNotchPower:
+      case kNotchStatus:
+        return true;
+      default:
+        return false;
+    }
+  }
+
+  switch (addr) {
+    case kRegFeCtrl:
+      scale_ = static_cast<uint8_t>(data);
+      return true;
+    case kRegFeGain:
+      gain_ = data & 63;
+      return true;
+    case kRegFeStage:
+      return staged(staged_.stage, kStageMask);
+    case kRegFeCommit:
+      if (data & 2) {
+        pending_ = false;
+        return true;
+      }
+      if (pending_) return false;
+      pending_ = true;
+      pending_timed_ = (data & 1) || immediate_known_;
+      pending_at_ = (data & 1) ? apply_ : immediate_at_;
+      immediate_known_ = false;
+      return true;
+    case kRegFeApply:
+      if (pending_) return false;
+      apply_ = data;
+      return true;
+    case kRegDcCtrl:
+      return staged(staged_.dc_ctrl, kDcCtrlMask);
+    case kRegBlankCtrl:
+      return staged(staged_.blank_ctrl, kBlankCtrlMask);
+    case kRegBlankAuto:
+      return staged(staged_.blank_auto, kBlankAutoMask);
+    case kRegBlankCount:
+      blank_count_ = 0;
+      return true;
+    case kRegAgcCtrl:
+      return staged(staged_.agc_ctrl, kAgcCtrlMask);
+    case kRegAgcTarget:
+      return staged(staged_.agc_target, kAgcTargetMask);
+    case kRegReqClips:
+      clips_ = 0;
+      return true;
+    case kRegNotchSep:
+      return staged(staged_.notch_sep, kNotchSepMask);
+    case kRegFeApplied:
+    case kRegFeSample:
+    case kRegDcI:
+    case kRegDcQ:
+    case kRegBlankThresh:
+    case kRegBlankWindow:
+    case kRegAgcHigh:
+    case kRegAgcLow:
+    case kRegAgcWindows:
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool FrontEndModel::read(uint32_t addr, uint32_t &data) const {
+  data = 0;
+  if (addr >= kRegNotchBase && addr < kRegNotchEnd) {
+    const int n = static_cast<int>((addr - kRegNotchBase) / 0x20);
+    const NotchState &notch = notch_[n];
+    const int mode = notch_mode(active_, n);
+    switch (addr & 0x1F) {
+      case kNotchCtrl:
+        data = staged_.notch_ctrl[n];
+        return true;
+      case kNotchInit:
+        data = staged_.notch_init[n];
+        return true;
+      case kNotchDet:
+        data = staged_.notch_det[n];
+        return true;
+      case kNotchZ:
+        data = (static_cast<uint32_t>(notch.zsr()) & 0xFFFF) | (static_cast<uint32_t>(notch.zsi()) << 16);
+        return true;
+      case kNotchPower:
+        data = notch.pow;
+        return true;
+      case kNotchStatus:
+        data = static_cast<uint32_t>(notch.locked) |
+               (static_cast<uint32_t>(mode == 1 || (mode == 2 && notch.locked)) << 1);
+        return true;
+      default:
+        return false;
+    }
+  }
+
+  switch (addr) {
+    case kRegFeCtrl:
+      data = scale_;
+      return true;
+    case kRegFeGain:
+      data = gain_;
+      return true;
+    case kRegFeStage:
+      data = staged_.stage;
+      return true;
+    case kRegFeCommit:
+      return true;
+    case kRegFeApply:
+      data = apply_;
+      return true;
+    case kRegFeApplied:
+      data = applied_;
+      return true;
+    case kRegFeSample:
+      data = static_cast<uint32_t>(index_);
+      return true;
+    case kRegDcCtrl:
+      data = staged_.dc_ctrl;
+      return true;
+    case kRegDcI:
+      data = static_cast<uint32_t>(dc_[0]);
+      return true;
+    case kRegDcQ:
+      data = static_cast<uint32_t>(dc_[1]);
+      return true;
+    case kRegBlankCtrl:
+      data = staged_.blank_ctrl;
+      return true;
+    case kRegBlankAuto:
+      data = staged_.blank_auto;
+      return true;
+    case kRegBlankCount:
+      data = blank_count_;
+      return true;
+    case kRegBlankThresh:
+      data = threshold_in_force();
+      return true;
+    case kRegBlankWindow:
+      data = blank_window_;
+      return true;
+    case kRegAgcCtrl:
+      data = staged_.agc_ctrl;
+      return true;
+    case kRegAgcTarget:
+      data = staged_.agc_target;
+      return true;
+    case kRegAgcHigh:
+      data = agc_high_;
+      return true;
+    case kRegAgcLow:
+      data = agc_low_;
+      return true;
+    case kRegAgcWindows:
+      data = agc_windows_;
+      return true;
+    case kRegReqClips:
+      data = clips_;
+      return true;
+    case kRegNotchSep:
+      data = staged_.notch_sep;
+      return true;
+    default:
+      return false;
+  }
+}
+
+uint32_t FrontEndModel::status_bits() const {
+  return (static_cast<uint32_t>(notch_[0].locked) << 1) | (static_cast<uint32_t>(notch_[1].locked) << 2) |
+         (static_cast<uint32_t>(pending_) << 3);
+}
+
+int FrontEndModel::window_exponent() const {
+  const int w = static_cast<int>(active_.agc_ctrl & 0x1F);
+  return std::clamp(w, 8, 24);
+}
+
+uint32_t FrontEndModel::threshold_in_force() const {
+  if ((active_.stage & kStageBlankAuto) && auto_valid_) return auto_threshold_;
+  return active_.blank_ctrl & 0xFFF;
+}
+
+// Commit and notch starts
+
+void FrontEndModel::take_commit() {
+  const FeSettings old = active_;
+  active_ = staged_;
+  applied_ = static_cast<uint32_t>(index_);
+  pending_ = false;
+
+  // A commit starts a fresh AGC window
+  window_samples_ = 0;
+  window_high_ = 0;
+  window_low_ = 0;
+  window_blanked_ = 0;
+  window_magnitude_ = 0;
+  if (!(old.stage & kStageBlankAuto) && (active_.stage & kStageBlankAuto)) auto_valid_ = false;
+
+  for (int n = 0; n < 2; ++n) {
+    if (notch_mode(old, n) == 0 && notch_mode(active_, n) != 0) start_notch(n);
+  }
+}
+
+void FrontEndModel::start_notch(int n) {
+  NotchState &notch = notch_[n];
+  const uint32_t init = active_.notch_init[n];
+  if (notch.locked) irq_ |= kIrqNotchLock;
+  notch = NotchState();
+  notch.zr = sign16(init) * 1024;
+  notch.zi = sign16(init >> 16) * 1024;
+}
+
+// Stages
+
+int32_t FrontEndModel::dc_stage(int rail, int32_t x) {
+  const int k = std::max(1, static_cast<int>(active_.dc_ctrl & 0xF));
+  int32_t &d = dc_[rail];
+  const int64_t y = sat(int64_t(x) - (int64_t(d) >> 8), 12);
+  d = static_cast<int32_t>(sat(int64_t(d) + (((int64_t(x) << 8) - d) >> k), 20));
+  return static_cast<int32_t>(y);
+}
+
+void FrontEndModel::notch_stage(int n, int32_t &xr, int32_t &xi) {
+  NotchState &s = notch_[n];
+  const int mode = notch_mode(active_, n);
+  taps_.applied[n] = false;
+  if (mode == 0) return;
+
+  const uint32_t ctrl = active_.notch_ctrl[n];
+  const int64_t a = (ctrl >> 8) & 0xFF;
+  const int mu = static_cast<int>((ctrl >> 16) & 0x1F);
+  const int ps = static_cast<int>((ctrl >> 24) & 0xF);
+  const bool applied = mode == 1 || (mode == 2 && s.locked);
+
+  const int64_t zsr = s.zsr();
+  const int64_t zsi = s.zsi();
+  const int64_t pr = sat(rnd(zsr * s.f1r - zsi * s.f1i, 14), 17);
+  const int64_t pi = sat(rnd(zsr * s.f1i + zsi * s.f1r, 14), 17);
+  const int64_t fr = sat(xr + ((a * pr + 128) >> 8), 16);
+  const int64_t fi = sat(xi + ((a * pi + 128) >> 8), 16);
+  const int64_t er = sat(fr - pr, 16);
+  const int64_t ei = sat(fi - pi, 16);
+  const int64_t gr = int64_t(s.e1r) * s.f2r + int64_t(s.e1i) * s.f2i;
+  const int64_t gi = int64_t(s.e1i) * s.f2r - int64_t(s.e1r) * s.f2i;
+  s.zr = static_cast<int32_t>(sat(s.zr + (gr >> mu), 26));
+  s.zi = static_cast<int32_t>(sat(s.zi + (gi >> mu), 26));
+  const int64_t q = int64_t(s.f1r) * s.f1r + int64_t(s.f1i) * s.f1i;
+  s.pow = static_cast<uint32_t>(int64_t(s.pow) + ((q - int64_t(s.pow)) >> ps));
+  s.f2r = s.f1r;
+  s.f2i = s.f1i;
+  s.f1r = static_cast<int32_t>(fr);
+  s.f1i = static_cast<int32_t>(fi);
+  s.e1r = static_cast<int32_t>(er);
+  s.e1i = static_cast<int32_t>(ei);
+
+  // Lock with a factor of two of hysteresis
+  const uint32_t threshold = active_.notch_det[n];
+  const bool was = s.locked;
+  if (s.pow > threshold) {
+    s.locked = true;
+  } else if (s.pow < (threshold >> 1)) {
+    s.locked = false;
+  }
+  if (s.locked != was) irq_ |= kIrqNotchLock;
+
+  taps_.applied[n] = applied;
+  if (applied) {
+    xr = static_cast<int32_t>(sat(er, 12));
+    xi = static_cast<int32_t>(sat(ei, 12));
+  }
+}
+
+int8_t FrontEndModel::requantize_rail(int32_t x, bool &clipped) const {
+  const int64_t u = int64_t(x) * scale_;
+  int64_t v = 0;
+  if (active_.stage & kStageRoundSym) {
+    const int64_t magnitude = (std::llabs(u) + 2048) >> 12;
+    v = u < 0 ? -magnitude : magnitude;
+  } else {
+    v = (u + 2048) >> 12;
+  }
+  if (v < -7 || v > 7) clipped = true;
+  return static_cast<int8_t>(std::clamp<int64_t>(v, -7, 7));
+}
+
+void FrontEndModel::end_window() {
+  const int w = window_exponent();
+  agc_high_ = window_high_;
+  agc_low_ = window_low_;
+  blank_window_ = window_blanked_;
+  ++agc_windows_;
+
+  // Step the gain word once
+  if ((active_.stage & kStageAgc) && !(active_.stage & kStageAgcFreeze)) {
+    const uint32_t target_high = (active_.agc_target & 0xFF) << (w - 8);
+    const uint32_t target_low = ((active_.agc_target >> 8) & 0xFF) << (w - 8);
+    if (window_high_ > target_high) {
+      if (gain_ > 0) --gain_;
+    } else if (window_low_ > target_low) {
+      if (gain_ < 63) ++gain_;
+    }
+  }
+
+  // Automatic blanker threshold and rate
+  const uint64_t mean = window_magnitude_ >> w;
+  const uint64_t factor = active_.blank_auto & 0xFF;
+  auto_threshold_ = static_cast<uint32_t>(std::min<uint64_t>(4095, (mean * factor) >> 2));
+  if (active_.stage & kStageBlankAuto) auto_valid_ = true;
+  if (window_blanked_ > (active_.blank_auto >> 16)) irq_ |= kIrqBlankRate;
+
+  window_samples_ = 0;
+  window_high_ = 0;
+  window_low_ = 0;
+  window_blanked_ = 0;
+  window_magnitude_ = 0;
+}
+
+void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
+  if (pending_ && (!pending_timed_ || static_cast<uint32_t>(index_) == pending_at_)) take_commit();
+  const uint32_t stage = active_.stage;
+  Taps &t = taps_;
+  int32_t i = 16 * adc_i;
+  int32_t q = 16 * adc_q;
+  t.in_i = i;
+  t.in_q = q;
+
+  // Remove DC
+  if (stage & kStageDc) {
+    i = dc_stage(0, i);
+    q = dc_stage(1, q);
+  }
+  t.dc_i = i;
+  t.dc_q = q;
+
+  // Blank pulses
+  t.blanked = false;
+  if (stage & kStageBlank) {
+    const uint32_t m = static_cast<uint32_t>(std::max(std::abs(i), std::abs(q)));
+    if (m > threshold_in_force()) {
+      t.blanked = true;
+      hold_ = (active_.blank_ctrl >> 16) & 0xFF;
+    } else if (hold_ > 0) {
+      t.blanked = true;
+      --hold_;
+    }
+  } else {
+    hold_ = 0;
+  }
+  if (t.blanked) {
+    i = 0;
+    q = 0;
+    blank_count_ = saturating_increment(blank_count_);
+    ++window_blanked_;
+  }
+  t.blank_i = i;
+  t.blank_q = q;
+  window_magnitude_ += static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
+
+  // Notch 1, then notch 2 on its output
+  notch_stage(0, i, q);
+  t.n1_i = i;
+  t.n1_q = q;
+  notch_stage(1, i, q);
+  t.n2_i = i;
+  t.n2_q = q;
+
+  // Keep notch 2 off the interferer of notch 1
+  const NotchState &one = notch_[0];
+  const NotchState &two = notch_[1];
+  const int64_t sep = active_.notch_sep & 0xFFFF;
+  if (notch_mode(active_, 0) != 0 && notch_mode(active_, 1) != 0 && one.locked && two.locked &&
+      std::llabs(int64_t(one.zsr()) - two.zsr()) < sep && std::llabs(int64_t(one.zsi()) - two.zsi()) < sep) {
+    start_notch(1);
+  }
+
+  // Gather the AGC statistics on the scaled requantizer input
+  const int64_t level = std::max(std::llabs(int64_t(i) * scale_), std::llabs(int64_t(q) * scale_)) >> 8;
+  const int64_t low = (active_.agc_ctrl >> 8) & 0xFF;
+  const int64_t high = (active_.agc_ctrl >> 16) & 0xFF;
+  if (level > high) ++window_high_;
+  if (level < low) ++window_low_;
+
+  // Requantize
+  t.clipped = false;
+  out_i_ = requantize_rail(i, t.clipped);
+  out_q_ = requantize_rail(q, t.clipped);
+  if (t.clipped) clips_ = saturating_increment(clips_);
+
+  if (++window_samples_ == (uint64_t(1) << window_exponent())) end_window();
+  ++index_;
+}
+
+// Double-precision twin
+
+void FrontEndTwin::configure(const FeSettings &s) {
+  dc_on_ = s.stage & kStageDc;
+  const int k = std::max(1, static_cast<int>(s.dc_ctrl & 0xF));
+  dc_gain_ = std::ldexp(1.0, -k);
+  for (int n = 0; n < 2; ++n) {
+    Notch &notch = notch_[n];
+    const uint32_t ctrl = s.notch_ctrl[n];
+    const bool was_on = notch.on;
+    notch.on = ((s.stage >> (8 + 2 * n)) & 3) != 0;
+    notch.a = static_cast<double>((ctrl >> 8) & 0xFF) / 256.0;
+    notch.step = std::ldexp(1.0, -static_cast<int>((ctrl >> 16) & 0x1F) - 24);
+    if (notch.on && !was_on) {
+      notch.z = {std::ldexp(sign16(s.notch_init[n]), -14), std::ldexp(sign16(s.notch_init[n] >> 16), -14)};
+      notch.f1 = notch.f2 = notch.e1 = {};
+    }
+  }
+}
+
+std::complex<double> FrontEndTwin::notch_step(Notch &notch, std::complex<double> x) {
+  const std::complex<double> p = notch.z * notch.f1;
+  const std::complex<double> f = x + notch.a * p;
+  const std::complex<double> e = f - p;
+  notch.z += notch.step * notch.e1 * std::conj(notch.f2);
+  notch.f2 = notch.f1;
+  notch.f1 = f;
+  notch.e1 = e;
+  return e;
+}
+
+std::complex<double> FrontEndTwin::step(std::complex<double> x) {
+  if (dc_on_) {
+    const std::complex<double> y = x - dc_;
+    dc_ += dc_gain_ * (x - dc_);
+    x = y;
+  }
+  for (Notch &notch : notch_) {
+    if (notch.on) x = notch_step(notch, x);
+  }
+  return x;
+}
+
+}  // namespace cg

@@ -1,0 +1,205 @@
+// Front-end model against its twin and the notch figures
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "cg_fe_model.h"
+#include "cg_model.h"
+#include "synth.h"
+
+namespace {
+
+using Complex = std::complex<double>;
+
+constexpr double kSampleRate = 40.92e6;
+constexpr double kTwoPi = 6.283185307179586476925286766559;
+
+// Notch figures of the specification, for one CW of 1,000 input LSB 40 dB
+// above the noise, a = 230 and mu = 8, over samples 20,000 to 40,000
+constexpr double kCwAmplitudeAdc = 1000.0 / 16.0;
+constexpr double kMaxFreqErrorHz = 5e3;
+constexpr double kMinSuppressionDb = 40.0;
+constexpr double kMaxNoiseRiseDb = 1.0;
+constexpr double kRangeHz = 18e6;
+constexpr double kSweepHzPerS = 1e9;
+constexpr uint64_t kFirst = 20000;
+constexpr uint64_t kLast = 40000;
+
+constexpr uint32_t kFeStage = 0x20C;
+constexpr uint32_t kFeCommit = 0x210;
+constexpr uint32_t kNotchCtrl = 0x280;
+constexpr uint32_t kNotchInit = 0x284;
+constexpr uint32_t kNotchDet = 0x288;
+constexpr uint32_t kModeOn = 1;
+
+int failures = 0;
+int passes = 0;
+
+void check(bool condition, const char *format, double a = 0.0, double b = 0.0) {
+  if (condition) {
+    ++passes;
+    return;
+  }
+  ++failures;
+  std::printf("FAIL: ");
+  std::printf(format, a, b);
+  std::printf("\n");
+}
+
+double db(double ratio) { return 10.0 * std::log10(ratio); }
+
+// Figures of one run of notch 1 against a CW, from the bit-exact model and
+// from the twin on the same ADC samples
+struct Figures {
+  double freq_error_hz = 0.0;
+  double suppression_db = 0.0;
+  double noise_rise_db = 0.0;
+};
+
+struct NotchRun {
+  Figures exact;
+  Figures twin;
+};
+
+// CW phase at sample n, with an optional linear sweep
+double cw_phase(double freq_hz, double sweep_hz_per_s, uint64_t n) {
+  const double t = static_cast<double>(n) / kSampleRate;
+  return freq_hz * t + 0.5 * sweep_hz_per_s * t * t;
+}
+
+NotchRun run_notch(double freq_hz, double sweep_hz_per_s, uint32_t init, uint64_t seed) {
+  tb::Synth synth(seed);
+  tb::Interferer cw;
+  cw.freq_hz = freq_hz;
+  cw.amplitude = kCwAmplitudeAdc;
+  synth.add_interferer(cw);
+  synth.set_noise_sigma(kCwAmplitudeAdc / std::sqrt(2.0 * 1e4));
+
+  cg::FrontEndModel model;
+  model.write(kNotchInit, init);
+  model.write(kNotchDet, 0x7FFFFFFF);
+  model.write(kFeStage, kModeOn << 8);
+  model.write(kFeCommit, 0);
+  cg::FrontEndTwin twin;
+  cg::FeSettings settings;
+  settings.stage = kModeOn << 8;
+  settings.notch_init[0] = init;
+  twin.configure(settings);
+
+  // Project input and outputs on the CW over the window
+  Complex in_tone, exact_tone, twin_tone;
+  std::vector<Complex> in, exact, twinned, tone;
+  double exact_freq = 0.0, twin_freq = 0.0;
+  for (uint64_t n = 0; n <= kLast; ++n) {
+    int8_t i = 0, q = 0;
+    synth.next(i, q);
+    if (sweep_hz_per_s != 0.0) {
+      // Regenerate the swept CW for the next sample
+      const double t1 = static_cast<double>(n + 1) / kSampleRate;
+      synth.interferers()[0].freq_hz = freq_hz + 0.5 * sweep_hz_per_s * t1;
+    }
+    model.step(i, q);
+    const Complex x(16.0 * i, 16.0 * q);
+    const Complex y = twin.step(x);
+    if (n < kFirst) continue;
+    const cg::FrontEndModel::Taps &taps = model.taps();
+    const Complex w = std::polar(1.0, -kTwoPi * cw_phase(freq_hz, sweep_hz_per_s, n));
+    in.push_back(x);
+    exact.push_back(Complex(taps.n1_i, taps.n1_q));
+    twinned.push_back(y);
+    tone.push_back(w);
+    const double now = freq_hz + sweep_hz_per_s * static_cast<double>(n) / kSampleRate;
+    const cg::NotchState &state = model.notch(0);
+    exact_freq = std::max(exact_freq, std::abs(cg::notch_frequency(state.zsr(), state.zsi()) - now));
+    const Complex z = twin.notch(0).z;
+    twin_freq = std::max(twin_freq, std::abs(std::arg(z) / kTwoPi * kSampleRate - now));
+  }
+
+  auto figures = [&](const std::vector<Complex> &out, double worst_freq) {
+    const double count = static_cast<double>(out.size());
+    Complex tone_in, tone_out;
+    for (size_t n = 0; n < out.size(); ++n) {
+      tone_in += in[n] * tone[n];
+      tone_out += out[n] * tone[n];
+    }
+    tone_in /= count;
+    tone_out /= count;
+    double noise_in = 0.0, noise_out = 0.0;
+    for (size_t n = 0; n < out.size(); ++n) {
+      noise_in += std::norm(in[n] - tone_in * std::conj(tone[n]));
+      noise_out += std::norm(out[n] - tone_out * std::conj(tone[n]));
+    }
+    Figures f;
+    f.freq_error_hz = worst_freq;
+    f.suppression_db = db(std::norm(tone_in) / std::max(std::norm(tone_out), 1e-30));
+    f.noise_rise_db = db(noise_out / noise_in);
+    return f;
+  };
+  return NotchRun{figures(exact, exact_freq), figures(twinned, twin_freq)};
+}
+
+void report(const char *what, const NotchRun &run) {
+  for (const auto &[name, f] : {std::pair{"model", run.exact}, std::pair{"twin", run.twin}}) {
+    std::printf("fe_selftest: %-28s %-5s freq error %8.0f Hz, suppression %6.1f dB, noise %+5.2f dB\n", what, name,
+                f.freq_error_hz, f.suppression_db, f.noise_rise_db);
+  }
+}
+
+// Reset state: every stage off, each strobe the old requantizer's value
+void test_reset_passthrough() {
+  cg::FrontEndModel model;
+  std::mt19937 rng(5);
+  int wrong = 0;
+  for (int n = 0; n < 20000; ++n) {
+    const int8_t i = static_cast<int8_t>(rng());
+    const int8_t q = static_cast<int8_t>(rng());
+    model.step(i, q);
+    auto old = [](int x) { return static_cast<int8_t>(std::clamp((x * 16 + 128) >> 8, -7, 7)); };
+    wrong += model.out_i() != old(i) || model.out_q() != old(q);
+  }
+  std::printf("fe_selftest: reset state, %d of 20000 samples differ from the plain requantizer\n", wrong);
+  check(wrong == 0, "reset chain changes %g samples", wrong);
+}
+
+void test_notch_figures() {
+  // CW 100 kHz off the start value of notch 1 at +6.1 MHz
+  const uint32_t init = 0x338725F5;
+  const NotchRun lobe = run_notch(6.0e6, 0.0, init, 11);
+  report("CW at +6.0 MHz", lobe);
+  for (const Figures &f : {lobe.exact, lobe.twin}) {
+    check(f.freq_error_hz <= kMaxFreqErrorHz, "frequency error %.0f Hz above %.0f Hz", f.freq_error_hz,
+          kMaxFreqErrorHz);
+    check(f.suppression_db >= kMinSuppressionDb, "suppression %.1f dB below %.0f dB", f.suppression_db,
+          kMinSuppressionDb);
+    check(f.noise_rise_db <= kMaxNoiseRiseDb, "noise rise %.2f dB above %.1f dB", f.noise_rise_db, kMaxNoiseRiseDb);
+  }
+
+  // Tracking range from a start value of 0
+  for (double freq : {-kRangeHz, -12e6, -6.1e6, -1e6, 1e6, 6.1e6, 12e6, kRangeHz}) {
+    char what[64];
+    std::snprintf(what, sizeof what, "start 0, CW at %+.1f MHz", freq / 1e6);
+    const NotchRun run = run_notch(freq, 0.0, 0, 13);
+    report(what, run);
+    check(run.exact.suppression_db >= kMinSuppressionDb, "range: suppression %.1f dB at %.1f MHz",
+          run.exact.suppression_db, freq / 1e6);
+  }
+
+  // Sweep of 1 MHz/ms across the upper lobe
+  const NotchRun sweep = run_notch(5.6e6, kSweepHzPerS, init, 17);
+  report("sweep 1 MHz/ms from +5.6 MHz", sweep);
+  check(sweep.exact.suppression_db >= kMinSuppressionDb, "sweep: suppression %.1f dB", sweep.exact.suppression_db);
+}
+
+}  // namespace
+
+int main() {
+  std::printf("fe_selftest: start\n");
+  test_reset_passthrough();
+  test_notch_figures();
+  std::printf("%d passed, %d failed\n", passes, failures);
+  return failures == 0 ? 0 : 1;
+}
