@@ -81,6 +81,15 @@ void test_records_aw_after_w(Harness &h);
 void test_records_irq_quiet(Harness &h);
 void test_records_tracking_one(Harness &h);
 void test_records_tracking_all40(Harness &h);
+// Sample front end
+void test_fe_dc_removal(Harness &h);
+void test_fe_agc(Harness &h);
+void test_fe_blanker(Harness &h);
+void test_fe_notch_two_cw(Harness &h);
+void test_fe_jammer_saturation(Harness &h);
+void test_fe_stage_bypass(Harness &h);
+void test_fe_reset_adc_notch(Harness &h);
+
 // Closed tracking loops
 void test_loops_galileo_lock(Harness &h);
 void test_loops_l1c_lock(Harness &h);
