@@ -590,8 +590,12 @@ void test_fe_reset_adc_notch(Harness &h) {
     h.check((status & reg::kIrqFifoOverflow) == 0, "FIFO_OVERFLOW raised by an ADC reset (IRQ_STATUS 0x%05x)", status);
     h.write(reg::kIrqStatus, reg::kIrqSampleGap);
   }
+  // Notch 1 carries on where it was; how close it sits to its CW is the
+  // subject of fe_notch_two_cw
   const double after = notch_hz(h.read(reg::notch_base(0) + reg::kNotchZ));
-  h.check(std::abs(after - kUpperCwHz) <= kMaxFreqErrorHz, "notch 1 at %.0f Hz after the resets", after);
+  h.info("notch 1 at %+.4f MHz after the resets", after / 1e6);
+  h.check(std::abs(after - upper) <= kMaxFreqErrorHz, "notch 1 moved from %.0f Hz to %.0f Hz across the resets", upper,
+          after);
   run_dumps(h, kChannel, 2);
 }
 
