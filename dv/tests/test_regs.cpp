@@ -186,7 +186,7 @@ void test_axil_random(Harness &h) {
       writable.push_back(code + reg::kCodeOverlay + 4 * static_cast<uint32_t>(rng() % 64));
     }
   }
-  const std::vector<uint32_t> undefined = {0x0000C, 0x00160, 0x00210, reg::channel(3) + 0x4C,
+  const std::vector<uint32_t> undefined = {0x0000C, 0x00160, 0x002FC, reg::channel(3) + 0x4C,
                                            reg::code_mem(4) + 0x600, 0x14000, 0xC0004};
 
   // Values that stay in range most of the time
