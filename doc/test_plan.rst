@@ -59,7 +59,9 @@ Extension to Time-Multiplexed BOC (TMBOC) Signals" (ION NTM 2007, section
 "Presentation of CBOC and TMBOC Signals and their Main Tracking
 Performances"). Codes and overlays are seeded random sequences loaded through the
 host path. It adds Doppler with code Doppler, thermal noise at a set C/N0, a
-reflected path, a CW interferer and 8-bit ADC quantization.
+reflected path, CW interferers, DME-like pulse pairs, an antenna power step,
+an RF gain set by ``agc_gain``, a DC offset on each rail and 8-bit ADC
+quantization.
 
 Tests
 -----
@@ -159,6 +161,33 @@ Tests
    * - ``fe_tb/notch_same``
      - one CW at +6.1 MHz that both notches start on, notch 1 watching:
        notch 2 restarts by the separation rule each time both lock
+   * - ``model/fe_selftest``
+     - the front-end model in its reset state against the plain requantizer,
+       and the notch figures of the specification on the model and its twin
+   * - ``tb/fe_dc_removal``
+     - DC offsets of 9.3 and -5.6 ADC LSB removed from the stream, with the
+       time constant changed and symmetric rounding turned on mid-run
+   * - ``tb/fe_agc``
+     - the AGC loop closed through the RF gain model, from gain words 0 and
+       63, then under a 10 dB step of input power, then frozen
+   * - ``tb/fe_blanker``
+     - DME-like pulse pairs blanked, ``BLANK_COUNT`` against the blanker
+       rule applied to the ADC samples, the automatic threshold and
+       ``BLANK_RATE``
+   * - ``tb/fe_notch_two_cw``
+     - two CW interferers 40 dB above the noise near the BOC(6,1) lobes,
+       each tracked by its own notch in auto mode, with the tracked
+       frequencies, the suppression and the channel's prompt power
+   * - ``tb/fe_jammer_saturation``
+     - the same jammers with the notches off: ``REQ_CLIPS`` against the
+       requantizer formula, no saturation flag on 1 ms dumps, then the
+       notches on from a known sample
+   * - ``tb/fe_stage_bypass``
+     - every stage turned on and off on known samples, an immediate commit,
+       and the SLVERR and cancel rules of a pending commit
+   * - ``tb/fe_reset_adc_notch``
+     - two ADC resets alone while both notches track: state, lock and
+       ``FE_SAMPLE`` carry on, and ``FIFO_OVERFLOW`` stays clear
    * - ``tb/fe_adc_reset_overflow``
      - 24 ADC resets alone, of 1 to 24 ADC cycles at random phases, every
        second one after a real overflow: ``FIFO_OVERFLOW`` stays clear and
@@ -430,7 +459,82 @@ Corner cases of the requirements
    * - Side-peak lock
      - ``tb/loops_bump_jump``
    * - Accumulator saturation under a strong jammer
-     - ``tb/accum_saturation``
+     - ``tb/accum_saturation``, ``tb/fe_jammer_saturation``
+
+Front end
+---------
+
+The front-end model (``dv/model/cg_fe_model.*``) runs the chain of the
+specification on every strobe's ADC sample, so every dump through the chain
+is compared bit for bit as before. Its double-precision twin runs DC removal
+and the two notches with the same structure on real numbers. The tests
+measure the notch figures on the model's stage outputs, which the dumps and
+strobes tie to the design, and on the twin. Suppression is the CW power in
+over the CW power out, each taken by correlating with the synthesizer's CW
+over samples 20,000 to 40,000 after the notch starts.
+
+The tests commit their settings with ``FE_COMMIT[0]`` on a sample they
+choose, except for the immediate commit of ``tb/fe_stage_bypass``. Reads of
+front-end state registers may show up to three samples more than the model
+has taken, and the harness accepts those values (see the bench guide).
+
+The figures below were measured with ``cg_tb TEST 1`` from the
+``dv/tb/Makefile`` build and with the ``fe-model-selftest`` target of
+``dv/model/Makefile.inc``. The top-level runs shared the machine with other
+jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
+250 s each.
+
+.. list-table:: Front-end results
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``fe-model-selftest``, one CW at +6.0 MHz, notch 1 from +6.1 MHz
+     - model 1,182 Hz worst frequency error, 91.1 dB suppression, noise
+       +0.28 dB; twin 1,015 Hz, 100.3 dB, +0.28 dB (targets 5 kHz, 40 dB,
+       1 dB)
+   * - ``fe-model-selftest``, start value 0, CW from -18 to +18 MHz
+     - eight runs, model at least 91.6 dB and at most 1,412 Hz
+   * - ``fe-model-selftest``, sweep of 1 MHz/ms from +5.6 MHz
+     - model and twin 55.7 dB, 2,175 Hz behind the sweep
+   * - ``tb/fe_notch_two_cw``
+     - fail: notch 1 at +5.9884 MHz for the CW at +6.02 MHz (31.6 kHz off),
+       22.2 dB (twin 22.2 dB); notch 2 at -6.1705 MHz for -6.17 MHz,
+       68.7 dB (twin 68.5 dB); both locked; channel prompt power 7.33e6
+       against 2.31e5 on the edge taps over two 1 ms dumps
+   * - ``tb/fe_jammer_saturation``
+     - pass: with the notches off ``REQ_CLIPS`` 53,258 against 53,257 from
+       the formula, no saturation flag, prompt power 1.3e5 against 1.49e6
+       on the edges (the pilot is lost); with the notches on, no clipped
+       sample in 10,000
+   * - ``tb/fe_agc``
+     - pass: gain word 34 from 0 in 46 windows of 256 samples, 38 from 63
+       in 39 windows, 28 after +10 dB in 26 windows, each held for 12
+       windows, and held when frozen
+   * - ``tb/fe_blanker``
+     - pass: ``BLANK_COUNT`` 13,035, equal to the rule, in 62 runs for 60
+       pulses sent; automatic threshold 1,305, ``BLANK_RATE`` raised at 936
+       blanked per window
+   * - ``tb/fe_dc_removal``
+     - pass: mean rails 0.644 and -0.349 steps before, 0.012 and 0.034
+       after; ``DC_I`` and ``DC_Q`` at 8.41 and -5.13 ADC LSB for offsets
+       of 9.3 and -5.6
+   * - ``tb/fe_stage_bypass``
+     - pass: nine commits on known samples, an immediate commit five
+       samples after the write, pending-commit SLVERR and cancel
+   * - ``tb/fe_reset_adc_notch``
+     - both notches stay locked and ``FE_SAMPLE`` holds in each ADC reset,
+       ``FIFO_OVERFLOW`` stays clear, every dump bit-exact
+
+Notch 1 misses the figures in ``tb/fe_notch_two_cw`` because it sees both
+CW interferers, and the LMS minimum of its output power is pulled off its
+own CW by the other one. The model and the twin agree with the design, and
+the figures stay as the specification states them for one CW per notch.
+
+The DC estimate settles about 0.25 ADC LSB below the offset at a shift of
+11, because the update shifts with floor rounding (a model run over 380,000
+samples gives 9.04 and -5.92 for offsets of 9.3 and -5.6). This is as
+specified and removes the offset to 1/64 of a requantizer step.
 
 Replica performance
 -------------------
