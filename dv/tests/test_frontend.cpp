@@ -49,7 +49,9 @@ constexpr double kUpperCwHz = 6.02e6;
 constexpr double kLowerCwHz = -6.17e6;
 constexpr double kMaxFreqErrorHz = 5e3;
 constexpr double kMinSuppressionDb = 40.0;
+constexpr double kMaxNoiseRiseDb = 1.0;
 constexpr uint8_t kFineScale = 255;
+constexpr double kSettlingHz = 20e3;
 
 uint32_t staged_stage(Harness &h) { return h.read(reg::kFeStage); }
 
@@ -136,11 +138,23 @@ class NotchMeter {
     std::fill(in_.begin(), in_.end(), Complex());
     std::fill(exact_.begin(), exact_.end(), Complex());
     std::fill(twin_.begin(), twin_.end(), Complex());
+    power_in_ = power_exact_ = power_twin_ = 0.0;
   }
 
   double suppression_db(size_t n, bool twin) const {
     const Complex out = twin ? twin_[n] : exact_[n];
     return 10.0 * std::log10(std::norm(in_[n]) / std::max(std::norm(out), 1e-30));
+  }
+  // Power left after the CW projections, out over in
+  double noise_rise_db(bool twin) const {
+    const double count = static_cast<double>(count_);
+    double in = power_in_ / count;
+    double out = (twin ? power_twin_ : power_exact_) / count;
+    for (size_t n = 0; n < freqs_.size(); ++n) {
+      in -= std::norm(in_[n] / count);
+      out -= std::norm((twin ? twin_[n] : exact_[n]) / count);
+    }
+    return 10.0 * std::log10(out / in);
   }
   double twin_hz(int notch) const {
     return std::arg(twin_model_.notch(notch).z) / kTwoPi * kSampleRate;
@@ -155,6 +169,9 @@ class NotchMeter {
     const Complex y = twin_model_.step(x);
     if (index < first_) return;
     const double seconds = static_cast<double>(h_.synth_index_of(index)) / kSampleRate;
+    power_in_ += std::norm(x);
+    power_exact_ += std::norm(Complex(t.n2_i, t.n2_q));
+    power_twin_ += std::norm(y);
     for (size_t n = 0; n < freqs_.size(); ++n) {
       const Complex tone = std::polar(1.0, -kTwoPi * std::fmod(freqs_[n] * seconds, 1.0));
       in_[n] += x * tone;
@@ -172,6 +189,7 @@ class NotchMeter {
   uint64_t first_ = UINT64_MAX;
   uint64_t count_ = 0;
   std::vector<Complex> in_, exact_, twin_;
+  double power_in_ = 0.0, power_exact_ = 0.0, power_twin_ = 0.0;
 };
 
 // Two CW interferers 40 dB above a quiet noise floor near the BOC(6,1) lobes
@@ -427,6 +445,9 @@ void test_fe_notch_two_cw(Harness &h) {
             meter.suppression_db(n, false));
     h.read(reg::notch_base(n) + reg::kNotchStatus);
   }
+  h.info("noise at the output over the input %+.2f dB (twin %+.2f dB)", meter.noise_rise_db(false),
+         meter.noise_rise_db(true));
+  h.check(meter.noise_rise_db(false) <= kMaxNoiseRiseDb, "noise rise %.2f dB", meter.noise_rise_db(false));
   h.check((status & 6) == 6, "FE_STATUS 0x%x, both notches should be locked", status);
   h.check((h.read(reg::kIrqStatus) & cg::kIrqNotchLock) != 0, "NOTCH_LOCK not raised");
 
@@ -590,11 +611,12 @@ void test_fe_reset_adc_notch(Harness &h) {
     h.check((status & reg::kIrqFifoOverflow) == 0, "FIFO_OVERFLOW raised by an ADC reset (IRQ_STATUS 0x%05x)", status);
     h.write(reg::kIrqStatus, reg::kIrqSampleGap);
   }
-  // Notch 1 carries on where it was; how close it sits to its CW is the
-  // subject of fe_notch_two_cw
+  // Notch 1 carries on from where it was. It is still settling towards the
+  // point that the second CW pulls it to (see fe_notch_two_cw), while a
+  // restart would put it back at its start value about 100 kHz away.
   const double after = notch_hz(h.read(reg::notch_base(0) + reg::kNotchZ));
   h.info("notch 1 at %+.4f MHz after the resets", after / 1e6);
-  h.check(std::abs(after - upper) <= kMaxFreqErrorHz, "notch 1 moved from %.0f Hz to %.0f Hz across the resets", upper,
+  h.check(std::abs(after - upper) <= kSettlingHz, "notch 1 moved from %.0f Hz to %.0f Hz across the resets", upper,
           after);
   run_dumps(h, kChannel, 2);
 }
