@@ -523,8 +523,9 @@ jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
      - pass: nine commits on known samples, an immediate commit five
        samples after the write, pending-commit SLVERR and cancel
    * - ``tb/fe_reset_adc_notch``
-     - both notches stay locked and ``FE_SAMPLE`` holds in each ADC reset,
-       ``FIFO_OVERFLOW`` stays clear, every dump bit-exact
+     - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
+       holds in each, notch 1 goes on settling (+5.9973 MHz before,
+       +5.9911 MHz after), ``FIFO_OVERFLOW`` stays clear
 
 Notch 1 misses the figures in ``tb/fe_notch_two_cw`` because it sees both
 CW interferers, and the LMS minimum of its output power is pulled off its
