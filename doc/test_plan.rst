@@ -500,8 +500,9 @@ jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
    * - ``tb/fe_notch_two_cw``
      - fail: notch 1 at +5.9884 MHz for the CW at +6.02 MHz (31.6 kHz off),
        22.2 dB (twin 22.2 dB); notch 2 at -6.1705 MHz for -6.17 MHz,
-       68.7 dB (twin 68.5 dB); both locked; channel prompt power 7.33e6
-       against 2.31e5 on the edge taps over two 1 ms dumps
+       68.7 dB (twin 68.5 dB); noise +2.63 dB (twin +2.22 dB) against
+       1 dB; both locked; channel prompt power 7.33e6 against 2.31e5 on the
+       edge taps over two 1 ms dumps
    * - ``tb/fe_jammer_saturation``
      - pass: with the notches off ``REQ_CLIPS`` 53,258 against 53,257 from
        the formula, no saturation flag, prompt power 1.3e5 against 1.49e6
@@ -529,7 +530,10 @@ jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
 
 Notch 1 misses the figures in ``tb/fe_notch_two_cw`` because it sees both
 CW interferers, and the LMS minimum of its output power is pulled off its
-own CW by the other one. The model and the twin agree with the design, and
+own CW by the other one. Its noise rise comes from the residual CW that
+notch 1 spreads while it still moves: a model run of the same case with
+another noise seed gives +4.6 dB over samples 20,000 to 40,000 and -0.85 dB
+over samples 200,000 to 220,000, and +0.5 to +0.6 dB with either CW alone. The model and the twin agree with the design, and
 the figures stay as the specification states them for one CW per notch.
 
 The DC estimate settles about 0.25 ADC LSB below the offset at a shift of

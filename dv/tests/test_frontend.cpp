@@ -77,6 +77,12 @@ uint64_t commit_soon(Harness &h, const std::vector<RegWrite> &writes) {
 
 // One Galileo channel in open loop, so that dumps check the chain bit for bit
 Tracking start_tracking(Harness &h, double cn0 = 50.0) {
+  // Clear both coefficient banks, because the coefficient RAM is not reset
+  // and the TLP runs on every dump even in open loop
+  const uint32_t coefficients = 0x30000 + 0x1000 * (kChannel / 10) + 0x100 * (kChannel % 10);
+  for (uint32_t offset = 0; offset <= 0x7C; offset += 4) {
+    h.check(h.write(coefficients + offset, 0), "coefficient write refused");
+  }
   const int sat = add_galileo(h, cn0);
   Tracking tracking = start_channel(h, kChannel, sat, 1, true);
   h.info("channel %d on a Galileo pilot at %.1f dB-Hz from sample %u", kChannel, cn0, tracking.handoff.apply);
@@ -343,10 +349,13 @@ void test_fe_blanker(Harness &h) {
   // Count from the ADC samples as the blanker rule does with DC removal off
   const uint64_t start = h.sample() + kCommitLead + 200;
   const uint64_t run_length = 3 * kSamplesPerMs / 2;
+  // A pulse can cross the threshold more than once on its edges, so blanked
+  // samples less than 200 apart count as one pulse (the pair spacing is 491)
+  constexpr uint64_t kPulseGap = 200;
   uint64_t expected = 0;
   uint64_t runs = 0;
   uint32_t hold = 0;
-  bool was_blanked = false;
+  uint64_t last_blanked = 0;
   h.set_model_strobe_tap([&](uint64_t index, int8_t, int8_t) {
     if (index < start) return;
     const cg::FrontEndModel::Taps &t = h.model().front_end().taps();
@@ -360,8 +369,10 @@ void test_fe_blanker(Harness &h) {
       --hold;
     }
     expected += blanked;
-    runs += blanked && !was_blanked;
-    was_blanked = blanked;
+    if (blanked) {
+      runs += runs == 0 || index > last_blanked + kPulseGap;
+      last_blanked = index;
+    }
   });
   h.write(reg::kBlankCount, 0);
   commit_at(h, {{reg::kBlankCtrl, kThreshold | (kHold << 16)}, {reg::kFeStage, kStageBlank}}, start);
@@ -377,10 +388,10 @@ void test_fe_blanker(Harness &h) {
   h.set_model_strobe_tap(nullptr);
   const double seconds = static_cast<double>(run_length) / kSampleRate;
   const double pulses_expected = 2.0 * pulses.pair_rate_hz * seconds;
-  h.info("BLANK_COUNT %u, %llu blanked samples in %llu runs by the rule, about %.0f pulses sent", count,
+  h.info("BLANK_COUNT %u, %llu blanked samples in %llu pulses by the rule, about %.0f pulses sent", count,
          static_cast<unsigned long long>(expected), static_cast<unsigned long long>(runs), pulses_expected);
   h.check(runs + 2 >= static_cast<uint64_t>(pulses_expected) && runs <= static_cast<uint64_t>(pulses_expected) + 2,
-          "%llu blanking runs for about %.0f pulses", static_cast<unsigned long long>(runs), pulses_expected);
+          "%llu blanked pulses for about %.0f sent", static_cast<unsigned long long>(runs), pulses_expected);
   h.check(count >= expected_before && count <= expected_after + 2 * kHold,
           "BLANK_COUNT %u, the rule gives %llu to %llu after the commit", count,
           static_cast<unsigned long long>(expected_before), static_cast<unsigned long long>(expected_after));
