@@ -1385,6 +1385,10 @@ bool Harness::hold_front_end_commit(const Event &event, bool force) {
   if (!found && !force) return true;
   if (!found) error("no strobe seen for the immediate FE_COMMIT answered in cycle %llu",
                     static_cast<unsigned long long>(access.response_cycle));
+  if (options_.verbose) {
+    info("immediate FE_COMMIT answered in cycle %llu goes to sample %llu",
+         static_cast<unsigned long long>(access.response_cycle), static_cast<unsigned long long>(index));
+  }
   model_.front_end().commit_on(static_cast<uint32_t>(index));
   return false;
 }
