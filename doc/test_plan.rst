@@ -481,8 +481,8 @@ has taken, and the harness accepts those values (see the bench guide).
 The figures below were measured with ``cg_tb TEST 1`` from the
 ``dv/tb/Makefile`` build and with the ``fe-model-selftest`` target of
 ``dv/model/Makefile.inc``. The top-level runs shared the machine with other
-jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
-250 s each.
+jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
+70 to 250 s each.
 
 .. list-table:: Front-end results
    :header-rows: 1
@@ -498,35 +498,38 @@ jobs and ran at 3,900 to 4,100 core cycles/s, about 1 M core cycles and
    * - ``fe-model-selftest``, sweep of 1 MHz/ms from +5.6 MHz
      - model and twin 55.7 dB, 2,175 Hz behind the sweep
    * - ``tb/fe_notch_two_cw``
-     - fail: notch 1 at +5.9884 MHz for the CW at +6.02 MHz (31.6 kHz off),
-       22.2 dB (twin 22.2 dB); notch 2 at -6.1705 MHz for -6.17 MHz,
-       68.7 dB (twin 68.5 dB); noise +2.63 dB (twin +2.22 dB) against
-       1 dB; both locked; channel prompt power 7.33e6 against 2.31e5 on the
-       edge taps over two 1 ms dumps
+     - fail: notch 1 at +5.9865 MHz for the CW at +6.02 MHz (33.5 kHz off),
+       22.2 dB (twin 22.2 dB); notch 2 at -6.1704 MHz for -6.17 MHz,
+       69.0 dB (twin 68.8 dB); noise +0.82 dB (twin +0.42 dB), and
+       +2.63 dB in a run 30 cycles earlier; both locked; one
+       ``NOTCH1_Z`` read outside the model's three-sample window; channel
+       prompt power 7.33e6 against 2.31e5 on the edge taps over two 1 ms
+       dumps
    * - ``tb/fe_jammer_saturation``
-     - pass: with the notches off ``REQ_CLIPS`` 53,258 against 53,257 from
-       the formula, no saturation flag, prompt power 1.3e5 against 1.49e6
-       on the edges (the pilot is lost); with the notches on, no clipped
+     - pass: with the notches off ``REQ_CLIPS`` 63,003 against 63,002 from
+       the formula, no saturation flag; with the notches on, no clipped
        sample in 10,000
    * - ``tb/fe_agc``
-     - pass: gain word 34 from 0 in 46 windows of 256 samples, 38 from 63
-       in 39 windows, 28 after +10 dB in 26 windows, each held for 12
+     - pass: gain word 34 from 0 in 48 windows of 256 samples, 38 from 63
+       in 37 windows, 28 after +10 dB in 24 windows, each held for 12
        windows, and held when frozen
    * - ``tb/fe_blanker``
-     - pass: ``BLANK_COUNT`` 13,035, equal to the rule, in 62 runs for 60
-       pulses sent; automatic threshold 1,305, ``BLANK_RATE`` raised at 936
-       blanked per window
+     - pass: ``BLANK_COUNT`` 12,987, equal to the rule, in 61 pulses for
+       60 sent; automatic threshold 1,305, ``BLANK_RATE`` raised at 935
+       blanked per window; also passes with seed 2
    * - ``tb/fe_dc_removal``
-     - pass: mean rails 0.644 and -0.349 steps before, 0.012 and 0.034
-       after; ``DC_I`` and ``DC_Q`` at 8.41 and -5.13 ADC LSB for offsets
-       of 9.3 and -5.6
+     - pass: mean rails 0.641 and -0.348 steps before, 0.015 and 0.035
+       after; ``DC_I`` and ``DC_Q`` at 8.38 and -5.16 ADC LSB for offsets
+       of 9.3 and -5.6; also passes with seed 2
    * - ``tb/fe_stage_bypass``
-     - pass: nine commits on known samples, an immediate commit five
-       samples after the write, pending-commit SLVERR and cancel
+     - fail: the immediate commit takes effect one sample before the model
+       (``FE_APPLIED`` 31,485 against 31,486), so the strobes and dumps
+       after it differ; the commits on known samples before it, and the
+       pending-commit SLVERR and cancel rules, match
    * - ``tb/fe_reset_adc_notch``
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
-       holds in each, notch 1 goes on settling (+5.9973 MHz before,
-       +5.9911 MHz after), ``FIFO_OVERFLOW`` stays clear
+       holds in each, notch 1 goes on settling, ``FIFO_OVERFLOW`` stays
+       clear; also passes with seed 2
 
 Notch 1 misses the figures in ``tb/fe_notch_two_cw`` because it sees both
 CW interferers, and the LMS minimum of its output power is pulled off its
