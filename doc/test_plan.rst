@@ -525,10 +525,8 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
        after; ``DC_I`` and ``DC_Q`` at 8.38 and -5.16 ADC LSB for offsets
        of 9.3 and -5.6; also passes with seed 2
    * - ``tb/fe_stage_bypass``
-     - fail: the immediate commit takes effect one sample before the model
-       (``FE_APPLIED`` 31,485 against 31,486), so the strobes and dumps
-       after it differ; the commits on known samples before it, and the
-       pending-commit SLVERR and cancel rules, match
+     - pass: the immediate commit takes sample 31,486, the first one
+       popped after the write's response; also passes with seed 2
    * - ``tb/fe_reset_adc_notch``
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
        holds in each, notch 1 goes on settling, ``FIFO_OVERFLOW`` stays

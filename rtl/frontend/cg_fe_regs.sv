@@ -126,6 +126,7 @@ module cg_fe_regs #(
   logic    [         31:0]       applied_q;
   logic    [         31:0]       sample_q;
   logic                          armed_q;
+  logic                          answering_q;
   logic                          at_apply_q;
   logic                          in_flight_q;
   logic                          take;
@@ -260,11 +261,15 @@ module cg_fe_regs #(
   end
 
   // Mark the committed sample
-  assign take = armed_q & pop_i & (~at_apply_q | (sample_q == apply_q));
+  // An immediate commit skips a pop in its own response cycle, because the
+  // host interface raises bvalid one cycle later and the commit must take
+  // the first sample after that response.
+  assign take = armed_q & pop_i & (at_apply_q ? sample_q == apply_q : ~answering_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q     <= 1'b0;
+      answering_q <= 1'b0;
       at_apply_q  <= 1'b0;
       in_flight_q <= 1'b0;
       applied_q   <= '0;
@@ -273,6 +278,7 @@ module cg_fe_regs #(
       if (pop_i) begin
         sample_q <= sample_q + 32'd1;
       end
+      answering_q <= accept && write && offset == OffsetCommit && !refused;
       if (take) begin
         armed_q     <= 1'b0;
         in_flight_q <= 1'b1;
