@@ -7,6 +7,7 @@
 
 FE_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FE_TB_ROOT := $(abspath $(FE_TB_DIR)/../..)
+FE_TB_RTL_ROOT ?= $(FE_TB_ROOT)
 FE_TB_BUILD ?= $(FE_TB_ROOT)/build/fe_tb
 FE_TB_JOBS ?= 1
 FE_TB_CASES := notch_lobes notch_same
@@ -14,8 +15,8 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 
 FE_TB_RTL := \
-  $(FE_TB_ROOT)/rtl/pkg/cg_pkg.sv \
-  $(FE_TB_ROOT)/rtl/frontend/cg_fe_notch.sv \
+  $(FE_TB_RTL_ROOT)/rtl/pkg/cg_pkg.sv \
+  $(FE_TB_RTL_ROOT)/rtl/frontend/cg_fe_notch.sv \
   $(FE_TB_ROOT)/dv/fe_tb/tb_fe_notch.sv
 
 FE_TB_FLAGS := \
