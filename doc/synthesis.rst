@@ -148,8 +148,9 @@ Flow settings
      - the sub-blocks of a large unit are mapped one at a time, which keeps
        run time and memory down
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_2048x39``
-     - the code memory macro
+     - ``fakeram7_2048x39``, ``fakeram7_64x256``
+     - the code memory and coefficient macro, and the channel state macro of
+       the TLP, the lock estimators and the channel controller
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
      - setup at the slow corner, hold at both
@@ -163,8 +164,10 @@ Flow settings
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
 
-The macro has no RTL. ``syn/fakeram7_2048x39_blackbox.v`` gives slang its
-ports, and the flow replaces it with the Liberty view.
+The macros have no RTL. ``syn/fakeram7_2048x39_blackbox.v`` and
+``syn/fakeram7_64x256_blackbox.v`` give slang their ports, and the flow
+replaces them with the Liberty views. ``cg_ram_sp`` picks the macro with its
+``MacroDepth`` parameter (2048 or 64).
 
 Constraints
 -----------

@@ -3,14 +3,14 @@ Channel controller
 
 ``cg_chan_ctrl`` applies the state rules of the interface specification to
 every lock estimator result and turns it into at most one loop update. It
-handles one result at a time in a fixed pass of five stages. The channel's
-record is read from flop arrays when the result is taken and written back
-in the last stage, so the next result, which can belong to the same
+handles one result at a time in a fixed pass of six stages. The channel's
+record is read from the record RAM when the result is taken and written
+back in the last stage, so the next result, which can belong to the same
 channel, always sees the record that the previous one wrote and no
-forwarding is needed. A pass takes six cycles from the take to a valid
+forwarding is needed. A pass takes seven cycles from the take to a valid
 update, and the next result can be taken one cycle after the update is
-handed on, so the controller accepts a result every seven cycles against
-the 64 of the budget. Results without an update are taken every six cycles.
+handed on, so the controller accepts a result every eight cycles against
+the 64 of the budget. Results without an update are taken every seven cycles.
 The smoke bench measures both figures in its ``pass_timing`` case (``make
 -f dv/ctrl_tb/build.mk ctrl_tb_run``).
 The stream is stalled only by backpressure on the update output.
@@ -55,8 +55,8 @@ Ports
      - one-cycle pulses for ``IRQ_STATUS`` bits 7 and 8, raised in the
        cycle an update is handed on
 
-``lock_ready_o`` is low while ``rst_n`` is low and in the first cycle after
-it rises. It is high when no pass is running and the update register is
+``lock_ready_o`` is low while ``rst_n`` is low and for the 40 cycles after
+it rises, while the record RAM is cleared. It is high when no pass is running and the update register is
 empty, and it does not depend on ``lock_valid_i`` or ``update_ready_i`` in
 the same cycle.
 
@@ -69,8 +69,9 @@ Pass
    * - Stage
      - Work
    * - take
-     - ``lock_i`` into ``in_q``, the channel's record and ``CTRL_CFG``
-       into registers
+     - ``lock_i`` and ``CTRL_CFG`` into registers, the record RAM read
+   * - 0
+     - the RAM output into ``record_q``
    * - 1
      - restart clear and good-word capture, saturating counter steps, the
        threshold comparisons, overlay sign and bit insertion, the pattern
@@ -136,9 +137,18 @@ Storage
      - 40 x 26 bits
      - ``lock``, ``cn0`` and ``pli`` of the last result
 
-Every array is a flop array under 4,096 bits with an asynchronous reset.
-The pass and the register block share one read port. The pass has priority,
-so a register access that meets a take waits one cycle.
+The five groups of a channel form one 306-bit row of the record RAM, a
+``cg_ram_sp`` on two ``fakeram7_64x256`` macros with rows 0 to 39 in use.
+The macro has no write mask, so a result that is not processed writes back
+the row it read with only the lock status replaced. After a core reset the
+rows are written with zeros, one per cycle, and no result or record read is
+served until the last one is done.
+
+The pass and the register block share the RAM port. The clear, the take and
+the write-back come first, and a record read takes a free cycle to fetch the
+row and answers from the RAM output in the next one. If a take falls
+between the two, the read fetches again. A record read therefore answers
+one cycle later than a read of ``CTRL_CFG`` or of a common register.
 
 Synthesis
 ---------

@@ -197,31 +197,44 @@ eight results wait in the buffer and the unit then stops taking results.
 Channel state
 -------------
 
+The rail sums and the block and window fields of a channel share one row of
+the block RAM, and ``acc_n`` and ``acc_d`` share one row of the totals RAM.
+Both are ``cg_ram_sp`` instances on one ``fakeram7_64x256`` macro each, with
+rows 0 to 39 in use. The block row is read in the cycle the result is taken
+and written in stage 4. The totals row is read in stage 12, so that it is
+on the RAM output in stage 13, and written in stage 14 at the end of a block
+or when the window is cleared. Takes are at least eight cycles apart, so a
+read and a write never meet on one port.
+
 .. list-table::
    :header-rows: 1
 
    * - Array
      - Size
-   * - rail sums ``sum_i`` and ``sum_q``
-     - 40 x 68 bits
-   * - block and window: ``block_wbp``, ``block_count``, ``count`` and
-       ``window_ms``
-     - 40 x 80 bits
-   * - ``acc_n``
-     - 40 x 68 bits
-   * - ``acc_d``
-     - 40 x 67 bits
+     - Storage
+   * - rail sums ``sum_i`` and ``sum_q``, ``block_wbp``, ``block_count``,
+       ``count`` and ``window_ms``
+     - 40 x 148 bits
+     - block RAM
+   * - ``acc_n`` and ``acc_d``
+     - 40 x 135 bits
+     - totals RAM
    * - filtered PLI
      - 40 x 16 bits
+     - flops
    * - held C/N0
      - 40 x 8 bits
+     - flops
    * - buffer: TLP results
      - 8 x 445 bits
+     - flops
    * - buffer: settings and lock fields
      - 8 x 36 bits and 8 x 27 bits
+     - flops
 
-Every array is a flop array below 4,096 bits, and a core reset clears all
-of them.
+A core reset clears the flops at once. The RAM rows are written with zeros
+one per cycle in the 40 cycles after the reset, and ``result_ready_o`` stays
+low until the last row is cleared.
 
 Choices where the specification is open
 ---------------------------------------

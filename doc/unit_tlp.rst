@@ -679,10 +679,14 @@ testbench that sends them closer.
 Loop state
 ----------
 
-The loop state of the 40 channels is held in two flop arrays, the rate
-integrators (40 x 48 bits) and the proportional terms with the previous
-prompts (40 x 65 bits), each below the limit for flop arrays. Only the TLP
-writes them. A core reset clears the state of every channel.
+The loop state of a channel (the rate integrator, the proportional term and
+the previous prompt, 113 bits) is one row of the state RAM, a ``cg_ram_sp``
+on one ``fakeram7_64x256`` macro with rows 0 to 39 in use. Only the TLP
+writes it. The row is read in the cycle the dump is taken, so it is on the
+RAM output in cycle 1, and written at retirement, which the program places
+in phase 46 of a frame, so the read and the write never meet. After a core
+reset the rows are written with zeros, one per cycle, and ``dump_ready_o``
+stays low until the last one is done.
 
 Coefficient memory
 ------------------

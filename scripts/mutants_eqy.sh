@@ -31,11 +31,13 @@ expand "$dir" "$dir/$filelist" > "$work/gate.f"
 cat > "$work/proof.eqy" <<CONFIG
 [gold]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
+read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
 read_slang -DSYNTHESIS --top $module -f $work/gold.f
 prep -top $module
 
 [gate]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
+read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
 read_slang -DSYNTHESIS --top $module -f $work/gate.f
 prep -top $module
 

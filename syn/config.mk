@@ -39,7 +39,8 @@ endif
 # Add the macro ports
 # The macro has no RTL, so slang reads its port list from the blackbox and the flow takes the
 # Liberty view.
-export VERILOG_FILES = $(CG_SOURCES) $(CG_SYN_DIR)/fakeram7_2048x39_blackbox.v
+export VERILOG_FILES = $(CG_SOURCES) $(CG_SYN_DIR)/fakeram7_2048x39_blackbox.v \
+  $(CG_SYN_DIR)/fakeram7_64x256_blackbox.v
 export SDC_FILE = $(CG_SYN_DIR)/constraints.sdc
 
 # Read the RTL through slang
@@ -56,9 +57,11 @@ else
   export SYNTH_HIERARCHICAL ?= 0
 endif
 
-# Add the SRAM macro
-export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
+# Add the SRAM macros
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_64x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # Time setup at WC and hold at both corners

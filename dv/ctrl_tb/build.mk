@@ -12,6 +12,7 @@ VERILATOR ?= verilator
 
 CTRL_TB_RTL := \
   -f rtl/loop/ctrl_elab.f \
+  dv/models/fakeram7_64x256.sv \
   $(CTRL_TB_ROOT)/dv/ctrl_tb/tb_ctrl.sv
 
 CTRL_TB_FLAGS := \

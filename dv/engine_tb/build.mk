@@ -16,6 +16,7 @@ ENGINE_TB_RTL := \
   rtl/common/cg_sync_2ff.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
+  dv/models/fakeram7_64x256.sv \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tb_engine.sv
 
 ENGINE_TB_CPP := \

@@ -1,9 +1,11 @@
 // Single-port RAM wrapper
 
 module cg_ram_sp #(
-    parameter  int unsigned Depth     = 2048,
-    parameter  int unsigned Width     = 39,
-    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth      = 2048,
+    parameter  int unsigned Width      = 39,
+    // Macro depth, 2048 (fakeram7_2048x39) or 64 (fakeram7_64x256)
+    parameter  int unsigned MacroDepth = 2048,
+    localparam int unsigned AddrWidth  = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -14,9 +16,8 @@ module cg_ram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroDepth = 2048;
-  localparam int unsigned MacroWidth = 39;
-  localparam int unsigned MacroAddrWidth = 11;
+  localparam int unsigned MacroWidth = (MacroDepth == 64) ? 256 : 39;
+  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned NumRows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned NumCols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = NumCols * MacroWidth;
@@ -28,6 +29,9 @@ module cg_ram_sp #(
   end
   if (NumRows * MacroDepth < Depth || PadWidth < Width) begin : gen_no_fit
     $error("cg_ram_sp: %0d x %0d does not fit %0d x %0d macros", Depth, Width, NumRows, NumCols);
+  end
+  if (MacroDepth != 2048 && MacroDepth != 64) begin : gen_no_macro
+    $error("cg_ram_sp: no macro of depth %0d", MacroDepth);
   end
   if (AddrWidth > MacroAddrWidth + RowWidth) begin : gen_addr_fit
     $error("cg_ram_sp: address of %0d bits exceeds the macro tiling", AddrWidth);
@@ -53,14 +57,25 @@ module cg_ram_sp #(
   // Place the macros
   for (genvar r = 0; r < NumRows; r++) begin : gen_row
     for (genvar c = 0; c < NumCols; c++) begin : gen_col
-      fakeram7_2048x39 u_macro (
-          .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth]),
-          .addr_in(macro_addr),
-          .we_in  (we_i),
-          .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-          .clk    (clk),
-          .ce_in  (req_i && (row == RowWidth'(r)))
-      );
+      if (MacroDepth == 64) begin : gen_shallow
+        fakeram7_64x256 u_macro (
+            .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (we_i),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (req_i && (row == RowWidth'(r)))
+        );
+      end else begin : gen_deep
+        fakeram7_2048x39 u_macro (
+            .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (we_i),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (req_i && (row == RowWidth'(r)))
+        );
+      end
     end
   end
 

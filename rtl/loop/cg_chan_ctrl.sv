@@ -28,7 +28,9 @@ module cg_chan_ctrl
     output logic                 lost_evt_o
 );
 
-  localparam int Stages = 5;
+  localparam int Stages = 6;
+  localparam int RecordWidth = $bits(record_t);
+  localparam int RamDepth = 64;
   localparam int PowerWidth = 32;
   localparam int SquareWidth = 31;
   localparam logic [1:0] BothLocks = 2'b11;
@@ -73,7 +75,8 @@ module cg_chan_ctrl
     logic jump_late;
   } bump_t;
 
-  logic alive_q;
+  logic clearing_q;
+  logic [ChannelWidth-1:0] clear_row_q;
   logic [Stages-1:0] stage_q;
   logic busy;
   logic take;
@@ -82,17 +85,15 @@ module cg_chan_ctrl
   record_t record_q;
   chan_cfg_t chan_cfg_q;
 
-  counters_t [NumChannels-1:0] counters_q;
-  collect_t [NumChannels-1:0] collect_q;
-  good_t [NumChannels-1:0] good_q;
-  progress_t [NumChannels-1:0] progress_q;
-  lock_status_t [NumChannels-1:0] lock_status_q;
-
   ctrl_cfg_t ctrl_cfg;
   chan_cfg_t [NumChannels-1:0] chan_cfg;
   logic [ChannelWidth-1:0] read_channel;
-  logic [ChannelWidth-1:0] port_channel;
-  record_t port_record;
+  logic read_fetch;
+  logic ram_req;
+  logic ram_we;
+  logic [ChannelWidth-1:0] ram_channel;
+  record_t ram_wdata;
+  record_t ram_rdata;
 
   prep_t prep;
   prep_t prep_q;
@@ -124,47 +125,68 @@ module cg_chan_ctrl
   logic out_lost_q;
   logic handoff;
 
-  // Hold off reset and count the pass
+  // Clear the records after reset and count the pass
   // One result is in flight at a time, so every result reads the record that the previous
-  // result of its channel wrote and no forwarding is needed. The pass takes seven cycles
+  // result of its channel wrote and no forwarding is needed. The pass takes eight cycles
   // against the 64 of the budget.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
-      stage_q <= '0;
+      clearing_q  <= 1'b1;
+      clear_row_q <= '0;
+      stage_q     <= '0;
     end else begin
-      alive_q <= 1'b1;
+      if (clearing_q) begin
+        clear_row_q <= clear_row_q + 1'b1;
+        clearing_q  <= clear_row_q != ChannelWidth'(NumChannels - 1);
+      end
       stage_q <= {stage_q[Stages-2:0], take};
     end
   end
 
   assign busy = |stage_q;
-  assign lock_ready_o = alive_q && !busy && !out_valid_q;
+  assign lock_ready_o = !clearing_q && !busy && !out_valid_q;
   assign take = lock_valid_i && lock_ready_o;
 
-  // Capture the result and the channel's record
-  // One read port serves the pass and the registers, and the pass has priority.
-  function automatic record_t read_channel_record(input logic [ChannelWidth-1:0] channel);
-    record_t record;
-    record = '0;
-    if (channel < ChannelWidth'(NumChannels)) begin
-      record.counters    = counters_q[channel];
-      record.collect     = collect_q[channel];
-      record.good        = good_q[channel];
-      record.progress    = progress_q[channel];
-      record.lock_status = lock_status_q[channel];
+  // Share the record RAM
+  // The clear sweep comes first, then the pass, and the registers take the free cycles.
+  assign write_back = stage_q[Stages-1];
+  assign ram_req = clearing_q || take || write_back || read_fetch;
+  assign ram_we = clearing_q || write_back;
+
+  always_comb begin
+    if (clearing_q) begin
+      ram_channel = clear_row_q;
+    end else if (write_back) begin
+      ram_channel = in_q.tlp.channel;
+    end else if (take) begin
+      ram_channel = lock_i.tlp.channel;
+    end else begin
+      ram_channel = read_channel;
     end
-    return record;
-  endfunction
+  end
 
-  assign port_channel = take ? lock_i.tlp.channel : read_channel;
-  assign port_record  = read_channel_record(port_channel);
+  cg_ram_sp #(
+      .Depth     (NumChannels),
+      .Width     (RecordWidth),
+      .MacroDepth(RamDepth)
+  ) u_records (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_channel),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
 
+  // Capture the result, then the channel's record
   always_ff @(posedge clk) begin
     if (take) begin
       in_q       <= lock_i;
-      record_q   <= port_record;
       chan_cfg_q <= chan_cfg[lock_i.tlp.channel];
+    end
+    if (stage_q[0]) begin
+      record_q <= ram_rdata;
     end
   end
 
@@ -260,7 +282,7 @@ module cg_chan_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (stage_q[0]) begin
+    if (stage_q[1]) begin
       prep_q        <= prep;
       square_ve_i_q <= SquareWidth'(in_q.tlp.info.ve_i * in_q.tlp.info.ve_i);
       square_ve_q_q <= SquareWidth'(in_q.tlp.info.ve_q * in_q.tlp.info.ve_q);
@@ -273,7 +295,7 @@ module cg_chan_ctrl
 
   // Add the tap powers
   always_ff @(posedge clk) begin
-    if (stage_q[1]) begin
+    if (stage_q[2]) begin
       power_early_q  <= PowerWidth'(square_ve_i_q) + PowerWidth'(square_ve_q_q);
       power_prompt_q <= PowerWidth'(square_p_i_q) + PowerWidth'(square_p_q_q);
       power_late_q   <= PowerWidth'(square_vl_i_q) + PowerWidth'(square_vl_q_q);
@@ -282,7 +304,7 @@ module cg_chan_ctrl
 
   // Compare the edge taps with the prompt
   always_ff @(posedge clk) begin
-    if (stage_q[2]) begin
+    if (stage_q[3]) begin
       early_wins_q <= power_early_q > power_prompt_q && power_early_q > power_late_q;
       late_wins_q  <= power_late_q > power_prompt_q && power_late_q > power_early_q;
     end
@@ -309,7 +331,7 @@ module cg_chan_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (stage_q[3]) begin
+    if (stage_q[4]) begin
       bump_q <= bump;
     end
   end
@@ -318,7 +340,7 @@ module cg_chan_ctrl
   cg_ctrl_overlay u_overlay (
       .clk      (clk),
       .rst_n    (rst_n),
-      .valid_i  (stage_q[1]),
+      .valid_i  (stage_q[2]),
       .confirm_i(!prep_q.search),
       .signs_i  (prep_q.collect_next.signs),
       .bits_i   (prep_q.collect_next.bits),
@@ -476,24 +498,17 @@ module cg_chan_ctrl
     endcase
   end
 
-  assign write_back = stage_q[Stages-1];
-
   // Write the record back
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counters_q    <= '0;
-      collect_q     <= '0;
-      good_q        <= '0;
-      progress_q    <= '0;
-      lock_status_q <= '0;
-    end else if (write_back && in_q.tlp.channel < ChannelWidth'(NumChannels)) begin
-      lock_status_q[in_q.tlp.channel] <= next_record.lock_status;
-      if (prep_q.processed) begin
-        counters_q[in_q.tlp.channel] <= next_record.counters;
-        collect_q[in_q.tlp.channel]  <= next_record.collect;
-        good_q[in_q.tlp.channel]     <= next_record.good;
-        progress_q[in_q.tlp.channel] <= next_record.progress;
-      end
+  // The RAM has no write mask, so an unprocessed result writes the record it read with only
+  // the lock fields replaced.
+  always_comb begin
+    if (clearing_q) begin
+      ram_wdata = '0;
+    end else if (prep_q.processed) begin
+      ram_wdata = next_record;
+    end else begin
+      ram_wdata = record_q;
+      ram_wdata.lock_status = next_record.lock_status;
     end
   end
 
@@ -539,8 +554,9 @@ module cg_chan_ctrl
       .ctrl_cfg_o     (ctrl_cfg),
       .chan_cfg_o     (chan_cfg),
       .read_channel_o (read_channel),
-      .read_grant_i   (!take),
-      .read_record_i  (port_record),
+      .read_fetch_o   (read_fetch),
+      .read_grant_i   (!clearing_q && !take && !write_back),
+      .read_record_i  (ram_rdata),
       .event_valid_i  (handoff),
       .event_channel_i(out_q.channel),
       .event_change_i (out_change_q),
@@ -563,6 +579,11 @@ module cg_chan_ctrl
       update_o
   ))
   else $error("chan_ctrl: update changed before it was taken");
+
+  // Read the RAM only while no write holds the port
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(write_back && (take || read_fetch)) && !(take && read_fetch))
+  else $error("chan_ctrl: record RAM port used twice");
 
   // Take one result at a time
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy && !out_valid_q)

@@ -15,6 +15,7 @@ module cg_ctrl_regs
     output ctrl_cfg_t                       ctrl_cfg_o,
     output chan_cfg_t    [ NumChannels-1:0] chan_cfg_o,
     output logic         [ChannelWidth-1:0] read_channel_o,
+    output logic                            read_fetch_o,
     input  logic                            read_grant_i,
     input  record_t                         read_record_i,
     input  logic                            event_valid_i,
@@ -85,6 +86,8 @@ module cg_ctrl_regs
   logic [NumChannels-1:0] lost_q;
 
   logic access;
+  logic fetch_q;
+  logic record_read;
   logic aligned;
   logic common_hit;
   logic channel_hit;
@@ -111,9 +114,21 @@ module cg_ctrl_regs
   logic [NumChannels-1:0] set_lost;
 
   // Decode the access
-  // The records share their read port with the pass, so an access waits for a cycle in which the
-  // pass takes no result.
-  assign access = reg_req_i.valid && !ready_q && read_grant_i;
+  // The records sit in a RAM whose port the pass also uses. A record read fetches the row in one
+  // free cycle and answers from the RAM output in the next, and it fetches again if the pass takes
+  // the port in between.
+  assign record_read = reg_req_i.valid && !reg_req_i.write && channel_hit && offset != OffCtrlCfg;
+  assign read_fetch_o = record_read && !ready_q && read_grant_i && !fetch_q;
+  assign access = reg_req_i.valid && !ready_q && read_grant_i && (!record_read || fetch_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q <= 1'b0;
+    end else begin
+      fetch_q <= read_fetch_o;
+    end
+  end
+
   assign aligned = reg_req_i.addr[1:0] == 2'b00;
   assign common_hit = reg_req_i.addr[HostAddrWidth-1:8] == CommonBlock;
   assign channel_hit = reg_req_i.addr[HostAddrWidth-1:14] == ChannelBlock &&

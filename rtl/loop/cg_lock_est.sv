@@ -50,6 +50,7 @@ module cg_lock_est #(
   localparam int FillWidth = TagWidth + 1;
   localparam int IssueGap = 8;
   localparam int GapWidth = $clog2(IssueGap);
+  localparam int RamDepth = 64;
 
   // Pipeline stages
   localparam int StageRead = 1;
@@ -97,6 +98,11 @@ module cg_lock_est #(
     logic [CountWidth-1:0] count;
     logic [DumpMsWidth-1:0] window_ms;
   } window_t;
+
+  typedef struct packed {
+    sums_t   sums;
+    window_t window;
+  } block_t;
 
   // Lock fields of a finished result
   typedef struct packed {
@@ -272,11 +278,21 @@ module cg_lock_est #(
   logic take;
   logic give;
 
-  // Channel state arrays
-  sums_t [NumChannels-1:0] sums_q;
-  window_t [NumChannels-1:0] window_q;
-  logic signed [NumChannels-1:0][PowerWidth:0] acc_n_q;
-  logic [NumChannels-1:0][PowerWidth-1:0] acc_d_q;
+  // Channel state
+  // The block and window totals sit in RAMs, which are cleared row by row after reset.
+  logic clearing_q;
+  logic [ChannelWidth-1:0] clear_row_q;
+  logic block_req;
+  logic block_we;
+  logic [ChannelWidth-1:0] block_addr;
+  block_t block_wdata;
+  block_t block_rdata;
+  logic totals_read;
+  logic totals_write;
+  logic totals_req;
+  logic [ChannelWidth-1:0] totals_addr;
+  ratio_t totals_wdata;
+  ratio_t totals_rdata;
   logic signed [NumChannels-1:0][Q15Width-1:0] pli_q;
   logic [NumChannels-1:0][Cn0Width-1:0] cn0_q;
 
@@ -355,7 +371,7 @@ module cg_lock_est #(
 
   // Take a result every IssueGap cycles while the buffer has room
   // The gap keeps two dumps of one channel out of each other's state update window.
-  assign result_ready_o = fill_q != FillWidth'(BufDepth) && gap_q == '0;
+  assign result_ready_o = !clearing_q && fill_q != FillWidth'(BufDepth) && gap_q == '0;
   assign take = result_valid_i && result_ready_o;
   assign lock_valid_o = fill_q != '0 && done_q[head_q];
   assign give = lock_valid_o && lock_ready_i;
@@ -377,6 +393,17 @@ module cg_lock_est #(
         head_q <= head_q + tag_t'(1);
       end
       fill_q <= fill_q + FillWidth'(take) - FillWidth'(give);
+    end
+  end
+
+  // Sweep the state RAMs after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q  <= 1'b1;
+      clear_row_q <= '0;
+    end else if (clearing_q) begin
+      clear_row_q <= clear_row_q + 1'b1;
+      clearing_q  <= clear_row_q != ChannelWidth'(NumChannels - 1);
     end
   end
 
@@ -418,8 +445,8 @@ module cg_lock_est #(
     s2_d.exponent = s1_q.exponent;
     s2_d.p_i = SquareWidth'(s1_q.y_i * s1_q.y_i);
     s2_d.p_q = SquareWidth'(s1_q.y_q * s1_q.y_q);
-    s2_d.sums = sums_q[meta_q[StageRead].channel];
-    s2_d.window = window_q[meta_q[StageRead].channel];
+    s2_d.sums = block_rdata.sums;
+    s2_d.window = block_rdata.window;
   end
 
   // Restart the window and add the prompt to the sums
@@ -475,19 +502,45 @@ module cg_lock_est #(
     s5_d.wbp = {s4_q.wbp_high + s4_q.wide_high + (WbpWidth - WbpSplit)'(s4_q.carry), s4_q.wbp_low};
   end
 
-  // Write the channel's window back
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sums_q   <= '0;
-      window_q <= '0;
+  // Read the block totals on the take and write them back
+  // Takes are IssueGap cycles apart, so the write of one dump never meets the read of the next.
+  assign block_we  = clearing_q || meta_q[StageWrite].valid;
+  assign block_req = block_we || take;
+
+  always_comb begin
+    if (clearing_q) begin
+      block_addr = clear_row_q;
     end else if (meta_q[StageWrite].valid) begin
-      sums_q[meta_q[StageWrite].channel] <= block_end ? '0 : s5_d.sums;
-      window_q[meta_q[StageWrite].channel].wbp <= block_end ? '0 : s5_d.wbp;
-      window_q[meta_q[StageWrite].channel].block_count <= block_end ? '0 : s5_d.block_count;
-      window_q[meta_q[StageWrite].channel].count <= window_end ? '0 : s4_q.count;
-      window_q[meta_q[StageWrite].channel].window_ms <= meta_q[StageWrite].dump_ms;
+      block_addr = meta_q[StageWrite].channel;
+    end else begin
+      block_addr = result_i.channel;
     end
   end
+
+  always_comb begin
+    block_wdata = '0;
+    if (!clearing_q) begin
+      block_wdata.sums = block_end ? '0 : s5_d.sums;
+      block_wdata.window.wbp = block_end ? '0 : s5_d.wbp;
+      block_wdata.window.block_count = block_end ? '0 : s5_d.block_count;
+      block_wdata.window.count = window_end ? '0 : s4_q.count;
+      block_wdata.window.window_ms = meta_q[StageWrite].dump_ms;
+    end
+  end
+
+  cg_ram_sp #(
+      .Depth     (NumChannels),
+      .Width     ($bits(block_t)),
+      .MacroDepth(RamDepth)
+  ) u_block_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req_i  (block_req),
+      .we_i   (block_we),
+      .addr_i (block_addr),
+      .wdata_i(block_wdata),
+      .rdata_o(block_rdata)
+  );
 
   // Take the magnitudes and the partial products of the block's count times power
   always_comb begin
@@ -596,8 +649,8 @@ module cg_lock_est #(
 
   // Add the block to the window, low half first
   always_comb begin
-    acc_old.n = meta_q[StageAccum].window_clear ? '0 : acc_n_q[meta_q[StageAccum].channel];
-    acc_old.d = meta_q[StageAccum].window_clear ? '0 : acc_d_q[meta_q[StageAccum].channel];
+    acc_old.n = meta_q[StageAccum].window_clear ? '0 : totals_rdata.n;
+    acc_old.d = meta_q[StageAccum].window_clear ? '0 : totals_rdata.d;
     {s14_d.n_carry, s14_d.n_low} = {1'b0, s13_q.n[PowerSplit-1:0]}
         + {1'b0, acc_old.n[PowerSplit-1:0]};
     {s14_d.d_carry, s14_d.d_low} = {1'b0, s13_q.d[PowerSplit-1:0]}
@@ -620,16 +673,37 @@ module cg_lock_est #(
   // next block end reads the totals without the clear.
   assign accum_keep = meta_q[StageAccum+1].block_end && !meta_q[StageAccum+1].window_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_n_q <= '0;
-      acc_d_q <= '0;
-    end else if (meta_q[StageAccum+1].valid
-                 && (meta_q[StageAccum+1].block_end || meta_q[StageAccum+1].window_clear)) begin
-      acc_n_q[meta_q[StageAccum+1].channel] <= accum_keep ? s15_d.n : '0;
-      acc_d_q[meta_q[StageAccum+1].channel] <= accum_keep ? s15_d.d : '0;
+  assign totals_read = meta_q[StageAccum-1].valid;
+  assign totals_write = meta_q[StageAccum+1].valid
+      && (meta_q[StageAccum+1].block_end || meta_q[StageAccum+1].window_clear);
+  assign totals_req = clearing_q || totals_read || totals_write;
+
+  always_comb begin
+    if (clearing_q) begin
+      totals_addr = clear_row_q;
+    end else if (totals_write) begin
+      totals_addr = meta_q[StageAccum+1].channel;
+    end else begin
+      totals_addr = meta_q[StageAccum-1].channel;
     end
   end
+
+  assign totals_wdata.n = clearing_q || !accum_keep ? '0 : s15_d.n;
+  assign totals_wdata.d = clearing_q || !accum_keep ? '0 : s15_d.d;
+
+  cg_ram_sp #(
+      .Depth     (NumChannels),
+      .Width     ($bits(ratio_t)),
+      .MacroDepth(RamDepth)
+  ) u_totals_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req_i  (totals_req),
+      .we_i   (clearing_q || totals_write),
+      .addr_i (totals_addr),
+      .wdata_i(totals_wdata),
+      .rdata_o(totals_rdata)
+  );
 
   // Normalize the ratio to two 32-bit mantissas
   cg_lock_norm #(
@@ -671,9 +745,9 @@ module cg_lock_est #(
   ) u_ratio_div (
       .clk   (clk),
       .rst_n (rst_n),
-      .num_i (ratio_q.num),
-      .den_i (ratio_q.den),
-      .quot_o(ratio_quot)
+      .num_i  (ratio_q.num),
+      .den_i  (ratio_q.den),
+      .quot_o (ratio_quot)
   );
 
   cg_lock_div #(
@@ -682,9 +756,9 @@ module cg_lock_est #(
   ) u_pli_div (
       .clk   (clk),
       .rst_n (rst_n),
-      .num_i (pli_div_q[StageDivide].num),
-      .den_i (pli_div_q[StageDivide].den),
-      .quot_o(pli_quot)
+      .num_i  (pli_div_q[StageDivide].num),
+      .den_i  (pli_div_q[StageDivide].den),
+      .quot_o (pli_quot)
   );
 
   // Look up the logarithm and form the instantaneous PLI
@@ -882,6 +956,13 @@ module cg_lock_est #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    meta_q[LastStage].valid |-> !done_q[meta_q[LastStage].tag] && fill_q != '0)
   else $error("entry %0d finished twice or while free", meta_q[LastStage].tag);
+
+  // Use each state RAM port once per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && meta_q[StageWrite].valid))
+  else $error("block RAM read and write in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(totals_read && totals_write))
+  else $error("totals RAM read and write in one cycle");
 
   // Never see a wideband power below the narrowband power
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -126,6 +126,7 @@ module cg_tlp #(
   logic cd_issue;
   context_t cd_context;
   logic retire;
+  logic state_ready;
   context_t retire_context;
 
   logic [3:0][ContextWidth-1:0] factor_context;
@@ -232,7 +233,7 @@ module cg_tlp #(
     end
   end
 
-  assign dump_ready_o = frame_start && !busy_q[tail_q] && !conflict;
+  assign dump_ready_o = frame_start && state_ready && !busy_q[tail_q] && !conflict;
   assign take = dump_valid_i && dump_ready_o;
 
   // Track the contexts started in the last frames
@@ -308,10 +309,17 @@ module cg_tlp #(
   assign load_state = loading.valid && phase_q == PhaseState;
   assign load_rails = loading.valid && phase_q == PhaseRails;
 
+  // Read the state on the take, so it is ready in the load phase
+  if (PhaseState != PhaseWidth'(1)) begin : gen_state_phase
+    $error("cg_tlp: the state RAM answers in phase 1, not in the load phase %0d", PhaseState);
+  end
+
   cg_tlp_state u_state (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rd_channel_i(loading_channel),
+      .ready_o     (state_ready),
+      .rd_valid_i  (take),
+      .rd_channel_i(dump_i.channel),
       .rd_state_o  (stored_state),
       .wr_valid_i  (retire),
       .wr_channel_i(meta_q[retire_context].channel),
@@ -666,13 +674,14 @@ module cg_tlp #(
     else $error("tlp: channel %0d state read while context %0d owns it", loading_channel, index);
   end
 
-  // Take a waiting dump within one frame unless every context is taken or its channel is in flight
+  // Take a waiting dump within one frame unless every context is taken, its channel is in flight
+  // or the state RAM is still being cleared after reset
   logic [PhaseWidth:0] wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
-    end else if (!dump_valid_i || take || busy_q[tail_q] || conflict) begin
+    end else if (!dump_valid_i || take || busy_q[tail_q] || conflict || !state_ready) begin
       wait_q <= '0;
     end else begin
       wait_q <= wait_q + 1'b1;
