@@ -36,9 +36,6 @@ module cg_ctrl_overlay
   logic [MaxSearchLen-1:0] mask;
   logic [MaxSearchLen-1:0] masked_bits;
   logic [2*MaxSearchLen-1:0] doubled;
-  logic [MaxSearchLen-1:0][AgreeWidth-1:0] rotation_agree;
-  logic [MaxSearchLen-1:0][KeyWidth-1:0] keys;
-  winner_t winner;
 
   // Count the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,26 +87,28 @@ module cg_ctrl_overlay
     return sums[0];
   endfunction
 
-  always_comb begin
-    for (int rotation = 0; rotation < MaxSearchLen; rotation++) begin
-      rotation_agree[rotation] =
-          count_ones(mask_q & ~(signs_q ^ doubled_q[rotation+:MaxSearchLen]));
-    end
-  end
-
+  // The counts are formed inside the enabled block, so a simulation skips them between results.
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      confirm_2q       <= confirm_q;
-      periods_2q       <= periods_q;
-      agree_2q         <= agree_q;
-      rotation_agree_q <= rotation_agree;
+      confirm_2q <= confirm_q;
+      periods_2q <= periods_q;
+      agree_2q   <= agree_q;
+      for (int rotation = 0; rotation < MaxSearchLen; rotation++) begin
+        rotation_agree_q[rotation] <=
+            count_ones(mask_q & ~(signs_q ^ doubled_q[rotation+:MaxSearchLen]));
+      end
     end
   end
 
   // Rank the candidates of every rotation
   // The key is the error count with the inverted flag below it, so an in-phase candidate wins a
   // tie. Rotations past the length take the largest key and lose every tie to rotation 0.
-  always_comb begin
+  function automatic winner_t pick_winner();
+    logic [MaxSearchLen-1:0][KeyWidth-1:0] keys;
+    logic [MaxSearchLen-1:0][KeyWidth-1:0] best_key;
+    logic [MaxSearchLen-1:0][RotationWidth-1:0] best_rotation;
+    winner_t winner;
+
     for (int rotation = 0; rotation < MaxSearchLen; rotation++) begin
       logic [CountWidth-1:0] agreements;
       logic [CountWidth-1:0] in_phase_errors;
@@ -127,13 +126,8 @@ module cg_ctrl_overlay
         keys[rotation] = {in_phase_errors, 1'b0};
       end
     end
-  end
 
-  // Pick the smallest key in a tree, the lower rotation on a tie
-  always_comb begin
-    logic [MaxSearchLen-1:0][KeyWidth-1:0] best_key;
-    logic [MaxSearchLen-1:0][RotationWidth-1:0] best_rotation;
-
+    // Pick the smallest key in a tree, the lower rotation on a tie
     for (int rotation = 0; rotation < MaxSearchLen; rotation++) begin
       best_key[rotation] = keys[rotation];
       best_rotation[rotation] = RotationWidth'(rotation);
@@ -153,11 +147,12 @@ module cg_ctrl_overlay
     winner.rotation = best_rotation[0];
     winner.inverted = best_key[0][0];
     winner.errors   = best_key[0][KeyWidth-1:1];
-  end
+    return winner;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      winner_o <= winner;
+      winner_o <= pick_winner();
     end
   end
 
