@@ -1019,7 +1019,8 @@ are the register fields of `Lock estimators and channel controller`_ and
      - every processed dump
    * - 4
      - lock
-     - ``TRACK_MS``, overlay wipe on
+     - ``TRACK_MS`` (``i.code_ms`` when ``TRACK_MS`` is not a multiple of
+       it), overlay wipe on
      - every processed dump
    * - 5
      - reacquisition
@@ -1260,8 +1261,8 @@ A C/N0 computed in reacquisition that reaches ``cn0_thresh`` ends it, and
 the channel pulls in again from the TLP's words. ``next_entry`` is kept
 through such a recovery, so a channel that fails pull-in again goes on with
 the next entry, and every path ends in lock or lost after at most
-``REACQ_LEN`` entries. Choose ``REACQ_DWELL`` at least ``cn0_dumps`` so that
-every entry gets a C/N0 of its own. The code steps are relative moves and
+``REACQ_LEN`` entries. ``REACQ_DWELL`` is never below ``cn0_dumps``, so
+every entry gets a C/N0 of its own (see the register table). The code steps are relative moves and
 add up, so an entry that searches both sides of the last position steps back
 past it. Note that the TLP keeps its own loop state through reacquisition.
 
@@ -2388,7 +2389,12 @@ Lock estimators and channel controller
 These registers are common to all channels. The first two hold the lock
 estimator settings (``cg_lock_cfg_t``), and the lock estimators use the
 values in force when they process a dump. Writes answer SLVERR and change
-nothing when ``cn0_dumps`` is 0 or ``REACQ_LEN`` is above 8.
+nothing when ``cn0_dumps`` is 0 or ``REACQ_LEN`` is above 8. They are also
+refused when they would leave ``REACQ_DWELL`` below ``cn0_dumps``: a
+``LOCK_CFG`` write whose ``cn0_dumps`` is above the ``REACQ_DWELL`` in force,
+and a ``REACQ_CFG`` write whose ``REACQ_DWELL`` is below the ``cn0_dumps``
+in force. To raise ``cn0_dumps`` past ``REACQ_DWELL``, you write
+``REACQ_CFG`` first.
 
 .. list-table::
    :header-rows: 1
@@ -2455,8 +2461,11 @@ Channel loop registers
 
 Each channel has a block at ``0x40000 + 0x1000 * e + 0x100 * s``. A write
 to ``CTRL_CFG`` with ``TRACK_MS`` outside 1 to 20 answers SLVERR and
-changes nothing. ``TRACK_MS`` must be a multiple of the channel's
-``code_ms``, otherwise the dumps in lock lose the code epoch. The read-only
+changes nothing. ``TRACK_MS`` should be a multiple of the channel's
+``code_ms``. The controller checks this on every result against the
+result's ``i.code_ms``, and where ``TRACK_MS`` is not a multiple it stages
+``i.code_ms`` as the dump period in lock instead, so the dumps stay aligned
+to the code epoch. The read-only
 registers show the controller state of `Channel controller`_ and are
 cleared by a core reset and by a processed restart.
 

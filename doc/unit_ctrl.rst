@@ -91,7 +91,9 @@ Pass
        write-back
 
 Every common setting is read in stage 1 only, and ``CTRL_CFG`` at the take,
-so a settings write lands wholly before or wholly after a result. The
+so a settings write lands wholly before or wholly after a result. Stage 1
+also looks up whether ``TRACK_MS`` is a multiple of ``i.code_ms`` in a
+constant 32 x 16 bit table and keeps the period that lock will stage. The
 longest stages are the multiply in stage 1 (about 1.5 ns) and the
 matcher's ranking in stage 4, a subtract and a five-level tree of 9-bit
 comparisons.
@@ -191,11 +193,13 @@ change.
 
 The smoke bench in ``dv/ctrl_tb`` drives hand-worked results and checks
 the updates and registers with random backpressure: register reset values
-and refused writes, pull-in with a lock drop and the wait for the code
+and refused writes (``cn0_dumps`` and ``REACQ_DWELL`` included), pull-in with a lock drop and the wait for the code
 epoch, a restart that clears the counters, an overlay search with the
 index off by 7 and inverted, ties between rotations and polarities,
 confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
-time-out through two pattern entries to lost and a recovery, results that
+time-out through two pattern entries to lost and a recovery, the dump
+period staged on entry to lock for ``TRACK_MS`` of 6, 8 and 20 against
+code periods of 4 and 10 ms, results that
 give no update, and a core reset during a pass with a read in its first
 cycle, register reads that meet takes on the shared read port, and the
 latency and interval of 16 results sent back to back. It runs

@@ -263,6 +263,13 @@ module tb_ctrl;
     reg_expect(channel_base(3) + 20'(CtrlCfg), 32'h0000_0114);
     reg_write(LockCfg, 32'h0023_0A10);
     check("lock_cfg_o", 64'(lock_cfg), 64'({8'h10, 4'hA, 16'h6666, 8'h23}));
+    reg_write(ReacqCfg, 32'h0000_0F04, 1'b1);
+    reg_write(LockCfg, 32'h0023_0A33, 1'b1);
+    reg_write(ReacqCfg, 32'h0000_1004);
+    reg_write(LockCfg, 32'h0023_0A10);
+    reg_expect(ReacqCfg, 32'h0000_1004);
+    reg_write(ReacqCfg, 32'h0000_3204);
+    reg_expect(LockCfg, 32'h0023_0A10);
     reg_access(1'b0, 20'h40A00, '0, rdata, error);
     check("slot 10 error", 64'(error), 64'(1));
     reg_access(1'b0, 20'h00418, '0, rdata, error);
@@ -430,6 +437,8 @@ module tb_ctrl;
     logic [31:0] good_code;
     $display("reacquisition: time-out, two pattern entries, lost");
     reg_write(PullCfg, 32'h0003_0032);
+    reg_write(ReacqCfg, 32'h0000_0202, 1'b1);
+    reg_write(LockCfg, 32'h0023_0A02);
     reg_write(ReacqCfg, 32'h0000_0202);
     reg_write(Pattern0, {24'sd1000, 8'sd16});
     reg_write(Pattern0 + 20'h4, {-24'sd2000, -8'sd32});
@@ -461,7 +470,32 @@ module tb_ctrl;
     expect_fields(u, CH_PULL_IN, 5'd1, 1'b0, r.tlp.carr_freq, r.tlp.code_freq, 32'd77, 8'd0, 11'd0);
     reg_expect(channel_base(37) + 20'(Entries), 32'h0100_0000);
     reg_write(PullCfg, 32'h07D0_0032);
+    reg_write(ReacqCfg, 32'h0000_3204);
+    reg_write(LockCfg, 32'h0023_0A10);
     finish_test("reacquisition");
+  endtask
+
+  // Lock stages the code period when TRACK_MS is not a multiple of it
+  task automatic test_track_period();
+    cg_update_t u;
+    cg_lock_result_t r;
+    logic [4:0] track[4] = '{5'd6, 5'd8, 5'd20, 5'd8};
+    logic [3:0] code[4] = '{4'd4, 4'd4, 4'd10, 4'd10};
+    logic [4:0] staged[4] = '{5'd4, 5'd8, 5'd20, 5'd10};
+    $display("track_period: TRACK_MS against the code period on entry to lock");
+    for (int k = 0; k < 4; k++) begin
+      reg_write(channel_base(22) + 20'(CtrlCfg), 32'(track[k]));
+      r = result(22, k, CH_LOCK, 2'd3);
+      r.tlp.restart = 1'b1;
+      r.tlp.info.code_ms = code[k];
+      step(r, u);
+      check($sformatf("state, TRACK_MS %0d, code_ms %0d", track[k], code[k]), 64'(u.state),
+            64'(CH_LOCK));
+      check($sformatf("dump period, TRACK_MS %0d, code_ms %0d", track[k], code[k]), 64'(u.dump_ms),
+            64'(staged[k]));
+    end
+    reg_write(channel_base(22) + 20'(CtrlCfg), 32'h0000_0004);
+    finish_test("track_period");
   endtask
 
   // Open-loop, idle and lost results give no update
@@ -588,6 +622,7 @@ module tb_ctrl;
     test_overlay_confirm();
     test_bump_jump();
     test_reacquisition();
+    test_track_period();
     test_no_update();
     test_reads_in_traffic();
     test_pass_timing();

@@ -36,6 +36,24 @@ module cg_chan_ctrl
   localparam logic [1:0] BothLocks = 2'b11;
   localparam int CodeLockBit = 1;
   localparam logic [31:0] HalfCycle = 32'h8000_0000;
+  localparam int TrackCases = 2 ** DumpMsWidth;
+  localparam int CodeCases = 2 ** MsInCodeWidth;
+
+  // Mark the track periods that are whole code periods
+  typedef logic [TrackCases-1:0][CodeCases-1:0] multiple_t;
+
+  function automatic multiple_t build_multiples();
+    multiple_t table_bits;
+    table_bits = '0;
+    for (int track = 1; track < TrackCases; track++) begin
+      for (int code = 0; code < CodeCases; code++) begin
+        table_bits[track][code] = code == 0 || track % code == 0;
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam multiple_t Multiples = build_multiples();
 
   // Values prepared in the first stage
   typedef struct packed {
@@ -62,6 +80,7 @@ module cg_chan_ctrl
     logic signed [31:0] carr_start;
     logic signed [31:0] carr_hold;
     logic signed [TapOffsetWidth-1:0] step_start;
+    logic [DumpMsWidth-1:0] track_ms;
     logic [CountWidth-1:0] bump_thresh;
     logic [4:0] ovl_errors;
     update_t base_update;
@@ -268,6 +287,13 @@ module cg_chan_ctrl
     prep.step_start = ctrl_cfg.pattern[entry].step;
     prep.bump_thresh = ctrl_cfg.bump_thresh;
     prep.ovl_errors = ctrl_cfg.ovl_errors;
+
+    // Fall back to the code period when the track period is not a multiple of it
+    if (Multiples[chan_cfg_q.track_ms][in_q.tlp.info.code_ms]) begin
+      prep.track_ms = chan_cfg_q.track_ms;
+    end else begin
+      prep.track_ms = DumpMsWidth'(in_q.tlp.info.code_ms);
+    end
 
     // Start from the TLP's words
     prep.base_update = '0;
@@ -488,7 +514,7 @@ module cg_chan_ctrl
         next_update.overlay_wipe = 1'b0;
       end
       CH_LOCK: begin
-        next_update.dump_ms = chan_cfg_q.track_ms;
+        next_update.dump_ms = prep_q.track_ms;
         next_update.overlay_wipe = 1'b1;
       end
       default: begin

@@ -162,7 +162,7 @@ module cg_ctrl_regs
       unique case (offset) inside
         OffLockCfg: begin
           rdata = {8'd0, lock_cfg_q.cn0_thresh, 4'd0, lock_cfg_q.pli_shift, lock_cfg_q.cn0_dumps};
-          error = reg_req_i.write && wdata[7:0] == '0;
+          error = reg_req_i.write && (wdata[7:0] == '0 || wdata[7:0] > ctrl_cfg_q.reacq_dwell);
           write_lock_cfg = reg_req_i.write && !error;
         end
         OffPliThresh: begin
@@ -183,7 +183,8 @@ module cg_ctrl_regs
         end
         OffReacqCfg: begin
           rdata = {16'd0, ctrl_cfg_q.reacq_dwell, 4'd0, ctrl_cfg_q.reacq_len};
-          error = reg_req_i.write && wdata[3:0] > 4'(PatternEntries);
+          error = reg_req_i.write &&
+              (wdata[3:0] > 4'(PatternEntries) || wdata[15:8] < lock_cfg_q.cn0_dumps);
           write_reacq = reg_req_i.write && !error;
         end
         OffChangeLo: begin
