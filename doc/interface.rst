@@ -2350,7 +2350,11 @@ in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
 the mantissa and [21:16] the shift. The host writes the bank that the
 channel does not use and switches ``coef_bank`` with a commit. An access
 waits at most seven cycles while the TLP reads its coefficients. A slot of
-10 to 15 or an offset above ``0x7C`` answers SLVERR.
+10 to 15 or an offset above ``0x7C`` answers SLVERR. The coefficient memory
+is an SRAM and, like the code memory, is not reset. You must write every
+word of the set and bank that a channel will use, zeros included, before
+its handoff, because the TLP processes every dump with the words it finds,
+whether the loop is closed or not.
 
 .. list-table::
    :header-rows: 1
