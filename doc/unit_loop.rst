@@ -168,6 +168,7 @@ only when a block or a window ends.
 No adder in the pipeline is wider than 38 bits, and the widest multiplier
 is 17 by 17 bits.
 
+The dividers load a stage only behind a valid dump, as those of the TLP do.
 Both dividers take the quotient to 17 bits (``floor(n * 2^16 / d)`` for
 ``n`` below ``2 d``). The PLI uses the top 16 bits, which equal
 ``floor(|a| * 2^15 / b)``, so both dividers have the same latency and one

@@ -204,6 +204,11 @@ an operation can read the result.
        the normalization of both, 18 quotient stages, then the shift back,
        saturation and sign into an output register.
 
+The iteration stages of the CORDIC and the quotient stages of the divider
+load only in the cycle a valid issue reaches them and hold otherwise. Each
+unit is busy for three issues per dump, so most of the time neither toggles,
+and a simulation skips the idle stages.
+
 The CORDIC normalizes every pair it gets. A 16-bit pair such as ``y_P``
 has a shift of 0 and passes unchanged, and the FLL pair of up to 33 bits
 is shifted as the specification prescribes. The angle table

@@ -743,8 +743,9 @@ module cg_lock_est #(
       .Width   (MantWidth),
       .QuotBits(QuotBits)
   ) u_ratio_div (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(meta_q[StageDivide].valid),
       .num_i  (ratio_q.num),
       .den_i  (ratio_q.den),
       .quot_o (ratio_quot)
@@ -754,8 +755,9 @@ module cg_lock_est #(
       .Width   (MantWidth),
       .QuotBits(QuotBits)
   ) u_pli_div (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(meta_q[StageDivide].valid),
       .num_i  (pli_div_q[StageDivide].num),
       .den_i  (pli_div_q[StageDivide].den),
       .quot_o (pli_quot)

@@ -65,7 +65,10 @@ module cg_tlp_cordic #(
   logic [ShiftCountWidth:0] bit_length;
   logic [ShiftCountWidth-1:0] shift;
   vector_t start;
-  vector_t [NumIterations-1:0] advanced;
+  // Only the angle of the last iteration is written.
+  // verilator lint_off UNUSEDSIGNAL
+  vector_t last;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Take one iteration of the vectoring rotation
   function automatic vector_t iterate(input vector_t value, input int k);
@@ -144,11 +147,6 @@ module cg_tlp_cordic #(
     end
   end
 
-  // Iterate, one stage per angle
-  for (genvar k = 0; k < NumIterations; k++) begin : gen_iteration
-    assign advanced[k] = iterate(stage_q[k], k);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_tag_q <= '0;
@@ -160,18 +158,25 @@ module cg_tlp_cordic #(
     end
   end
 
+  // Iterate, one stage per angle
+  // A stage loads only behind a valid issue, so the idle pipeline holds still.
   always_ff @(posedge clk) begin
-    stage_q[0] <= start;
+    if (pair_tag_q.valid) begin
+      stage_q[0] <= start;
+    end
     for (int k = 1; k < NumIterations; k++) begin
-      stage_q[k] <= advanced[k-1];
+      if (stage_tag_q[k-1].valid) begin
+        stage_q[k] <= iterate(stage_q[k-1], k - 1);
+      end
     end
   end
 
   // Write the angle of the last iteration
+  assign last = iterate(stage_q[NumIterations-1], NumIterations - 1);
   assign wr_valid_o = stage_tag_q[NumIterations-1].valid;
   assign wr_context_o = stage_tag_q[NumIterations-1].context_index;
   assign wr_dst_o = stage_tag_q[NumIterations-1].dst;
-  assign wr_data_o = advanced[NumIterations-1].z;
+  assign wr_data_o = last.z;
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.

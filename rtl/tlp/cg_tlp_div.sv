@@ -65,7 +65,6 @@ module cg_tlp_div #(
   logic [LengthWidth-1:0] numer_length;
   logic signed [LengthWidth+1:0] back_shift;
   step_t normalized;
-  step_t [NumSteps-1:0] stepped;
   logic [QuotientWidth-1:0] quotient;
   logic [QuotientWidth-1:0] result;
 
@@ -142,11 +141,6 @@ module cg_tlp_div #(
     normalized.quotient = '0;
   end
 
-  // Step the quotient bits
-  for (genvar k = 0; k < NumSteps; k++) begin : gen_step
-    assign stepped[k] = divide_step(step_q[k], k);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_tag_q <= '0;
@@ -158,10 +152,16 @@ module cg_tlp_div #(
     end
   end
 
+  // Step the quotient bits
+  // A step loads only behind a valid issue, so the idle pipeline holds still.
   always_ff @(posedge clk) begin
-    step_q[0] <= normalized;
+    if (magnitude_tag_q.valid) begin
+      step_q[0] <= normalized;
+    end
     for (int k = 1; k <= NumSteps; k++) begin
-      step_q[k] <= stepped[k-1];
+      if (step_tag_q[k-1].valid) begin
+        step_q[k] <= divide_step(step_q[k-1], k - 1);
+      end
     end
   end
 
