@@ -241,10 +241,13 @@ Tests
        ``tlp_tb`` test also compares the result's loop information with the
        dump it came from
    * - ``ctrl_tb/smoke``
-     - controller register reset values and refused writes, pull-in and its
+     - controller register reset values and refused writes (a
+       ``REACQ_DWELL`` below ``cn0_dumps`` included), pull-in and its
        alignment to the code epoch, overlay search and confirmation,
-       bump-jump, loss of lock, reacquisition to lost and a recovery,
-       results without an update, and a reset during a pass. Its expected
+       bump-jump, loss of lock, reacquisition to lost and a recovery, the
+       dump period staged in lock for four ``TRACK_MS`` and code period
+       pairs, results without an update, the interval and latency of the
+       controller and of the lock estimators, and a reset during a pass. Its expected
        values are worked by hand, and the controller's model tests are
        written separately.
 

@@ -195,6 +195,23 @@ cycles against the 64-cycle budget, and its latency of 37 cycles is inside
 the 128-cycle budget. When the controller holds ``lock_ready_i`` low, up to
 eight results wait in the buffer and the unit then stops taking results.
 
+The controller's smoke bench measures both figures in its
+``estimator_timing`` case, which offers 16 results back to back with no
+backpressure (``make -f dv/ctrl_tb/build.mk ctrl_tb_run``).
+
+.. list-table:: Measured timing
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Budget
+   * - worst interval between takes
+     - 8 cycles
+     - 64 cycles
+   * - worst latency from take to lock result
+     - 37 cycles
+     - 128 cycles
+
 Channel state
 -------------
 

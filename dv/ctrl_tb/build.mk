@@ -13,6 +13,10 @@ VERILATOR ?= verilator
 CTRL_TB_RTL := \
   -f rtl/loop/ctrl_elab.f \
   dv/models/fakeram7_64x256.sv \
+  rtl/loop/cg_lock_log_pkg.sv \
+  rtl/loop/cg_lock_norm.sv \
+  rtl/loop/cg_lock_div.sv \
+  rtl/loop/cg_lock_est.sv \
   $(CTRL_TB_ROOT)/dv/ctrl_tb/tb_ctrl.sv
 
 CTRL_TB_FLAGS := \

@@ -44,6 +44,14 @@ module tb_ctrl;
   logic state_change_evt;
   logic lost_evt;
 
+  cg_tlp_result_t estimate_in;
+  logic estimate_in_valid = 1'b0;
+  logic estimate_in_ready;
+  cg_lock_result_t estimate_out;
+  logic estimate_out_valid;
+  longint estimate_takes[$];
+  longint estimate_results[$];
+
   cg_update_t updates[$];
   int change_events = 0;
   int read_meets_take = 0;
@@ -72,6 +80,19 @@ module tb_ctrl;
       .lost_evt_o        (lost_evt)
   );
 
+  // Lock estimators, for their timing only
+  cg_lock_est u_lock_est (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .result_i      (estimate_in),
+      .result_valid_i(estimate_in_valid),
+      .result_ready_o(estimate_in_ready),
+      .lock_o        (estimate_out),
+      .lock_valid_o  (estimate_out_valid),
+      .lock_ready_i  (1'b1),
+      .cfg_i         (lock_cfg)
+  );
+
   always #1 clk = ~clk;
 
   // Stop a bench that hangs
@@ -97,6 +118,7 @@ module tb_ctrl;
         update_cycles.push_back(cycle);
         updates.push_back(update);
       end
+      if (estimate_out_valid) estimate_results.push_back(cycle);
     end
   end
 
@@ -581,6 +603,60 @@ module tb_ctrl;
     finish_test("pass_timing");
   endtask
 
+  // Measure the lock estimators with 16 results offered back to back
+  task automatic test_estimator_timing();
+    longint latency;
+    longint interval;
+    longint worst_latency;
+    longint worst_interval;
+    cg_tlp_result_t r;
+    logic taken;
+    int pairs;
+    $display("estimator_timing: 16 results offered back to back, no backpressure");
+    estimate_takes   = {};
+    estimate_results = {};
+    for (int index = 0; index < 16; index++) begin
+      r = '0;
+      r.channel = ChannelWidth'(index % 3);
+      r.restart = index < 3;
+      r.dump_ms = 5'd1;
+      r.exponent = 4'($urandom_range(10));
+      r.prompt_i = 16'($urandom);
+      r.prompt_q = 16'($urandom);
+      @(negedge clk);
+      estimate_in <= r;
+      estimate_in_valid <= 1'b1;
+      do begin
+        #0 taken = estimate_in_ready;
+        if (taken) estimate_takes.push_back(cycle);
+        @(negedge clk);
+      end while (!taken);
+      estimate_in_valid <= 1'b0;
+    end
+    repeat (60) @(posedge clk);
+    $display("  %0d takes, %0d results", estimate_takes.size(), estimate_results.size());
+    check("estimator results", 64'(estimate_results.size()), 64'(16));
+    worst_latency = 0;
+    worst_interval = 0;
+    pairs = estimate_takes.size() < estimate_results.size() ? estimate_takes.size() :
+        estimate_results.size();
+    for (int index = 0; index < pairs; index++) begin
+      latency = estimate_results[index] - estimate_takes[index];
+      if (latency > worst_latency) worst_latency = latency;
+      if (index > 0) begin
+        interval = estimate_takes[index] - estimate_takes[index-1];
+        if (interval > worst_interval) worst_interval = interval;
+      end
+    end
+    $display("  worst latency %0d cycles, worst interval %0d cycles", worst_latency,
+             worst_interval);
+    if (worst_latency > 128 || worst_interval > 64) begin
+      $display("  FAIL latency or interval past the budget");
+      errors++;
+    end
+    finish_test("estimator_timing");
+  endtask
+
   // Reset in the middle of a pass, then an access in the first cycle
   task automatic test_reset();
     cg_lock_result_t r;
@@ -626,6 +702,7 @@ module tb_ctrl;
     test_no_update();
     test_reads_in_traffic();
     test_pass_timing();
+    test_estimator_timing();
     test_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
