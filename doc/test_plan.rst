@@ -885,9 +885,10 @@ are not in CI give their reason in the table's last column.
      - killed
      - yes
    * - M38
-     - controller, ready after reset ``1'b1`` to ``1'b0``
+     - controller, record clear after reset ``1'b1`` to ``1'b0`` (moved from
+       the ready flop, which the record RAM's clear replaced)
      - ``ctrl_tb/smoke``
-     - killed by the watchdog
+     - killed
      - yes
    * - M39
      - record writer, measurement entry padding bit ``1'b0`` to ``1'b1``
