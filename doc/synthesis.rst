@@ -351,22 +351,31 @@ column gives the worst path between registers.
      - 1028.5
      - ``make synth``
    * - ``cg_tlp``
-     - 106,008
-     - 1
-     - 17,572.5
-     - 122.7
-     - 884.9
+     - 90,716
+     - 2
+     - 16,443.6
+     - 150.4
+     - 885.3
      - ``make synth-cg_tlp``
    * - ``cg_lock_est``
-     - 126,398
-     - 0
-     - 18,043.8
-     - 837.0
-     - 837.0
+     - 68,283
+     - 2
+     - 12,980.9
+     - 951.8
+     - 951.8
      - ``make synth-cg_lock_est``
+   * - ``cg_chan_ctrl``
+     - 37,511
+     - 2
+     - 7,866.2
+     - 365.0
+     - 381.6
+     - ``make synth-cg_chan_ctrl CG_FILE_LIST=rtl/loop/ctrl_elab.f``
 
-The channel controller and the record writer give their figures in their
-own unit documents.
+The record writer gives its figures in its own unit document. The lock
+estimators and the channel controller keep their channel state in
+``fakeram7_64x256`` macros, and so does the TLP for its loop state. With
+that state in flops they had 126,398 and 100,264 cells, and the TLP 106,008.
 
 No path fails at synthesis. In the run measured above, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
@@ -380,8 +389,8 @@ the channel controller and the record writer were connected. ``make synth``
 on the connected design has not completed. The run was stopped after 55
 minutes, with about 110 of the design's modules technology-mapped one at a
 time, on a machine shared with other jobs. Run it alone, and expect well
-over the 901,590 cells above, since the TLP alone adds 106,008 and the
-channel controller 100,264.
+over the 901,590 cells above, since the TLP alone adds 90,716 and the lock
+estimators 68,283.
 
 The tightest paths are the engine's command issue check (``u_regs``, 25
 cells from the register bus through the slot select and the apply-sample
@@ -398,8 +407,8 @@ accumulator lanes (about 56,000 cells), the slot-select multiplexers
 (``cg_engine_pick``, about 42,000) and the replica code windows (about
 31,000). It is too large to lay out whole.
 
-The TLP holds 14,776 flops, of which about 5,300 are the register files of
-its two contexts and 4,500 the loop state of the 40 channels. Its worst
+The TLP holds 10,263 flops, of which about 5,300 are the register files of
+its two contexts. Its worst
 path is the port path from ``dump_i.channel`` through the channel check to
 ``dump_ready_o``, a port budget effect like the dump arbiter's. Its worst
 register path (``u_alu``, 31 cells) is the rounding shift of the ALU. The

@@ -165,19 +165,18 @@ times it at the slow corner before placement, on data pins only.
    * - Figure
      - Value
    * - cells
-     - 100,264, of which 15,054 flops
+     - 37,511
+   * - macros
+     - 2 (``fakeram7_64x256``, the record RAM)
    * - area
-     - 13,834 um2
+     - 7,866.2 um2, macros included
    * - worst setup slack, WC
-     - +364 ps (``update_ready_i`` to the event outputs)
+     - +365.0 ps (``update_ready_i`` to the event outputs)
    * - worst register-to-register slack, WC
-     - +409 ps (the matcher's ranking)
+     - +381.6 ps (the matcher's ranking, 44 cells)
 
-The flop arrays and their read and write multiplexers make up most of the
-cells. The unit is past the 40,000 cells that one layout run takes, so it
-has not been placed and routed. Moving the records into a 64 x 256 SRAM
-macro would remove most of them, but the RAM wrapper maps only the
-2048 x 39 macro today.
+With the records in flops the unit had 100,264 cells and 13,834 um2. The
+unit has not been placed and routed.
 
 Checks
 ------

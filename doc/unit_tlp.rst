@@ -122,7 +122,11 @@ without other changes, and the testbench passes with it.
      - 77.4
 
 Both rows were measured with ``make synth-cg_tlp``, the second on a copy
-with ``NumContexts`` set to 4. The worst path of both is the port path
+with ``NumContexts`` set to 4, while the loop state was still held in flops.
+With the loop state in its RAM the built unit has 90,716 cells, 10,263
+flops, 16,443.6 µm² and a worst setup slack of 150.4 ps, measured the same
+way. The four-context copy was not synthesized again, and by the earlier
+difference it would add about 36,800 cells. The worst path of both is the port path
 from ``dump_i.channel`` through the channel check to ``dump_ready_o``,
 which keeps only 20 % of the period between the port budgets. Inside
 ``cg_top`` it runs from the dump arbiter without those budgets.
