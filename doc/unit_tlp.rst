@@ -122,7 +122,11 @@ without other changes, and the testbench passes with it.
      - 77.4
 
 Both rows were measured with ``make synth-cg_tlp``, the second on a copy
-with ``NumContexts`` set to 4. The worst path of both is the port path
+with ``NumContexts`` set to 4, while the loop state was still held in flops.
+With the loop state in its RAM the built unit has 90,716 cells, 10,263
+flops, 16,443.6 µm² and a worst setup slack of 150.4 ps, measured the same
+way. The four-context copy was not synthesized again, and by the earlier
+difference it would add about 36,800 cells. The worst path of both is the port path
 from ``dump_i.channel`` through the channel check to ``dump_ready_o``,
 which keeps only 20 % of the period between the port budgets. Inside
 ``cg_top`` it runs from the dump arbiter without those budgets.
@@ -203,6 +207,11 @@ an operation can read the result.
      - Operand registers, the magnitude of ``N`` and the length of ``D``,
        the normalization of both, 18 quotient stages, then the shift back,
        saturation and sign into an output register.
+
+The iteration stages of the CORDIC and the quotient stages of the divider
+load only in the cycle a valid issue reaches them and hold otherwise. Each
+unit is busy for three issues per dump, so most of the time neither toggles,
+and a simulation skips the idle stages.
 
 The CORDIC normalizes every pair it gets. A 16-bit pair such as ``y_P``
 has a shift of 0 and passes unchanged, and the FLL pair of up to 33 bits
@@ -679,10 +688,14 @@ testbench that sends them closer.
 Loop state
 ----------
 
-The loop state of the 40 channels is held in two flop arrays, the rate
-integrators (40 x 48 bits) and the proportional terms with the previous
-prompts (40 x 65 bits), each below the limit for flop arrays. Only the TLP
-writes them. A core reset clears the state of every channel.
+The loop state of a channel (the rate integrator, the proportional term and
+the previous prompt, 113 bits) is one row of the state RAM, a ``cg_ram_sp``
+on one ``fakeram7_64x256`` macro with rows 0 to 39 in use. Only the TLP
+writes it. The row is read in the cycle the dump is taken, so it is on the
+RAM output in cycle 1, and written at retirement, which the program places
+in phase 46 of a frame, so the read and the write never meet. After a core
+reset the rows are written with zeros, one per cycle, and ``dump_ready_o``
+stays low until the last one is done.
 
 Coefficient memory
 ------------------

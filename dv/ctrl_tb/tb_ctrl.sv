@@ -44,6 +44,14 @@ module tb_ctrl;
   logic state_change_evt;
   logic lost_evt;
 
+  cg_tlp_result_t estimate_in;
+  logic estimate_in_valid = 1'b0;
+  logic estimate_in_ready;
+  cg_lock_result_t estimate_out;
+  logic estimate_out_valid;
+  longint estimate_takes[$];
+  longint estimate_results[$];
+
   cg_update_t updates[$];
   int change_events = 0;
   int read_meets_take = 0;
@@ -72,6 +80,19 @@ module tb_ctrl;
       .lost_evt_o        (lost_evt)
   );
 
+  // Lock estimators, for their timing only
+  cg_lock_est u_lock_est (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .result_i      (estimate_in),
+      .result_valid_i(estimate_in_valid),
+      .result_ready_o(estimate_in_ready),
+      .lock_o        (estimate_out),
+      .lock_valid_o  (estimate_out_valid),
+      .lock_ready_i  (1'b1),
+      .cfg_i         (lock_cfg)
+  );
+
   always #1 clk = ~clk;
 
   // Stop a bench that hangs
@@ -97,6 +118,7 @@ module tb_ctrl;
         update_cycles.push_back(cycle);
         updates.push_back(update);
       end
+      if (estimate_out_valid) estimate_results.push_back(cycle);
     end
   end
 
@@ -263,6 +285,13 @@ module tb_ctrl;
     reg_expect(channel_base(3) + 20'(CtrlCfg), 32'h0000_0114);
     reg_write(LockCfg, 32'h0023_0A10);
     check("lock_cfg_o", 64'(lock_cfg), 64'({8'h10, 4'hA, 16'h6666, 8'h23}));
+    reg_write(ReacqCfg, 32'h0000_0F04, 1'b1);
+    reg_write(LockCfg, 32'h0023_0A33, 1'b1);
+    reg_write(ReacqCfg, 32'h0000_1004);
+    reg_write(LockCfg, 32'h0023_0A10);
+    reg_expect(ReacqCfg, 32'h0000_1004);
+    reg_write(ReacqCfg, 32'h0000_3204);
+    reg_expect(LockCfg, 32'h0023_0A10);
     reg_access(1'b0, 20'h40A00, '0, rdata, error);
     check("slot 10 error", 64'(error), 64'(1));
     reg_access(1'b0, 20'h00418, '0, rdata, error);
@@ -430,6 +459,8 @@ module tb_ctrl;
     logic [31:0] good_code;
     $display("reacquisition: time-out, two pattern entries, lost");
     reg_write(PullCfg, 32'h0003_0032);
+    reg_write(ReacqCfg, 32'h0000_0202, 1'b1);
+    reg_write(LockCfg, 32'h0023_0A02);
     reg_write(ReacqCfg, 32'h0000_0202);
     reg_write(Pattern0, {24'sd1000, 8'sd16});
     reg_write(Pattern0 + 20'h4, {-24'sd2000, -8'sd32});
@@ -461,7 +492,32 @@ module tb_ctrl;
     expect_fields(u, CH_PULL_IN, 5'd1, 1'b0, r.tlp.carr_freq, r.tlp.code_freq, 32'd77, 8'd0, 11'd0);
     reg_expect(channel_base(37) + 20'(Entries), 32'h0100_0000);
     reg_write(PullCfg, 32'h07D0_0032);
+    reg_write(ReacqCfg, 32'h0000_3204);
+    reg_write(LockCfg, 32'h0023_0A10);
     finish_test("reacquisition");
+  endtask
+
+  // Lock stages the code period when TRACK_MS is not a multiple of it
+  task automatic test_track_period();
+    cg_update_t u;
+    cg_lock_result_t r;
+    logic [4:0] track[4] = '{5'd6, 5'd8, 5'd20, 5'd8};
+    logic [3:0] code[4] = '{4'd4, 4'd4, 4'd10, 4'd10};
+    logic [4:0] staged[4] = '{5'd4, 5'd8, 5'd20, 5'd10};
+    $display("track_period: TRACK_MS against the code period on entry to lock");
+    for (int k = 0; k < 4; k++) begin
+      reg_write(channel_base(22) + 20'(CtrlCfg), 32'(track[k]));
+      r = result(22, k, CH_LOCK, 2'd3);
+      r.tlp.restart = 1'b1;
+      r.tlp.info.code_ms = code[k];
+      step(r, u);
+      check($sformatf("state, TRACK_MS %0d, code_ms %0d", track[k], code[k]), 64'(u.state),
+            64'(CH_LOCK));
+      check($sformatf("dump period, TRACK_MS %0d, code_ms %0d", track[k], code[k]), 64'(u.dump_ms),
+            64'(staged[k]));
+    end
+    reg_write(channel_base(22) + 20'(CtrlCfg), 32'h0000_0004);
+    finish_test("track_period");
   endtask
 
   // Open-loop, idle and lost results give no update
@@ -547,6 +603,60 @@ module tb_ctrl;
     finish_test("pass_timing");
   endtask
 
+  // Measure the lock estimators with 16 results offered back to back
+  task automatic test_estimator_timing();
+    longint latency;
+    longint interval;
+    longint worst_latency;
+    longint worst_interval;
+    cg_tlp_result_t r;
+    logic taken;
+    int pairs;
+    $display("estimator_timing: 16 results offered back to back, no backpressure");
+    estimate_takes   = {};
+    estimate_results = {};
+    for (int index = 0; index < 16; index++) begin
+      r = '0;
+      r.channel = ChannelWidth'(index % 3);
+      r.restart = index < 3;
+      r.dump_ms = 5'd1;
+      r.exponent = 4'($urandom_range(10));
+      r.prompt_i = 16'($urandom);
+      r.prompt_q = 16'($urandom);
+      @(negedge clk);
+      estimate_in <= r;
+      estimate_in_valid <= 1'b1;
+      do begin
+        #0 taken = estimate_in_ready;
+        if (taken) estimate_takes.push_back(cycle);
+        @(negedge clk);
+      end while (!taken);
+      estimate_in_valid <= 1'b0;
+    end
+    repeat (60) @(posedge clk);
+    $display("  %0d takes, %0d results", estimate_takes.size(), estimate_results.size());
+    check("estimator results", 64'(estimate_results.size()), 64'(16));
+    worst_latency = 0;
+    worst_interval = 0;
+    pairs = estimate_takes.size() < estimate_results.size() ? estimate_takes.size() :
+        estimate_results.size();
+    for (int index = 0; index < pairs; index++) begin
+      latency = estimate_results[index] - estimate_takes[index];
+      if (latency > worst_latency) worst_latency = latency;
+      if (index > 0) begin
+        interval = estimate_takes[index] - estimate_takes[index-1];
+        if (interval > worst_interval) worst_interval = interval;
+      end
+    end
+    $display("  worst latency %0d cycles, worst interval %0d cycles", worst_latency,
+             worst_interval);
+    if (worst_latency > 128 || worst_interval > 64) begin
+      $display("  FAIL latency or interval past the budget");
+      errors++;
+    end
+    finish_test("estimator_timing");
+  endtask
+
   // Reset in the middle of a pass, then an access in the first cycle
   task automatic test_reset();
     cg_lock_result_t r;
@@ -588,9 +698,11 @@ module tb_ctrl;
     test_overlay_confirm();
     test_bump_jump();
     test_reacquisition();
+    test_track_period();
     test_no_update();
     test_reads_in_traffic();
     test_pass_timing();
+    test_estimator_timing();
     test_reset();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
