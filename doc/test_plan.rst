@@ -974,15 +974,16 @@ the envelope is only roughly resolved.
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, one-line
+The table ``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs, one-line
 faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
-lines), and rows M31 to M44 over the units added later. M02 and M04 have
-left the table, because the front-end register lines they changed were
-replaced when the cleaning chain moved the registers to ``cg_fe_regs``.
-The table was committed before the first run, and a row leaves it only if it
-does not build or its line is gone. ``make mutants`` applies each fault to a
+lines), and rows M31 to M56 over the units added later. The front-end
+register lines of M02 and M04 were replaced when the cleaning chain moved the
+registers to ``cg_fe_regs``, so both rows now carry the same fault (an AND of
+the write decode made an OR) on the matching lines of ``cg_fe_regs``, and
+both are killed by ``tb/reg_smoke``. The table was committed before the first
+run, and a row leaves it only if it does not build. ``make mutants`` applies each fault to a
 copy of the RTL, never to the product, and runs the row's test against it.
 ``dv/mutants/waivers.tsv`` gives the reason of each waived row.
 
@@ -1162,6 +1163,40 @@ that is still listed as a known failure and has not yet finished a run
 without the fault, so they stay out of CI until it passes. M31 changes a
 generate condition and builds with Verilator's range warnings, so it cannot
 carry a run-time select and is built on its own.
+
+Rows of the front end and the acquisition units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M45 to M48 were drawn over the acquisition datapath units when their
+own tests first passed, and rows M49 to M56 over the rewritten front end.
+Faults in the notch filter run on the notch bench (``fe_tb``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Outcome
+   * - M45 to M47
+     - killed by ``acq_tb/capture`` (M45, M46) and ``acq_tb/fft_random``
+       (M47)
+   * - M48
+     - waived (``dv/mutants/waivers.tsv``): the pair phase of a delay line
+       in a macro cannot be seen at the ports
+   * - M49, M51
+     - proved equivalent by eqy on ``cg_fe_dc``: the changed compare only
+       moves a value on the saturation limit to the branch that returns the
+       same value
+   * - M50
+     - killed by ``tb/fe_blanker``; it survived ``tb/reg_smoke``, which never
+       turns the blanker on
+   * - M52 to M54, M56
+     - killed by ``tb/reset_core_mid``, ``fe_tb/notch_lobes`` and
+       ``tb/reg_smoke``
+   * - M55
+     - killed by ``tb/fe_reset_adc_notch``; it survived ``tb/reg_smoke``,
+       which never reaches the notch registers
+
+Every one of these rows runs in CI.
 
 Record checks
 -------------
