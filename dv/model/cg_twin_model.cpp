@@ -2,6 +2,7 @@
 
 #include "cg_twin_model.h"
 
+#include <algorithm>
 #include <cmath>
 
 namespace cg {
@@ -12,6 +13,10 @@ constexpr double kWord = 4294967296.0;
 constexpr int kChipsPerMs = 1023;
 constexpr int kMaskLen = 33;
 constexpr double kWipeAmplitude = 3.0;
+
+// Wipeoff table of the slots
+constexpr int kWipeCos[16] = {3, 2, 2, 1, -1, -2, -2, -3, -3, -2, -2, -1, 1, 2, 2, 3};
+constexpr int kWipeSin[16] = {1, 2, 2, 3, 3, 2, 2, 1, -1, -2, -2, -3, -3, -2, -2, -1};
 
 const double kPi = std::acos(-1.0);
 
@@ -28,6 +33,9 @@ double two_quadrant(std::complex<double> v) {
 double gain(CoefWord c) { return std::ldexp(static_cast<double>(c.mantissa), -c.shift); }
 
 double dot(std::complex<double> a, std::complex<double> b) { return a.real() * b.real() + a.imag() * b.imag(); }
+
+// Product of an error and a coefficient word, rounded as the TLP rounds it
+double rounded_term(double e, CoefWord c) { return std::floor(e * gain(c) + 0.5); }
 
 }  // namespace
 
@@ -137,8 +145,15 @@ int ChannelTwin::replica(double position, int offset, bool boc61, int blank) con
 }
 
 void ChannelTwin::correlate(int8_t i, int8_t q) {
-  const double theta = 2 * kPi * (carr_ - std::floor(carr_));
-  const std::complex<double> wiped = std::complex<double>(i, q) * std::complex<double>(std::cos(theta), -std::sin(theta));
+  const double frac = carr_ - std::floor(carr_);
+  std::complex<double> wiped;
+  if (effects_.table_wipe) {
+    const int k = std::min(15, static_cast<int>(frac * 16));
+    wiped = std::complex<double>(i, q) * std::complex<double>(kWipeCos[k], -kWipeSin[k]) / kWipeAmplitude;
+  } else {
+    const double theta = 2 * kPi * frac;
+    wiped = std::complex<double>(i, q) * std::complex<double>(std::cos(theta), -std::sin(theta));
+  }
 
   const bool pilot61 = set_.pilot_sel & 1;
   const int pilot_blank = set_.pilot_sel == 2 ? 1 : (set_.pilot_sel == 3 ? 2 : 0);
@@ -206,7 +221,7 @@ void ChannelTwin::dump(uint64_t n) {
       den = dot(acc_[2], acc_[2]);
       break;
   }
-  const double e_c = den == 0 ? 0 : num * 65536 / den;
+  double e_c = den == 0 ? 0 : num * 65536 / den;
 
   // Carrier discriminators with an exact arctangent
   const int carrier = (mode >> 3) & 3;
@@ -218,16 +233,27 @@ void ChannelTwin::dump(uint64_t n) {
     const std::complex<double> turn(dot(previous_, p), previous_.real() * p.imag() - previous_.imag() * p.real());
     e_f = cycles_of(two_quadrant(turn));
   }
+  if (effects_.tlp_discriminators) tlp_discriminators(mode, e_c, e_p, e_f);
 
   // Loop filters
   const double fd = carr_freq_;
   const double cd = code_freq_;
-  rate_ += e_p * gain(coefs_[kCoefR]) + e_f * gain(coefs_[kCoefFr]);
-  const double carr = fd + rate_ / 65536 + e_p * gain(coefs_[kCoefF]) + e_f * gain(coefs_[kCoefFf]);
-  const double step = e_p * gain(coefs_[kCoefP]);
-  const double aid = (carr - fd) * kAidFactor / kWord;
-  const double code_int = cd - code_term_ + aid + e_c * gain(coefs_[kCoefCi]);
-  code_term_ = e_c * gain(coefs_[kCoefCp]);
+  double carr = 0, step = 0, code_int = 0;
+  if (effects_.rounded_words) {
+    rate_ += rounded_term(e_p, coefs_[kCoefR]) + rounded_term(e_f, coefs_[kCoefFr]);
+    carr = fd + std::floor(rate_ / 65536) + rounded_term(e_p, coefs_[kCoefF]) + rounded_term(e_f, coefs_[kCoefFf]);
+    step = rounded_term(e_p, coefs_[kCoefP]);
+    const double aid = std::floor((carr - fd) * kAidFactor / kWord);
+    code_int = cd - code_term_ + aid + rounded_term(e_c, coefs_[kCoefCi]);
+    code_term_ = rounded_term(e_c, coefs_[kCoefCp]);
+  } else {
+    rate_ += e_p * gain(coefs_[kCoefR]) + e_f * gain(coefs_[kCoefFr]);
+    carr = fd + rate_ / 65536 + e_p * gain(coefs_[kCoefF]) + e_f * gain(coefs_[kCoefFf]);
+    step = e_p * gain(coefs_[kCoefP]);
+    const double aid = (carr - fd) * kAidFactor / kWord;
+    code_int = cd - code_term_ + aid + e_c * gain(coefs_[kCoefCi]);
+    code_term_ = e_c * gain(coefs_[kCoefCp]);
+  }
   previous_ = p;
   previous_valid_ = true;
 
@@ -237,6 +263,37 @@ void ChannelTwin::dump(uint64_t n) {
   pending_.code_freq = code_int + code_term_;
   pending_.carr_step = step;
   acc_.fill({});
+}
+
+// Errors from the TLP's own arithmetic on the twin's sums
+// The sums are scaled back to the slot's units and rounded, so only the
+// normalization to 16 bits, the CORDIC and the divider differ from the exact
+// errors. The dual combination is not applied on this path.
+void ChannelTwin::tlp_discriminators(uint8_t mode, double &e_c, double &e_p, double &e_f) {
+  std::array<Acc, kNumTaps> acc{};
+  for (int t = 0; t < kNumTaps; ++t) {
+    acc[t].i = static_cast<int32_t>(std::lround(acc_[t].real() * kWipeAmplitude));
+    acc[t].q = static_cast<int32_t>(std::lround(acc_[t].imag() * kWipeAmplitude));
+  }
+  const int s = tlp::normalize_shift(acc);
+  auto x = [&](int t) { return std::complex<int64_t>(acc[t].i >> s, acc[t].q >> s); };
+  auto dot_int = [](std::complex<int64_t> a, std::complex<int64_t> b) { return a.real() * b.real() + a.imag() * b.imag(); };
+  const std::complex<int64_t> e = x(1), y = x(2), l = x(3);
+
+  // Code error
+  if ((mode & 3) == kCodeDot) e_c = tlp::divide(dot_int(l - e, y), dot_int(y, y));
+
+  // Phase and frequency errors
+  const int carrier = (mode >> 3) & 3;
+  if (carrier < 2) e_p = tlp::cordic(static_cast<int32_t>(y.real()), static_cast<int32_t>(y.imag()), carrier == 1);
+  if (e_f != 0) {
+    const std::complex<int64_t> prev(std::lround(previous_.real() * kWipeAmplitude) >> s,
+                                     std::lround(previous_.imag() * kWipeAmplitude) >> s);
+    const int64_t fd = dot_int(prev, y);
+    const int64_t fc = prev.real() * y.imag() - prev.imag() * y.real();
+    const int sf = tlp::normalize_shift(fd, fc);
+    e_f = tlp::cordic(static_cast<int32_t>(fd >> sf), static_cast<int32_t>(fc >> sf), false);
+  }
 }
 
 }  // namespace cg

@@ -21,6 +21,14 @@ struct TwinPhase {
 // Code phase and accumulated carrier phase of a slot on the same scale
 TwinPhase slot_phase(const SlotState &slot);
 
+// Hardware effects a twin can take on, one at a time, to split its
+// difference from the slot by cause
+struct TwinEffects {
+  bool table_wipe = false;
+  bool tlp_discriminators = false;
+  bool rounded_words = false;
+};
+
 // One channel run on real numbers: exact wipeoff, replica signs from the
 // exact code phase, unrounded sums and the loop equations of the TLP with no
 // shift, rounding or clamping. It starts from a slot and its TLP loop state
@@ -30,6 +38,7 @@ class ChannelTwin {
   ChannelTwin() = default;
 
   void set_code(const std::vector<uint8_t> &pilot, const std::vector<uint8_t> &overlay);
+  void set_effects(const TwinEffects &effects) { effects_ = effects; }
   void start(const SlotState &slot, const TlpLoopState &loop, const CoefSet &coefs);
   void stop() { active_ = false; }
   bool active() const { return active_; }
@@ -50,11 +59,13 @@ class ChannelTwin {
   };
 
   void dump(uint64_t n);
+  void tlp_discriminators(uint8_t mode, double &e_c, double &e_p, double &e_f);
   void correlate(int8_t i, int8_t q);
   void advance();
   int replica(double position, int offset, bool boc61, int blank) const;
 
   bool active_ = false;
+  TwinEffects effects_;
   Settings set_;
   CoefSet coefs_{};
   std::vector<uint8_t> pilot_;

@@ -44,7 +44,8 @@ struct Run {
   Run(uint64_t seed, int cn0_dumps) : synth(seed), twins(cg::kNumChannels) {
     model.attach_loops(&loops);
     tb::CommonPlan common = tb::common_plan();
-    common.lock.cn0_dumps = static_cast<uint8_t>(cn0_dumps);
+    common.lock.cn0_dumps = static_cast<uint8_t>(std::getenv("LOOP_CN0_DUMPS") ? std::atoi(std::getenv("LOOP_CN0_DUMPS")) : cn0_dumps);
+    if (std::getenv("LOOP_PLI_SHIFT")) common.lock.pli_shift = static_cast<uint8_t>(std::atoi(std::getenv("LOOP_PLI_SHIFT")));
     for (const tb::RegWrite &w : tb::common_writes(common)) model.write(w.first, w.second);
   }
 
@@ -127,7 +128,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   const int sat = run.synth.add_satellite(kind, galileo ? 4 : 10, galileo ? 25 : 64);
   tb::Satellite &s = run.synth.sat(sat);
   s.cn0_dbhz = cn0;
-  s.doppler_hz = 2345.0;
+  s.doppler_hz = std::getenv("LOOP_DOPPLER") ? std::atof(std::getenv("LOOP_DOPPLER")) : 2345.0;
   // Start the code period on the handoff, so that C/N0 windows of 1 ms dumps
   // hold whole code periods
   s.code_phase_chips = 0.3 - s.code_rate() * 200 / tb::kSampleRate;
@@ -145,7 +146,8 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   settings.off_vl = 24;
   settings.off_e6 = -6;
   settings.off_l6 = 6;
-  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, 20, false);
+  const char *track_env = std::getenv("LOOP_TRACK_MS");
+  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false);
   settings.tlp_mode = plan.tlp_mode;
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, code_error, doppler_error);
@@ -164,6 +166,11 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
       const cg::LoopTrace &t = trace.front();
       if (std::getenv("LOOP_TRACE") && t.lock.cn0_valid) {
         std::printf("    %6.1f ms cn0 %d pli %d lock %d\n", t.dump.sample / 40920.0, t.lock.cn0, t.lock.pli, t.lock.lock);
+      }
+      if (std::getenv("LOOP_TRACE") && t.dump.state == cg::kStateLock) {
+        std::printf("    %6.1f ms lock dump %d ms: prompt %d %d phase %d freq %d carr_freq %d step %d\n", t.dump.sample / 40920.0,
+                    t.dump.dump_ms, t.tlp.prompt_i, t.tlp.prompt_q, t.tlp.phase_error, t.tlp.freq_error, t.tlp.carr_freq,
+                    t.tlp.carr_step);
       }
       if (t.decision.update && t.update.state != state) {
         state = t.update.state;
@@ -222,9 +229,129 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   check(carr_twin <= 0.005, "carrier phase within 0.005 cycle RMS of the twin");
 }
 
+// Difference of the model from twins that each take on one hardware effect,
+// over 50 ms after lock, for one channel at one level and track bandwidth
+void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, double handoff_hz, uint64_t seed) {
+  Run run(seed, 4);
+  const int sat = run.synth.add_satellite(tb::SignalKind::kGalileoE1, 4, 25);
+  tb::Satellite &s = run.synth.sat(sat);
+  s.cn0_dbhz = cn0;
+  s.doppler_hz = 2345.0;
+  s.code_phase_chips = 0.3 - s.code_rate() * 200 / tb::kSampleRate;
+  s.carrier_phase_cycles = 0.3;
+  s.first_period = 777;
+
+  cg::Settings settings;
+  settings.b6_invert = true;
+  settings.code_ms = static_cast<uint8_t>(s.code_ms);
+  settings.overlay_len = static_cast<uint16_t>(s.overlay.size());
+  settings.off_ve = -32;
+  settings.off_e = -16;
+  settings.off_l = 16;
+  settings.off_vl = 32;
+  settings.off_e6 = -6;
+  settings.off_l6 = 6;
+  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_ms, false, pll_hz);
+  settings.tlp_mode = plan.tlp_mode;
+  const int channel = 7;
+  run.start(channel, sat, settings, plan, 200, handoff_hz == 0 ? 0 : 0.02, handoff_hz);
+
+  // Twins: exact, one effect each, all three
+  std::vector<cg::TwinEffects> effects(5);
+  effects[1].table_wipe = true;
+  effects[2].tlp_discriminators = true;
+  effects[3].rounded_words = true;
+  effects[4] = {true, true, true};
+  std::vector<cg::ChannelTwin> twins(effects.size());
+  std::vector<double> code_sq(effects.size(), 0), carr_sq(effects.size(), 0);
+  double signal_sq = 0, signal_mean = 0;
+  int count = 0;
+  uint64_t lock_sample = 0;
+  bool left_lock = false;
+  const uint64_t window = 50 * kSamplesPerMs;
+
+  // Run to lock, then 50 ms beside the twins
+  while (run.n < 300 * kSamplesPerMs) {
+    run.step();
+    run.loops.trace().clear();
+    for (cg::ChannelTwin &twin : twins) twin.strobe(run.n - 1, run.model.last_i(), run.model.last_q());
+    const cg::SlotState &slot = run.model.slot(channel);
+    if (lock_sample == 0) {
+      if (slot.state != cg::kStateLock || slot.update_pending) continue;
+      lock_sample = run.n;
+      s.cn0_dbhz = track_cn0;
+      cg::CoefSet track;
+      for (int k = 0; k < cg::kCoefWords; ++k) track[k] = run.loops.tlp().coef(channel, 0, 1, k);
+      for (size_t k = 0; k < twins.size(); ++k) {
+        twins[k].set_effects(effects[k]);
+        twins[k].set_code(s.pilot_code, s.overlay);
+        twins[k].start(slot, run.loops.tlp().state(channel), track);
+      }
+      continue;
+    }
+    if (slot.state != cg::kStateLock && !left_lock) {
+      std::printf("    left lock for %s at %.1f ms\n", state_name(slot.state), run.n / 40920.0);
+      left_lock = true;
+    }
+    if ((run.n - lock_sample) % 4092 != 0) continue;
+    const cg::TwinPhase hw = cg::slot_phase(slot);
+    for (size_t k = 0; k < twins.size(); ++k) {
+      const cg::TwinPhase tw = twins[k].phase();
+      code_sq[k] += (hw.code_chips - tw.code_chips) * (hw.code_chips - tw.code_chips);
+      carr_sq[k] += (hw.carr_cycles - tw.carr_cycles) * (hw.carr_cycles - tw.carr_cycles);
+    }
+    double code = 0, carr = 0;
+    run.errors(channel, sat, code, carr);
+    signal_sq += carr * carr;
+    signal_mean += carr;
+    ++count;
+    if (run.n - lock_sample >= window) break;
+  }
+  if (count == 0) {
+    std::printf("  %2.0f/%2.0f dB-Hz %2d ms %4.1f Hz %2.0f Hz off seed %llu: no lock in 300 ms, last state %s\n", cn0,
+                track_cn0, track_ms, pll_hz, handoff_hz, static_cast<unsigned long long>(seed),
+                state_name(run.model.slot(channel).state));
+    ++failures;
+    return;
+  }
+  signal_mean /= count;
+  std::printf("  %2.0f/%2.0f dB-Hz %2d ms %4.1f Hz %2.0f Hz off seed %llu: thermal %.4f cycle%s; cycle RMS from twin", cn0,
+              track_cn0, track_ms, pll_hz, handoff_hz, static_cast<unsigned long long>(seed),
+              std::sqrt(std::max(0.0, signal_sq / count - signal_mean * signal_mean)), left_lock ? " (left lock)" : "");
+  for (size_t k = 0; k < twins.size(); ++k) std::printf(" %.5f", std::sqrt(carr_sq[k] / count));
+  std::printf("; chip RMS");
+  for (size_t k = 0; k < twins.size(); ++k) std::printf(" %.5f", std::sqrt(code_sq[k] / count));
+  std::printf("\n");
+  ++passes;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
+  // Split the twin difference by cause over a few levels, periods and bandwidths
+  if (argc > 1 && std::string(argv[1]) == "split") {
+    const uint64_t seeds = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
+    const char *only = std::getenv("SPLIT_CASE");
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+    std::printf("twins: exact, table wipeoff, TLP discriminators, rounded words, all three\n");
+    struct Case {
+      double cn0;
+      double track_cn0;
+      int track_ms;
+      double pll_hz;
+      double handoff_hz;
+    };
+    const Case cases[] = {{45, 45, 4, 5, 5},   {35, 35, 4, 5, 5},  {35, 35, 4, 2.5, 5}, {35, 35, 4, 10, 5},
+                          {35, 35, 20, 5, 5},  {35, 35, 8, 5, 5},  {45, 45, 4, 5, 0},   {45, 35, 4, 5, 0},
+                          {45, 35, 4, 2.5, 0}, {45, 35, 8, 5, 0}};
+    for (size_t c = 0; c < sizeof cases / sizeof cases[0]; ++c) {
+      if (only && std::atoi(only) != static_cast<int>(c)) continue;
+      for (uint64_t seed = 1; seed <= seeds; ++seed) split_errors(cases[c].cn0, cases[c].track_cn0, cases[c].track_ms, cases[c].pll_hz, cases[c].handoff_hz, seed);
+    }
+    std::printf("%d passed, %d failed\n", passes, failures);
+    return failures == 0 ? 0 : 1;
+  }
+
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const char *only = std::getenv("LOOP_ONLY");
   const int pick = only ? std::atoi(only) : -1;

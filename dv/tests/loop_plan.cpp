@@ -47,10 +47,10 @@ cg::CoefWord gain_word(double gain) {
   return w;
 }
 
-LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search) {
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz, double track_dll_hz) {
   LoopPlan plan;
   plan.pull_in = gains(10.0, 1.0, 0.002 * code_ms, code_ms);
-  plan.track = gains(5.0, 0.5, 0.0, track_ms);
+  plan.track = gains(track_pll_hz, track_dll_hz, 0.0, track_ms);
   plan.tlp_mode = cg::tlp_mode(cg::kCodeDot, false, cg::kCarrierPll, false, true, true);
   plan.channel.track_ms = static_cast<uint8_t>(track_ms);
   plan.channel.overlay_search = overlay_search;

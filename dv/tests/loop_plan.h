@@ -22,7 +22,10 @@ struct LoopPlan {
 
 // Gains for the pull-in set, which also runs overlay sync on dumps of one
 // code period, and for the track dump period, as coefficient words
-LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search);
+constexpr double kTrackPllHz = 5.0;
+constexpr double kTrackDllHz = 0.5;
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz = kTrackPllHz,
+                   double track_dll_hz = kTrackDllHz);
 
 // Lock estimator and controller settings shared by every channel
 struct CommonPlan {

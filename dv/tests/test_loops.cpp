@@ -23,6 +23,11 @@ constexpr uint64_t kUpdateBoundCycles = 5120;
 constexpr double kCodeTarget = 0.002;
 constexpr double kCarrierTarget = 0.005;
 
+// Track only two dumps of the track period after the event a test checks,
+// because the first already runs on the track set and the second shows the
+// loop holding lock on it.
+constexpr uint64_t kDumpsAfterEvent = 2;
+
 // Refuse to run without the loop chain, because every check here needs it
 void require_loops(Harness &h) {
   if (!h.loops().enabled()) throw TestAbort("the loop chain is not probed in this build");
@@ -157,7 +162,7 @@ void lock_one(Harness &h, bool galileo) {
   LoopChannel c = prepare_loop(h, channel, sat, 2 * s.code_ms, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000));
   run_to_state(h, channel, cg::kStateLock, 150);
-  run_track_dumps(h, channel, 4);
+  run_track_dumps(h, channel, kDumpsAfterEvent);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
 
   // Let the last dump's result reach the controller, because the model
@@ -177,14 +182,18 @@ struct TwinCompare {
   std::vector<double> carr_sq = std::vector<double>(cg::kNumChannels, 0);
   std::vector<int> count = std::vector<int>(cg::kNumChannels, 0);
   std::vector<bool> left_lock = std::vector<bool>(cg::kNumChannels, false);
+  bool at_level = false;
 };
 
-void run_accuracy(Harness &h, double cn0) {
+// Pull in at one level and compare with the twins at another. With two
+// levels the signal changes once every channel is in lock, and the twins
+// start after that.
+void run_accuracy(Harness &h, double pull_cn0, double cn0) {
   require_loops(h);
 
   // Eight Galileo satellites, five channels on each
   std::vector<int> sats;
-  for (int n = 0; n < 8; ++n) sats.push_back(add_galileo(h, cn0));
+  for (int n = 0; n < 8; ++n) sats.push_back(add_galileo(h, pull_cn0));
   program_common(h, 4);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
@@ -200,13 +209,15 @@ void run_accuracy(Harness &h, double cn0) {
 
   // Start each twin from its slot once the channel is in lock
   auto compare = std::make_shared<TwinCompare>();
+  compare->at_level = pull_cn0 == cn0;
   const uint64_t window = 50 * kSamplesPerMs;
   h.set_model_strobe_tap([&h, compare, &sats, window](uint64_t n, int8_t i, int8_t q) {
     for (int channel = 0; channel < cg::kNumChannels; ++channel) {
       cg::ChannelTwin &twin = compare->twins[channel];
       const cg::SlotState &slot = h.model().slot(channel);
       if (!twin.active()) {
-        if (compare->start[channel] != 0 || slot.state != cg::kStateLock || slot.update_pending) continue;
+        if (!compare->at_level || compare->start[channel] != 0) continue;
+        if (slot.state != cg::kStateLock || slot.update_pending) continue;
         const Satellite &s = h.synth().sat(sats[channel % 8]);
         cg::CoefSet track;
         for (int k = 0; k < cg::kCoefWords; ++k) track[k] = h.loops().tlp().coef(channel, 0, 1, k);
@@ -235,6 +246,19 @@ void run_accuracy(Harness &h, double cn0) {
   uint64_t next_report = 0;
   h.run_until(
       [&] {
+        // Change the level once every channel is in lock
+        if (!compare->at_level) {
+          int locked = 0;
+          for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+            if (h.model().slot(channel).state == cg::kStateLock) ++locked;
+          }
+          if (locked == cg::kNumChannels) {
+            for (int sat : sats) h.synth().sat(sat).cn0_dbhz = cn0;
+            compare->at_level = true;
+            h.info("every channel in lock at sample %llu, signal now %.0f dB-Hz",
+                   static_cast<unsigned long long>(h.model().next_sample()), cn0);
+          }
+        }
         int done = 0;
         int locked = 0;
         for (int channel = 0; channel < cg::kNumChannels; ++channel) {
@@ -299,7 +323,7 @@ void test_loops_large_doppler(Harness &h) {
     h.check(std::fabs(hz) < 20.0, "the first update moves the carrier %.1f Hz from the handoff", hz);
   }
   run_to_state(h, channel, cg::kStateLock, 150);
-  run_track_dumps(h, channel, 3);
+  run_track_dumps(h, channel, kDumpsAfterEvent);
   report_loops(h);
 }
 
@@ -351,7 +375,7 @@ void test_loops_half_cycle(Harness &h) {
     h.check(static_cast<uint32_t>(t->update.carr_step) == static_cast<uint32_t>(t->tlp.carr_step) + kHalfCycle,
             "carrier step %d is not the TLP's %d plus 2^31", t->update.carr_step, t->tlp.carr_step);
   }
-  run_track_dumps(h, channel, 3);
+  run_track_dumps(h, channel, kDumpsAfterEvent);
   report_loops(h);
 }
 
@@ -374,7 +398,7 @@ void test_loops_overlay_search(Harness &h) {
             overlay_len - 7);
   }
   h.read(cg::ctrl_address(channel, cg::kRegOverlayStatus));
-  run_track_dumps(h, channel, 4);
+  run_track_dumps(h, channel, kDumpsAfterEvent);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock after the overlay step", channel);
   report_loops(h);
 }
@@ -398,7 +422,7 @@ void test_loops_bump_jump(Harness &h) {
   h.check(t != nullptr, "no bump-jump step");
   if (t) h.info("bump-jump step %d/64 chip at dump sample %llu", t->update.code_step, static_cast<unsigned long long>(t->dump.sample));
   h.read(cg::ctrl_address(channel, cg::kRegBumpStatus));
-  run_track_dumps(h, channel, 4);
+  run_track_dumps(h, channel, kDumpsAfterEvent);
   report_loops(h);
 }
 
@@ -563,8 +587,12 @@ void test_loops_mode_change(Harness &h) {
   report_loops(h);
 }
 
-void test_loops_accuracy_45(Harness &h) { run_accuracy(h, 45.0); }
+void test_loops_accuracy_45(Harness &h) { run_accuracy(h, 45.0, 45.0); }
 
-void test_loops_accuracy_35(Harness &h) { run_accuracy(h, 35.0); }
+void test_loops_accuracy_35(Harness &h) { run_accuracy(h, 35.0, 35.0); }
+
+// Pull-in at 35 dB-Hz is a separate matter, so this run pulls in at 45
+// dB-Hz and measures the tracking at 35 dB-Hz
+void test_loops_accuracy_35_tracked(Harness &h) { run_accuracy(h, 45.0, 35.0); }
 
 }  // namespace tb

@@ -59,6 +59,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_mode_change", test_loops_mode_change, 10'000'000},
       {"loops_accuracy_45", test_loops_accuracy_45, 110'000'000},
       {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000},
+      {"loops_accuracy_35_tracked", test_loops_accuracy_35_tracked, 110'000'000},
   };
   return table;
 }

@@ -93,5 +93,6 @@ void test_loops_all40_latency(Harness &h);
 void test_loops_mode_change(Harness &h);
 void test_loops_accuracy_45(Harness &h);
 void test_loops_accuracy_35(Harness &h);
+void test_loops_accuracy_35_tracked(Harness &h);
 
 }  // namespace tb
