@@ -21,6 +21,14 @@ ifeq ($(VARIANT),fast)
 endif
 THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 
+# Compiler profile feedback: build with PGO=generate, run a closed-loop test
+# from the build folder, then rebuild in the same folder with PGO=use
+PGO ?=
+PGO_DIR ?= $(BUILD)/pgo
+PGO_CFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR)) \
+              $(if $(filter use,$(PGO)),-fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile)
+PGO_LDFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR))
+
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/*/*.sv $(RTL_ROOT)/dv/models/*.sv)
 MODEL_SRC := $(sort $(wildcard $(ROOT)/dv/model/cg_*.cpp))
@@ -37,7 +45,8 @@ BIN := $(BUILD)/cg_tb
 VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial unique $(THREAD_FLAGS) \
           --top-module tb_top --no-timing -Wno-fatal -Wno-lint -Wno-style \
           --output-split $(OUTPUT_SPLIT) --output-groups 0 \
-          -CFLAGS "$(CXX_OPT) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          -CFLAGS "$(CXX_OPT) $(PGO_CFLAGS) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          $(if $(PGO_LDFLAGS),-LDFLAGS "$(PGO_LDFLAGS)") \
           -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
