@@ -536,6 +536,13 @@ void test_loops_mode_change(Harness &h) {
     h.write(cg::TlpModel::address(channel, 1, 0, k),
             static_cast<uint16_t>(other.pull_in[k].mantissa) | (uint32_t{other.pull_in[k].shift} << 16));
   }
+
+  // Write the track set of the second bank too, because the coefficient RAM
+  // is not reset and the channel may reach lock on it
+  for (int k = 0; k < cg::kCoefWords - 1; ++k) {
+    h.write(cg::TlpModel::address(channel, 1, 1, k),
+            static_cast<uint16_t>(other.track[k].mantissa) | (uint32_t{other.track[k].shift} << 16));
+  }
   cg::Settings next = settings_for(h.synth().sat(sat));
   next.off_ve = -32;
   next.off_vl = 32;
