@@ -42,7 +42,7 @@ wait
 
 # Build the fast top-level bench only when a test asks for it
 if "$build/tb/cg_tb" --list 2>/dev/null | awk '$3 == "fast" { found = 1 } END { exit !found }'; then
-  start_build tb_fast make -s -f dv/tb/Makefile BUILD="$root/$build/tb_fast" VARIANT=fast BUILD_JOBS=$jobs build
+  start_build tb_fast make -s -f dv/tb/Makefile BUILD="$root/$build/tb_fast" VARIANT=fast BUILD_JOBS=$jobs pgo
   suites="$suites tb_fast"
   wait
 fi

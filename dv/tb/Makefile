@@ -14,8 +14,9 @@ X_ASSIGN ?= unique
 THREADS ?= 1
 
 # Second build for long runs, still with assertions and random initial values
+# Extra threads only slow the bench down when CI runs a job on every core.
 ifeq ($(VARIANT),fast)
-  THREADS := 2
+  THREADS := 1
   CXX_OPT := -O3
   X_ASSIGN := fast
 endif
@@ -50,9 +51,20 @@ VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial uni
           -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
-.PHONY: build test list clean
+.PHONY: build pgo test list clean
 
 build: $(BIN)
+
+# Build with profile feedback in one folder: instrumented build, a short
+# training run, then the final build from the profile
+# The objects are deleted between the builds because their rules do not
+# depend on the compiler flags.
+pgo:
+	rm -rf $(BIN) $(PGO_DIR) $(BUILD)/obj/*.o
+	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=generate build
+	cd $(BUILD) && ./cg_tb open_loop_one 1 > pgo_training.log
+	rm -f $(BIN) $(BUILD)/obj/*.o
+	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=use build
 
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
