@@ -285,6 +285,10 @@ Tests
      - 40 channels on eight Galileo pilots from handoff to lock, then 50 ms
        per channel beside the double-precision twin; the worst RMS
        difference must stay within 0.002 chip and 0.005 cycle
+   * - ``tb/loops_accuracy_35_tracked``
+     - as ``loops_accuracy_35``, but the channels pull in at 45 dB-Hz and
+       the signal drops to 35 dB-Hz once all 40 are in lock, before the
+       twins start
 
 The harness compares every TLP result (its loop information included) and
 every update record with the model's at the observation points of the
@@ -310,6 +314,19 @@ runs overlay sync on dumps of one code period, and a PLL of 5 Hz and a DLL of
 0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
 windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
 Galileo and 5 for L1C.
+
+Every gain is computed from a noise bandwidth and the dump period, never
+fitted to a run. The PLL uses the usual second-order design with a damping
+of 0.707 (natural frequency Bn / 0.53, proportional gain 1.414 w and
+frequency gain w squared per dump, where w is the natural frequency times
+the dump period), and the DLL a first gain of 4 Bn T with the second gain
+half its square. The FLL assist of the pull-in set is 0.002 per millisecond
+of dump. The rate integrator (``R``) is left at zero, because it would carry
+a rate learnt on 1 ms dumps into the longer dumps of the lock state. Each
+gain is then rounded to the coefficient word with the largest mantissa that
+fits. The bandwidths are the same at both levels. A narrower PLL for
+35 dB-Hz was tried in the model (below) and is not used, because it drops
+lock on a residual frequency error that the 5 Hz loop absorbs.
 
 Loop results
 ~~~~~~~~~~~~
@@ -337,16 +354,18 @@ The figures below were measured with ``cg_tb TEST 1`` from the
      - pass: the first dump with the new set gives the new set's candidate
        (``code_error`` -34,684, against -6,931 for the old set)
    * - ``tb/loops_galileo_lock``
-     - fail: overlay sync at sample 942,934 and lock at sample 1,474,893,
-       30 TLP results and updates bit-exact, worst dump-to-update time 226
-       core cycles, 23,534 core cycles/s. The final ``LOCK_STATUS`` read
-       raced the last dump's result, which the test now waits for (not
-       rerun).
-   * - ``tb/loops_l1c_lock`` (partial)
+     - pass: overlay sync at sample 942,934 and lock at sample 1,474,893,
+       31 TLP results and updates bit-exact, worst dump-to-update time 226
+       core cycles, 26.2 M core cycles in 4,136 s at load 20 to 33. This
+       run tracked four dumps after lock, before the test was cut to two.
+   * - ``tb/loops_large_doppler``
+     - pass: handoff at 3,212.5 Hz, first update 0.01 Hz from the handoff
+       word, lock at sample 1,474,892, 29 TLP results and updates
+       bit-exact, 22.9 M core cycles in 3,658 s wall and 908 s of
+       processor time. This run tracked three dumps after lock.
+   * - ``tb/loops_l1c_lock`` (partial, earlier run)
      - lock at sample 2,457,307, 60 ms after the handoff as in the model
        self-test, every record bit-exact
-   * - ``tb/loops_large_doppler`` (partial)
-     - handoff at 3,212.5 Hz, first update 0.13 Hz from the handoff word
    * - ``loop-model-selftest``, Galileo 45 dB-Hz
      - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
    * - ``loop-model-selftest``, L1C 45 dB-Hz
@@ -372,6 +391,112 @@ The model self-test measures the model against the twin. The design
 matches the model bit for bit wherever the top-level tests have compared
 them, so its figures stand for the design only as far as those tests have
 run.
+
+Carrier difference at 35 dB-Hz
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The twin can take on one hardware effect at a time (``TwinEffects`` in
+``dv/model/cg_twin_model.h``): the slot's 16-entry wipeoff table, the TLP's
+own normalization, CORDIC and divider on the twin's sums, or the TLP's
+rounding of every loop filter term and word. Run
+``loop_model_selftest split N`` (built by the ``loop-model-selftest`` target
+of ``dv/model/Makefile.inc``) to print the model's carrier difference from
+each twin over 50 ms after lock on one Galileo pilot, for seeds 1 to N.
+``SPLIT_CASE`` picks one row. The figures below are cycles RMS for seed 1,
+with the handoff 0.02 chip and 5 Hz off unless the level reads 45/35, where
+the handoff is exact and the signal drops to 35 dB-Hz at lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level (dB-Hz)
+     - Track dump
+     - PLL
+     - Exact twin
+     - Wipeoff table
+     - TLP discriminators
+     - Rounded words
+     - All three
+   * - 35
+     - 4 ms
+     - 5 Hz
+     - 0.00136
+     - 0.00003
+     - 0.00135
+     - 0.00124
+     - 0.00000
+   * - 35
+     - 4 ms
+     - 2.5 Hz
+     - 0.00040
+     - 0.00015
+     - 0.00040
+     - 0.00035
+     - 0.00000
+   * - 35
+     - 4 ms
+     - 10 Hz
+     - 0.00368
+     - 0.00018
+     - 0.00368
+     - 0.00328
+     - 0.00000
+   * - 35
+     - 8 ms
+     - 5 Hz
+     - 0.00245
+     - 0.00010
+     - 0.00245
+     - 0.00262
+     - 0.00000
+   * - 35
+     - 20 ms
+     - 5 Hz
+     - 0.00542
+     - 0.00006
+     - 0.00541
+     - 0.00543
+     - 0.00000
+   * - 45/35
+     - 4 ms
+     - 5 Hz
+     - 0.00115
+     - 0.00010
+     - 0.00116
+     - 0.00119
+     - 0.00000
+   * - 45
+     - 4 ms
+     - 5 Hz
+     - 0.00048
+     - 0.00006
+     - 0.00048
+     - 0.00047
+     - 0.00000
+
+Nearly all of the carrier difference comes from the 3-bit wipeoff. A twin
+with the wipeoff table alone comes within 0.0002 cycle of the model, while
+the TLP's discriminator resolution and its rounding leave the difference as
+it is. The 16 carrier phases of the table act as extra noise that the twin
+does not see, and the loop passes it on in proportion to its bandwidth
+times the dump period: the difference grows about ninefold from 2.5 Hz to
+10 Hz and fourfold from 4 ms to 20 ms dumps. The self-test's 0.0054 cycle
+at 35 dB-Hz is therefore a property of its 20 ms track dumps (Bn T = 0.1),
+and the accuracy tests, which track on 4 ms dumps, are expected near
+0.0014 cycle. With seeds 2 and 3 the 45/35 row gives 0.00062 and 0.00154
+cycle.
+
+Two limits of the loop settings showed up in these runs. At 35 dB-Hz the
+model reached lock within 300 ms on seed 1 only of seeds 1 to 3, because the
+lock flags of 1 ms pull-in dumps do not stay set for ``PULL_QUAL`` dumps in
+a row. It still failed with ``pli_shift`` 5 and ``cn0_dumps`` 40. That is
+why ``loops_accuracy_35_tracked`` pulls in at 45 dB-Hz. At 45 dB-Hz with a
+5 Hz handoff error and 4 ms track dumps, the model left lock about 28 ms
+after entering it on every seed and Doppler tried (0, 600, -1,200 and
+2,345 Hz), because pull-in ends 2.5 to 3.6 Hz off and the 5 Hz PLL cannot
+absorb that within its phase range. The accuracy tests hand off with no
+frequency error, so they do not exercise this. The 2.5 Hz PLL at 45/35
+left lock the same way on seed 2.
 
 A 20 ms dump cannot saturate a 26-bit accumulator, because a 4-bit sample
 wiped off by the 3-bit table adds at most 28, and 20 ms add at most 22.9 M.
@@ -924,9 +1049,10 @@ M38 holds the controller's ready low, so it is killed by the bench's cycle
 watchdog rather than by a compare. M41 is also killed by
 ``tb/records_irq_quiet``. These ten rows join CI.
 
-The four lock estimator rows were not run. Their test is a closed-loop run
-that is still listed as a known failure and has not yet finished a run
-without the fault, so they stay out of CI until it passes. M31 changes a
+The four lock estimator rows were not run. Their test,
+``tb/loops_large_doppler``, has now passed once without the fault (22.9 M
+core cycles, 908 s of processor time), but a build and a run of each row did
+not fit on the loaded machine, so they stay out of CI until they are run. M31 changes a
 generate condition and builds with Verilator's range warnings, so it cannot
 carry a run-time select and is built on its own.
 
@@ -989,8 +1115,16 @@ four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
 longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
 that never ends on its own inside the CI budget. The closed-loop tests are
-not in the weights file, so their limit comes from their watchdogs, and the
-accuracy tests reach the cap.
+in the weights file at their cycle counts (from a finished run or from the
+model's lock time) and the measured rate of the build they run on. On 8
+idle cores the longest-first schedule of the weighted tests ends after
+about 1,060 s without ``loops_accuracy_35`` and after about 2,600 s with it,
+because that run is expected to end only at its own 260 ms limit (see its
+known issue). The builds come before that, and the fast build is compiled
+twice with a training run between, so CI stays under 30 minutes only once
+``loops_accuracy_35`` ends early. This schedule is computed from the
+weights, not measured, because no full ``make test`` was run on an idle
+machine.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
@@ -1044,11 +1178,59 @@ build keeps ``--x-initial unique`` and the seeded random initial values.
 On the loaded machine neither C++ ``-O3`` with ``--x-assign fast`` nor two
 threads made the bench faster, and the two-thread build was 3.6 times
 slower, because its threads wait for each other when the cores are
-oversubscribed. Assertions cost about 2.5 % at run time. A build without
-``--assert``, four threads and profile-guided builds (Verilator
-``--prof-pgo`` and the compiler's profile feedback) were not measured.
+oversubscribed. Assertions cost about 2.5 % at run time.
 
-The second build (``VARIANT=fast``, see ``dv/tb/README.rst``) uses two
-threads, C++ ``-O3`` and ``--x-assign fast``. It must be measured on an idle
-machine before a long test is moved to it, so no test is marked for it yet
-and ``make test`` does not build it.
+Closed-loop speed
+~~~~~~~~~~~~~~~~~
+
+The builds below were measured on the first 5 M core cycles of
+``cg_tb loops_galileo_lock 1`` (one channel from handoff through pull-in),
+with the processor time of the process read when the bench printed its
+5 M cycle progress line. The machine was shared with other jobs at a load
+average of 25 to 31 on 8 cores, which gave each simulation about a fifth
+of a core, so only the rate per processor second says how fast a build is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Make variables
+     - Core cycles/s, wall
+     - Core cycles per processor second
+   * - default, one thread
+     - none
+     - 6,253 (load 30), 11,078 (load 16 to 23, beside the profile-fed run)
+     - 23,785 and 30,971
+   * - C++ ``-O3``, ``--x-assign fast``, one thread
+     - ``CXX_OPT=-O3 X_ASSIGN=fast``
+     - 4,975 (load 30)
+     - 22,809
+   * - as above with the compiler's profile feedback, trained on
+       ``open_loop_one``
+     - ``VARIANT=fast``, built with the ``pgo`` target
+     - 24,950 (load 19), 14,190 (load 23, beside the default run)
+     - 41,186 and 46,053
+   * - two threads, C++ ``-O3``, ``--x-assign fast``
+     - ``VARIANT=fast`` before this change
+     - 2,907 at the start of pull-in, against 6,765 for the one-thread
+       ``-O3`` build at the same point and load
+     - not comparable
+
+In lock, from 15 M to 20 M core cycles, the default build ran 25,700 core
+cycles per processor second. Four and eight threads, Verilator's
+``--prof-pgo`` (which only schedules threads) and eight runs side by side
+were not measured. The three-simulation limit of the shared machine did
+not allow eight copies, and a threaded build cannot be judged on a machine
+whose cores are already oversubscribed. CI runs about eight jobs on 8 cores,
+where every extra thread of one test takes a core from another, so the
+long tests are kept on one thread.
+
+The profile-fed build is the fastest. Run side by side with the default
+build it gave 1.5 times the default's core cycles per processor second, and
+1.7 times against the earlier default run. It is now the second build
+(``VARIANT=fast``, made by ``make -f dv/tb/Makefile pgo VARIANT=fast``), and
+the ten long closed-loop tests run on it. ``loops_all40_latency`` and
+``loops_mode_change`` stay on the default build, so that closed loops are
+also run there. The training run (``open_loop_one``) exercises the engines,
+which take most of the bench's time, but not the loop chain. Both builds
+keep ``--assert``, ``--x-initial unique`` and the seeded initial values.
