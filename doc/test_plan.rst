@@ -402,7 +402,11 @@ rounding of every loop filter term and word. Run
 ``loop_model_selftest split N`` (built by the ``loop-model-selftest`` target
 of ``dv/model/Makefile.inc``) to print the model's carrier difference from
 each twin over 50 ms after lock on one Galileo pilot, for seeds 1 to N.
-``SPLIT_CASE`` picks one row. The figures below are cycles RMS for seed 1,
+``SPLIT_CASE`` picks one row. For the plain self-test, ``LOOP_ONLY`` picks
+a case, ``LOOP_TRACK_MS``, ``LOOP_DOPPLER``, ``LOOP_CN0_DUMPS`` and
+``LOOP_PLI_SHIFT`` override its track dump period, Doppler and lock
+estimator settings, and ``LOOP_TRACE`` prints the lock values and every
+dump in lock. The figures below are cycles RMS for seed 1,
 with the handoff 0.02 chip and 5 Hz off unless the level reads 45/35, where
 the handoff is exact and the signal drops to 35 dB-Hz at lock.
 
