@@ -363,6 +363,15 @@ The figures below were measured with ``cg_tb TEST 1`` from the
        word, lock at sample 1,474,892, 29 TLP results and updates
        bit-exact, 22.9 M core cycles in 3,658 s wall and 908 s of
        processor time. This run tracked three dumps after lock.
+   * - ``tb/loops_half_cycle``
+     - pass on the profile-fed build: lock at sample 1,474,893 with the
+       half cycle found, the update's carrier step -2,136,186,039 being the
+       TLP's 11,297,609 plus 2^31, 28 TLP results and updates bit-exact,
+       19.7 M core cycles in 1,069 s at load 14 to 23
+   * - ``tb/loops_overlay_search``
+     - pass on the profile-fed build: the search decided rotation 4 and
+       lock at sample 2,784,332, 36 TLP results and updates bit-exact,
+       31.1 M core cycles in 1,412 s
    * - ``tb/loops_l1c_lock`` (partial, earlier run)
      - lock at sample 2,457,307, 60 ms after the handoff as in the model
        self-test, every record bit-exact
