@@ -14,12 +14,21 @@ X_ASSIGN ?= unique
 THREADS ?= 1
 
 # Second build for long runs, still with assertions and random initial values
+# Extra threads only slow the bench down when CI runs a job on every core.
 ifeq ($(VARIANT),fast)
-  THREADS := 2
+  THREADS := 1
   CXX_OPT := -O3
   X_ASSIGN := fast
 endif
 THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
+
+# Compiler profile feedback: build with PGO=generate, run a closed-loop test
+# from the build folder, then rebuild in the same folder with PGO=use
+PGO ?=
+PGO_DIR ?= $(BUILD)/pgo
+PGO_CFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR)) \
+              $(if $(filter use,$(PGO)),-fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile)
+PGO_LDFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR))
 
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
 RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/*/*.sv $(RTL_ROOT)/dv/models/*.sv)
@@ -37,13 +46,25 @@ BIN := $(BUILD)/cg_tb
 VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial unique $(THREAD_FLAGS) \
           --top-module tb_top --no-timing -Wno-fatal -Wno-lint -Wno-style \
           --output-split $(OUTPUT_SPLIT) --output-groups 0 \
-          -CFLAGS "$(CXX_OPT) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          -CFLAGS "$(CXX_OPT) $(PGO_CFLAGS) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          $(if $(PGO_LDFLAGS),-LDFLAGS "$(PGO_LDFLAGS)") \
           -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
-.PHONY: build test list clean
+.PHONY: build pgo test list clean
 
 build: $(BIN)
+
+# Build with profile feedback in one folder: instrumented build, a short
+# training run, then the final build from the profile
+# The objects are deleted between the builds because their rules do not
+# depend on the compiler flags.
+pgo:
+	rm -rf $(BIN) $(PGO_DIR) $(BUILD)/obj/*.o
+	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=generate build
+	cd $(BUILD) && ./cg_tb open_loop_one 1 > pgo_training.log
+	rm -f $(BIN) $(BUILD)/obj/*.o
+	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=use build
 
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
