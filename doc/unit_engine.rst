@@ -222,6 +222,9 @@ Modules
      - NCO advance and dump decision
    * - ``cg_engine_wipeoff``
      - carrier table and wipeoff
+   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
+     - layout parts holding the accumulators of taps VE to VL and of taps E6
+       to DP, each with its own saturation flags
    * - ``cg_engine_acc_bank``, ``cg_engine_acc_lane``
      - accumulators and dump copies, one lane per tap
    * - ``cg_engine_dump_buf``
@@ -233,4 +236,4 @@ Modules
    * - ``cg_engine_regs``
      - channel registers, shadow sets, command registers and flags
    * - ``cg_engine_pick``
-     - slot array read, padded so that unused indices read zero
+     - slot array read with a one-hot select, where an empty select reads zero

@@ -45,6 +45,13 @@ module cg_corr_engine #(
   logic cmd_clear;
   logic [NumFlags-1:0] flag_set;
   logic [SlotWidth-1:0] pipe_slot;
+  logic [NumSlots-1:0] read_select;
+  cg_settings_t read_shadow_set;
+  cg_cmd_t read_cmd;
+  update_t read_update;
+  logic read_committed;
+  logic read_saturated;
+  logic read_update_pending;
 
   // Pending loop updates
   update_t [NumSlots-1:0] update_pending;
@@ -73,6 +80,7 @@ module cg_corr_engine #(
   cg_dump_meta_t meta;
   logic head_valid;
   logic [SlotWidth-1:0] head_slot;
+  logic [NumSlots-1:0] head_select;
   cg_dump_meta_t head_meta;
   cg_acc_t [NumTaps-1:0] head_acc;
 
@@ -88,12 +96,15 @@ module cg_corr_engine #(
 
   // Accumulators
   logic acc_valid;
-  logic [SlotWidth-1:0] acc_slot;
+  logic [NumSlots-1:0] acc_select;
   logic acc_run;
   logic acc_clear;
   logic acc_keep;
   cg_wipe_t [NumTaps-1:0] acc_add;
+  logic [SlotWidth-1:0] acc_slot;
   logic [NumSlots-1:0] saturated;
+  logic [NumSlots-1:0] saturated_pilot;
+  logic [NumSlots-1:0] saturated_boc6;
 
   cg_engine_regs #(
       .reg_req_t(reg_req_t),
@@ -150,15 +161,16 @@ module cg_corr_engine #(
       .clk             (clk),
       .rst_n           (rst_n),
       .strobe_i        (strobe_i),
-      .shadow_set_i    (shadow_set),
-      .committed_i     (committed),
-      .cmd_i           (cmd),
+      .read_select_o   (read_select),
+      .shadow_set_i    (read_shadow_set),
+      .committed_i     (read_committed),
+      .cmd_i           (read_cmd),
       .commit_clear_o  (commit_clear),
       .cmd_clear_o     (cmd_clear),
       .flag_set_o      (flag_set),
       .host_slot_o     (pipe_slot),
-      .update_i        (update_pending),
-      .update_pending_i(update_pending_valid),
+      .update_i        (read_update),
+      .update_pending_i(read_update_pending),
       .update_clear_o  (update_clear),
       .update_slot_o   (update_clear_slot),
       .ctrl_o          (ctrl),
@@ -179,14 +191,45 @@ module cg_corr_engine #(
       .meas_o          (meas_write_data),
       .acc_valid_o     (acc_valid),
       .acc_slot_o      (acc_slot),
+      .acc_select_o    (acc_select),
       .acc_run_o       (acc_run),
       .acc_clear_o     (acc_clear),
       .acc_keep_o      (acc_keep),
       .acc_add_o       (acc_add),
-      .saturated_i     (saturated),
+      .saturated_i     (read_saturated),
       .dump_overrun_o  (dump_overrun_o),
       .late_update_o   (late_update_o)
   );
+
+  // Read the host-owned rows of the slot in the pipeline
+  // The selects sit here rather than in the pipeline, so only the selected row crosses into it.
+  cg_engine_pick #(
+      .item_t(cg_settings_t)
+  ) u_shadow_set_pick (
+      .items_i (shadow_set),
+      .select_i(read_select),
+      .item_o  (read_shadow_set)
+  );
+
+  cg_engine_pick #(
+      .item_t(cg_cmd_t)
+  ) u_cmd_pick (
+      .items_i (cmd),
+      .select_i(read_select),
+      .item_o  (read_cmd)
+  );
+
+  cg_engine_pick #(
+      .item_t(update_t)
+  ) u_update_pick (
+      .items_i (update_pending),
+      .select_i(read_select),
+      .item_o  (read_update)
+  );
+
+  assign read_committed = |(committed & read_select);
+  assign read_saturated = |(saturated & read_select);
+  assign read_update_pending = |(update_pending_valid & read_select);
 
   cg_replica #(
       .req_t       (cg_rep_req_t),
@@ -202,19 +245,34 @@ module cg_corr_engine #(
       .refill_rsp_i(refill_rsp_i)
   );
 
-  cg_engine_acc_bank u_acc_bank (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .valid_i    (acc_valid),
-      .slot_i     (acc_slot),
-      .run_i      (acc_run),
-      .clear_i    (acc_clear),
-      .keep_i     (acc_keep),
-      .add_i      (acc_add),
-      .saturated_o(saturated),
-      .read_slot_i(head_slot),
-      .dump_o     (head_acc)
+  // Accumulate in two layout parts
+  cg_engine_acc_pilot u_acc_pilot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .select_i     (acc_select),
+      .run_i        (acc_run),
+      .clear_i      (acc_clear),
+      .keep_i       (acc_keep),
+      .add_i        (acc_add[PilotTaps-1:0]),
+      .saturated_o  (saturated_pilot),
+      .read_select_i(head_select),
+      .dump_o       (head_acc[PilotTaps-1:0])
   );
+
+  cg_engine_acc_boc6 u_acc_boc6 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .select_i     (acc_select),
+      .run_i        (acc_run),
+      .clear_i      (acc_clear),
+      .keep_i       (acc_keep),
+      .add_i        (acc_add[NumTaps-1:PilotTaps]),
+      .saturated_o  (saturated_boc6),
+      .read_select_i(head_select),
+      .dump_o       (head_acc[NumTaps-1:PilotTaps])
+  );
+
+  assign saturated = saturated_pilot | saturated_boc6;
 
   cg_engine_dump_buf u_dump_buf (
       .clk          (clk),
@@ -232,6 +290,8 @@ module cg_corr_engine #(
       .head_meta_o  (head_meta),
       .pop_i        (dump_ready_i)
   );
+
+  assign head_select = slot_select(head_slot);
 
   cg_engine_meas u_meas (
       .clk         (clk),
@@ -293,6 +353,13 @@ module cg_corr_engine #(
   // Raise an update overrun only after an arrival
   assert property (@(posedge clk) disable iff (!rst_n) update_overrun_o |-> $past(update_valid_i))
   else $error("update overrun without an update");
+
+  // Arm only with a pending handoff
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_arming_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctrl[slot].arming |-> cmd[slot].kind == CMD_HANDOFF)
+    else $error("slot %0d arming without a pending handoff", slot);
+  end
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -1,18 +1,16 @@
 // Accumulators of one tap
 
 module cg_engine_acc_lane #(
-    localparam int NumSlots  = cg_pkg::NumSlots,
-    localparam int SlotWidth = cg_pkg::SlotWidth
+    localparam int NumSlots = cg_pkg::NumSlots
 ) (
-    input  logic                                    clk,
-    input  logic                                    valid_i,
-    input  logic                    [SlotWidth-1:0] slot_i,
-    input  logic                                    clear_i,
-    input  logic                                    keep_i,
-    input  cg_engine_pkg::cg_wipe_t                 add_i,
-    output logic                                    clamp_o,
-    input  logic                    [SlotWidth-1:0] read_slot_i,
-    output cg_pkg::cg_acc_t                         dump_o
+    input  logic                                   clk,
+    input  logic                    [NumSlots-1:0] select_i,
+    input  logic                                   clear_i,
+    input  logic                                   keep_i,
+    input  cg_engine_pkg::cg_wipe_t                add_i,
+    output logic                                   clamp_o,
+    input  logic                    [NumSlots-1:0] read_select_i,
+    output cg_pkg::cg_acc_t                        dump_o
 );
 
   localparam int AccWidth = cg_pkg::AccWidth;
@@ -34,9 +32,9 @@ module cg_engine_acc_lane #(
   cg_engine_pick #(
       .item_t(cg_pkg::cg_acc_t)
   ) u_acc_pick (
-      .items_i(acc_q),
-      .index_i(slot_i),
-      .item_o (acc_old)
+      .items_i (acc_q),
+      .select_i(select_i),
+      .item_o  (acc_old)
   );
   assign base = clear_i ? '0 : acc_old;
 
@@ -52,10 +50,12 @@ module cg_engine_acc_lane #(
   // Store the sum and keep the finished integration for the dump
   // The arrays hold data only, so they are not reset.
   always_ff @(posedge clk) begin
-    if (valid_i) begin
-      acc_q[slot_i] <= acc_new;
-      if (keep_i) begin
-        dump_q[slot_i] <= acc_old;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (select_i[slot]) begin
+        acc_q[slot] <= acc_new;
+        if (keep_i) begin
+          dump_q[slot] <= acc_old;
+        end
       end
     end
   end
@@ -63,9 +63,9 @@ module cg_engine_acc_lane #(
   cg_engine_pick #(
       .item_t(cg_pkg::cg_acc_t)
   ) u_dump_pick (
-      .items_i(dump_q),
-      .index_i(read_slot_i),
-      .item_o (dump_o)
+      .items_i (dump_q),
+      .select_i(read_select_i),
+      .item_o  (dump_o)
   );
 
 endmodule

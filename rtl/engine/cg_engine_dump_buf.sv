@@ -39,9 +39,9 @@ module cg_engine_dump_buf #(
   cg_engine_pick #(
       .item_t(logic)
   ) u_occupied_pick (
-      .items_i(occupied_q),
-      .index_i(claim_slot_i),
-      .item_o (claim_occupied)
+      .items_i (occupied_q),
+      .select_i(cg_engine_pkg::slot_select(claim_slot_i)),
+      .item_o  (claim_occupied)
   );
 
   assign claim_ok_o = !claim_occupied || (pop && head_slot_o == claim_slot_i);
@@ -91,17 +91,17 @@ module cg_engine_dump_buf #(
   cg_engine_pick #(
       .item_t(logic [SlotWidth-1:0])
   ) u_order_pick (
-      .items_i(order_q),
-      .index_i(read_ptr_q),
-      .item_o (head_slot_o)
+      .items_i (order_q),
+      .select_i(cg_engine_pkg::slot_select(read_ptr_q)),
+      .item_o  (head_slot_o)
   );
 
   cg_engine_pick #(
       .item_t(cg_engine_pkg::cg_dump_meta_t)
   ) u_meta_pick (
-      .items_i(meta_q),
-      .index_i(head_slot_o),
-      .item_o (head_meta_o)
+      .items_i (meta_q),
+      .select_i(cg_engine_pkg::slot_select(head_slot_o)),
+      .item_o  (head_meta_o)
   );
 
 `ifndef SYNTHESIS

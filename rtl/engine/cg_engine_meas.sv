@@ -34,17 +34,17 @@ module cg_engine_meas #(
   cg_engine_pick #(
       .item_t(cg_pkg::cg_meas_t)
   ) u_bank0_pick (
-      .items_i(bank0_q),
-      .index_i(read_slot_i),
-      .item_o (bank0_data)
+      .items_i (bank0_q),
+      .select_i(cg_engine_pkg::slot_select(read_slot_i)),
+      .item_o  (bank0_data)
   );
 
   cg_engine_pick #(
       .item_t(cg_pkg::cg_meas_t)
   ) u_bank1_pick (
-      .items_i(bank1_q),
-      .index_i(read_slot_i),
-      .item_o (bank1_data)
+      .items_i (bank1_q),
+      .select_i(cg_engine_pkg::slot_select(read_slot_i)),
+      .item_o  (bank1_data)
   );
 
   assign read_data_o = read_bank_i ? bank1_data : bank0_data;

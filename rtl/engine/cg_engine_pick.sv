@@ -2,24 +2,27 @@
 
 module cg_engine_pick #(
     parameter type item_t = logic,
-    parameter int Count = cg_pkg::NumSlots,
-    localparam int IndexWidth = $clog2(Count)
+    parameter int  Count  = cg_pkg::NumSlots
 ) (
-    input  item_t [     Count-1:0] items_i,
-    input  logic  [IndexWidth-1:0] index_i,
-    output item_t                  item_o
+    input  item_t [Count-1:0] items_i,
+    input  logic  [Count-1:0] select_i,
+    output item_t             item_o
 );
 
-  localparam int PadCount = 2 ** IndexWidth;
+  localparam int ItemWidth = $bits(item_t);
 
-  item_t [PadCount-1:0] padded;
+  logic [ItemWidth-1:0] merged;
 
-  // Pad the array to the index range so that unused indices read zero
+  // Merge the selected row
+  // The select is one-hot or empty, so the rows are ORed without a priority and an empty select
+  // reads zero.
   always_comb begin
-    padded = '0;
-    padded[Count-1:0] = items_i;
+    merged = '0;
+    for (int entry = 0; entry < Count; entry++) begin
+      merged = merged | (items_i[entry] & {ItemWidth{select_i[entry]}});
+    end
   end
 
-  assign item_o = padded[index_i];
+  assign item_o = item_t'(merged);
 
 endmodule

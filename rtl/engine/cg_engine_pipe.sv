@@ -13,15 +13,16 @@ module cg_engine_pipe #(
     input  logic                                                  clk,
     input  logic                                                  rst_n,
     input  cg_pkg::cg_strobe_t                                    strobe_i,
-    input  cg_pkg::cg_settings_t         [          NumSlots-1:0] shadow_set_i,
-    input  logic                         [          NumSlots-1:0] committed_i,
-    input  cg_engine_pkg::cg_cmd_t       [          NumSlots-1:0] cmd_i,
+    output logic                         [          NumSlots-1:0] read_select_o,
+    input  cg_pkg::cg_settings_t                                  shadow_set_i,
+    input  logic                                                  committed_i,
+    input  cg_engine_pkg::cg_cmd_t                                cmd_i,
     output logic                                                  commit_clear_o,
     output logic                                                  cmd_clear_o,
     output logic                         [          NumFlags-1:0] flag_set_o,
     output logic                         [         SlotWidth-1:0] host_slot_o,
-    input  update_t                      [          NumSlots-1:0] update_i,
-    input  logic                         [          NumSlots-1:0] update_pending_i,
+    input  update_t                                               update_i,
+    input  logic                                                  update_pending_i,
     output logic                                                  update_clear_o,
     output logic                         [         SlotWidth-1:0] update_slot_o,
     output cg_engine_pkg::cg_ctrl_t      [          NumSlots-1:0] ctrl_o,
@@ -42,11 +43,12 @@ module cg_engine_pipe #(
     output cg_pkg::cg_meas_t                                      meas_o,
     output logic                                                  acc_valid_o,
     output logic                         [         SlotWidth-1:0] acc_slot_o,
+    output logic                         [          NumSlots-1:0] acc_select_o,
     output logic                                                  acc_run_o,
     output logic                                                  acc_clear_o,
     output logic                                                  acc_keep_o,
     output cg_engine_pkg::cg_wipe_t      [           NumTaps-1:0] acc_add_o,
-    input  logic                         [          NumSlots-1:0] saturated_i,
+    input  logic                                                  saturated_i,
     output logic                                                  dump_overrun_o,
     output logic                                                  late_update_o
 );
@@ -178,6 +180,7 @@ module cg_engine_pipe #(
   logic [ApplyWidth-1:0] last_index_q;
   logic seq_run_q;
   logic [SlotWidth-1:0] seq_slot_q;
+  logic [NumSlots-1:0] seq_select_q;
 
   // Stage registers
   read_stage_t s1_q;
@@ -188,6 +191,7 @@ module cg_engine_pipe #(
   corr_stage_t s5_q;
   corr_stage_t s6_q;
   acc_stage_t s7_q;
+  logic [NumSlots-1:0] acc_select_q;
   rep_req_t rep_req_q;
   logic dump_overrun_q;
   logic late_update_q;
@@ -200,7 +204,6 @@ module cg_engine_pipe #(
   cg_settings_t s0_shadow_set;
   update_t s0_update;
   cg_cmd_t s0_cmd;
-  logic [NumSlots-1:0][2:0] s0_flag_items;
   logic s0_committed;
   logic s0_saturated;
   logic s0_update_pending;
@@ -254,6 +257,7 @@ module cg_engine_pipe #(
       last_index_q <= '1;
       seq_run_q    <= 1'b0;
       seq_slot_q   <= '0;
+      seq_select_q <= '0;
     end else if (strobe_i.valid) begin
       sample_index_q <= strobe_i.index;
       sample_epoch_q <= strobe_i.epoch;
@@ -264,9 +268,11 @@ module cg_engine_pipe #(
       last_index_q <= strobe_i.index[ApplyWidth-1:0];
       seq_run_q    <= 1'b1;
       seq_slot_q   <= '0;
+      seq_select_q <= NumSlots'(1);
     end else if (seq_run_q) begin
-      seq_run_q  <= seq_slot_q != LastSlot;
-      seq_slot_q <= seq_slot_q + SlotWidth'(1);
+      seq_run_q    <= seq_slot_q != LastSlot;
+      seq_slot_q   <= seq_slot_q + SlotWidth'(1);
+      seq_select_q <= seq_select_q << 1;
     end
   end
 
@@ -276,64 +282,36 @@ module cg_engine_pipe #(
   cg_engine_pick #(
       .item_t(cg_nco_t)
   ) u_nco_pick (
-      .items_i(nco_q),
-      .index_i(seq_slot_q),
-      .item_o (s0_nco)
+      .items_i (nco_q),
+      .select_i(seq_select_q),
+      .item_o  (s0_nco)
   );
 
   cg_engine_pick #(
       .item_t(cg_ctrl_t)
   ) u_ctrl_pick (
-      .items_i(ctrl_q),
-      .index_i(seq_slot_q),
-      .item_o (s0_ctrl)
+      .items_i (ctrl_q),
+      .select_i(seq_select_q),
+      .item_o  (s0_ctrl)
   );
 
   cg_engine_pick #(
       .item_t(cg_settings_t)
   ) u_active_set_pick (
-      .items_i(active_set_q),
-      .index_i(seq_slot_q),
-      .item_o (s0_active_set)
+      .items_i (active_set_q),
+      .select_i(seq_select_q),
+      .item_o  (s0_active_set)
   );
 
-  cg_engine_pick #(
-      .item_t(cg_settings_t)
-  ) u_shadow_set_pick (
-      .items_i(shadow_set_i),
-      .index_i(seq_slot_q),
-      .item_o (s0_shadow_set)
-  );
-
-  cg_engine_pick #(
-      .item_t(cg_cmd_t)
-  ) u_cmd_pick (
-      .items_i(cmd_i),
-      .index_i(seq_slot_q),
-      .item_o (s0_cmd)
-  );
-
-  cg_engine_pick #(
-      .item_t(update_t)
-  ) u_update_pick (
-      .items_i(update_i),
-      .index_i(seq_slot_q),
-      .item_o (s0_update)
-  );
-
-  cg_engine_pick #(
-      .item_t(logic [2:0])
-  ) u_flag_pick (
-      .items_i(s0_flag_items),
-      .index_i(seq_slot_q),
-      .item_o ({s0_committed, s0_saturated, s0_update_pending})
-  );
-
-  always_comb begin
-    for (int slot = 0; slot < NumSlots; slot++) begin
-      s0_flag_items[slot] = {committed_i[slot], saturated_i[slot], update_pending_i[slot]};
-    end
-  end
+  // Take the host-owned rows of the slot
+  // Their arrays live outside the pipeline, which reads them through this select.
+  assign read_select_o = seq_select_q;
+  assign s0_shadow_set = shadow_set_i;
+  assign s0_cmd = cmd_i;
+  assign s0_update = update_i;
+  assign s0_committed = committed_i;
+  assign s0_saturated = saturated_i;
+  assign s0_update_pending = update_pending_i;
 
   // Decide what meets the slot on this sample
   assign update_distance = sample_index_q[ApplyWidth-1:0] - s0_update.apply;
@@ -681,10 +659,12 @@ module cg_engine_pipe #(
     if (!rst_n) begin
       s6_q <= '0;
       s7_q <= '0;
+      acc_select_q <= '0;
     end else begin
       s6_q <= s5_q;
       s7_q.valid <= s6_q.valid;
       s7_q.slot <= s6_q.slot;
+      acc_select_q <= s6_q.valid ? slot_select(s6_q.slot) : '0;
       s7_q.run <= s6_q.run;
       s7_q.clear <= s6_q.clear;
       s7_q.keep <= s6_q.keep;
@@ -702,11 +682,12 @@ module cg_engine_pipe #(
   end
 
   assign acc_valid_o = s7_q.valid;
-  assign acc_slot_o  = s7_q.slot;
-  assign acc_run_o   = s7_q.run;
+  assign acc_slot_o = s7_q.slot;
+  assign acc_select_o = acc_select_q;
+  assign acc_run_o = s7_q.run;
   assign acc_clear_o = s7_q.clear;
-  assign acc_keep_o  = s7_q.keep;
-  assign acc_add_o   = s7_q.add;
+  assign acc_keep_o = s7_q.keep;
+  assign acc_add_o = s7_q.add;
 
   // Mark the slots in flight
   always_comb begin
@@ -775,12 +756,16 @@ module cg_engine_pipe #(
                    s6_q.valid |-> rep_rsp_i.valid && rep_rsp_i.slot == s6_q.slot)
   else $error("replica response out of step with the pipeline");
 
-  // Arm only with a pending handoff
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_arming_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ctrl_q[slot].arming |-> cmd_i[slot].kind == CMD_HANDOFF)
-    else $error("slot %0d arming without a pending handoff", slot);
-  end
+  // Keep the one-hot selects in step with the slot numbers
+  assert property (@(posedge clk) disable iff (!rst_n) seq_select_q == (seq_run_q ? slot_select(
+      seq_slot_q
+  ) : '0))
+  else $error("sequencer select out of step with slot %0d", seq_slot_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) acc_select_q == (s7_q.valid ? slot_select(
+      s7_q.slot
+  ) : '0))
+  else $error("accumulator select out of step with slot %0d", s7_q.slot);
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -5,6 +5,9 @@ package cg_engine_pkg;
   // Wiped-off sample and tap product, -42 to 42
   localparam int WipeWidth = 7;
 
+  // Taps of the pilot accumulator part, VE to VL
+  localparam int PilotTaps = int'(cg_pkg::TAP_E6);
+
   // Code length in chips, up to 10 ms
   localparam int CodeLenWidth = cg_pkg::ChipWidth;
 
@@ -146,5 +149,16 @@ package cg_engine_pkg;
       tlp_mode: '0,
       coef_bank: 1'b0
   };
+
+  // Decode a slot number to a one-hot select
+  // A number past the last slot selects nothing, so a pick with it reads zero.
+  function automatic logic [cg_pkg::NumSlots-1:0] slot_select(
+      input logic [cg_pkg::SlotWidth-1:0] slot);
+    logic [cg_pkg::NumSlots-1:0] select;
+    for (int entry = 0; entry < cg_pkg::NumSlots; entry++) begin
+      select[entry] = slot == cg_pkg::SlotWidth'(entry);
+    end
+    return select;
+  endfunction
 
 endpackage

@@ -70,6 +70,7 @@ module cg_engine_regs #(
 
   logic [HostSlotWidth-1:0] host_slot;
   logic [SlotWidth-1:0] slot;
+  logic [NumSlots-1:0] slot_select_host;
   logic [7:0] offset;
   logic slot_ok;
   logic meas_offset;
@@ -131,6 +132,7 @@ module cg_engine_regs #(
   // Decode the request
   assign host_slot = reg_req_i.addr[11:8];
   assign slot = SlotWidth'(host_slot);
+  assign slot_select_host = slot_select(slot);
   assign offset = reg_req_i.addr[7:0];
   assign slot_ok = host_slot < HostSlotWidth'(NumSlots);
   assign write = reg_req_i.write;
@@ -160,33 +162,33 @@ module cg_engine_regs #(
   cg_engine_pick #(
       .item_t(logic [3:0])
   ) u_status_pick (
-      .items_i(status_items),
-      .index_i(slot),
-      .item_o ({slot_busy, slot_committed, slot_update_pending, pending})
+      .items_i (status_items),
+      .select_i(slot_select_host),
+      .item_o  ({slot_busy, slot_committed, slot_update_pending, pending})
   );
 
   cg_engine_pick #(
       .item_t(cg_settings_t)
   ) u_shadow_pick (
-      .items_i(shadow_q),
-      .index_i(slot),
-      .item_o (shadow)
+      .items_i (shadow_q),
+      .select_i(slot_select_host),
+      .item_o  (shadow)
   );
 
   cg_engine_pick #(
       .item_t(cg_settings_t)
   ) u_active_set_pick (
-      .items_i(active_set_i),
-      .index_i(slot),
-      .item_o (slot_active_set)
+      .items_i (active_set_i),
+      .select_i(slot_select_host),
+      .item_o  (slot_active_set)
   );
 
   cg_engine_pick #(
       .item_t(cg_cmd_param_t)
   ) u_param_pick (
-      .items_i(param_q),
-      .index_i(slot),
-      .item_o (param)
+      .items_i (param_q),
+      .select_i(slot_select_host),
+      .item_o  (param)
   );
 
 
@@ -194,17 +196,17 @@ module cg_engine_regs #(
   cg_engine_pick #(
       .item_t(cg_ctrl_t)
   ) u_ctrl_pick (
-      .items_i(ctrl_i),
-      .index_i(slot),
-      .item_o (ctrl)
+      .items_i (ctrl_i),
+      .select_i(slot_select_host),
+      .item_o  (ctrl)
   );
 
   cg_engine_pick #(
       .item_t(logic [NumFlags-1:0])
   ) u_flags_pick (
-      .items_i(flags_q),
-      .index_i(slot),
-      .item_o (slot_flags)
+      .items_i (flags_q),
+      .select_i(slot_select_host),
+      .item_o  (slot_flags)
   );
 
 

@@ -55,9 +55,9 @@ module cg_engine_update #(
   cg_engine_pick #(
       .item_t(logic)
   ) u_valid_pick (
-      .items_i(valid_q),
-      .index_i(slot),
-      .item_o (slot_pending)
+      .items_i (valid_q),
+      .select_i(cg_engine_pkg::slot_select(slot)),
+      .item_o  (slot_pending)
   );
 
   assign replaced = accept && slot_pending && !(clear_i && clear_slot_i == slot);

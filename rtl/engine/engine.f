@@ -7,6 +7,8 @@ rtl/engine/cg_engine_advance.sv
 rtl/engine/cg_engine_pipe.sv
 rtl/engine/cg_engine_acc_lane.sv
 rtl/engine/cg_engine_acc_bank.sv
+rtl/engine/cg_engine_acc_pilot.sv
+rtl/engine/cg_engine_acc_boc6.sv
 rtl/engine/cg_engine_dump_buf.sv
 rtl/engine/cg_engine_meas.sv
 rtl/engine/cg_engine_update.sv
