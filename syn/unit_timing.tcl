@@ -269,20 +269,20 @@ section "unconstrained"
 sta::redirect_string_begin
 check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -no_output_delay -loops
 set setup_text [sta::redirect_string_end]
-set groups {}
+set setup_groups {}
 foreach line [split $setup_text "\n"] {
   if {[string trim $line] eq ""} {
     continue
   }
   if {[string is space [string index $line 0]]} {
     if {[lsearch -exact $reset_driven_ends [string trim $line]] < 0} {
-      lset groups end 1 [linsert [lindex $groups end 1] end $line]
+      lset setup_groups end 1 [linsert [lindex $setup_groups end 1] end $line]
     }
   } else {
-    lappend groups [list $line {}]
+    lappend setup_groups [list $line {}]
   }
 }
-foreach group $groups {
+foreach group $setup_groups {
   lassign $group header entries
   if {![string match "*unconstrained endpoint*" $header] || [llength $entries] > 0} {
     puts $out $header
