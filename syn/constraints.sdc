@@ -142,6 +142,66 @@ if {$has_adc_clock} {
   cg_port_delays clk_adc $adc_period $adc_inputs $adc_outputs
 }
 
+# Budget the ports between engine layout parts
+# A part that is laid out alone meets its neighbours at these ports, and the default 40 % budgets
+# would leave too little for a select on the far side. A port driven straight from a register
+# arrives at 15 % of the period and one behind a slot select at 35 %. An output that leaves a
+# register gives the receiving part 85 %, and one that only enables a flop there gives it 15 %.
+# Ports not named here keep the defaults.
+set part_budgets {
+  cg_engine_pipe {
+    {input {^(shadow_set_i|cmd_i|update_i|committed_i|saturated_i|update_pending_i)$} 0.35}
+    {input {^(claim_ok_i)$} 0.35}
+    {output {^(read_select_o|acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.85}
+    {output {^(ctrl_o|active_set_o)$} 0.85}
+    {output {^(update_clear_o)$} 0.15}
+  }
+  cg_engine_acc_pilot {
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.15}
+    {input {^(read_select_i)$} 0.35}
+    {output {^(saturated_o)$} 0.85}
+  }
+  cg_engine_acc_boc6 {
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.15}
+    {input {^(read_select_i)$} 0.35}
+    {output {^(saturated_o)$} 0.85}
+  }
+  cg_engine_regs {
+    {input {^(ctrl_i|active_set_i|update_pending_i|last_index_i)$} 0.15}
+    {output {^(shadow_set_o|committed_o|cmd_o)$} 0.85}
+  }
+}
+
+proc cg_budget_ports {ports pattern} {
+  set found {}
+  foreach port $ports {
+    if {[regexp $pattern [cg_port_base $port]]} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+set design_name $::env(DESIGN_NAME)
+if {[dict exists $part_budgets $design_name]} {
+  foreach budget [dict get $part_budgets $design_name] {
+    lassign $budget direction pattern share
+    if {$direction eq "input"} {
+      set ports [cg_budget_ports $core_inputs $pattern]
+    } else {
+      set ports [cg_budget_ports $core_outputs $pattern]
+    }
+    if {[llength $ports] == 0} {
+      error "constraints: no $direction port of $design_name matches $pattern"
+    }
+    if {$direction eq "input"} {
+      set_input_delay -clock clk_core -max [expr {$clk_period * $share}] $ports
+    } else {
+      set_output_delay -clock clk_core -max [expr {$clk_period * $share}] $ports
+    }
+  }
+}
+
 # Set the port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4.0 [all_outputs]
