@@ -28,6 +28,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - the same for one unit, for example ``make synth-cg_corr_engine``
    * - ``make synth-units``
      - ``synth-UNIT`` for every unit in ``SYN_UNITS``
+   * - ``make synth-engine-parts``
+     - ``synth-UNIT`` for every engine layout part in ``ENGINE_PARTS``
    * - ``make pnr``
      - lays out every unit in ``PNR_UNITS`` through to the final database,
        times it at both corners and checks the routing
@@ -53,6 +55,10 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - the front end, timebase, host interface, code memory, dump arbiter and
        replica generator
      - units for ``pnr``
+   * - ``ENGINE_PARTS``
+     - the two accumulator parts, the pipeline, the registers, the dump
+       buffer, the update store and the measurement latches
+     - units for ``synth-engine-parts``
 
 The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
 too large to lay out whole, and it joins the list once it can be built at a
@@ -320,11 +326,11 @@ column gives the worst path between registers.
      - 1933.7
      - ``make synth-cg_code_mem``
    * - ``cg_corr_engine``
-     - 221,473
+     - 184,179
      - 0
-     - 29,191.6
-     - 390.9
-     - 995.3
+     - 27,004.3
+     - 157.0
+     - 1239.6
      - ``make synth-cg_corr_engine``
    * - ``cg_replica``
      - 33,119
@@ -374,26 +380,32 @@ leaves reset.
 
 The ``cg_top`` row is from the design before the TLP, the lock estimators,
 the channel controller and the record writer were connected. ``make synth``
-on the connected design has not completed. The run was stopped after 55
+on the connected design has not completed. A first run was stopped after 55
 minutes, with about 110 of the design's modules technology-mapped one at a
-time, on a machine shared with other jobs. Run it alone, and expect well
-over the 901,590 cells above, since the TLP alone adds 106,008 and the
-channel controller 100,264.
+time, on a machine shared with other jobs. A second run was stopped after
+16 minutes, still in the generic optimization passes, so that the rebuilt
+engine could be measured first. The engine alone then took 32 minutes of
+wall time at about a third of three cores, so the full design was left to a
+run on an otherwise idle machine. Until then the units are measured one at
+a time. Expect well over the 901,590 cells above, since the TLP alone adds
+106,008 and the channel controller 100,264, while the one-hot selects take
+about 37,000 cells out of each of the four engines.
 
-The tightest paths are the engine's command issue check (``u_regs``, 25
-cells from the register bus through the slot select and the apply-sample
-subtraction to the pending command registers) and its accumulator
-saturation flags (``u_acc_bank``, 21 cells). Both will
-lose part of their margin to wires after placement. The dump arbiter's low
+The tightest path of the engine is its command issue check (``u_regs``, 26
+cells from the register bus through the slot decode, the parameter select
+and the apply-sample subtraction to the pending command registers). It had
+390.9 ps of slack with the binary selects and has 157.0 ps with the one-hot
+ones, because the host slot must now be decoded before the select, and it
+will lose more to wires after placement. The worst register path of the
+engine moved from the accumulator saturation flags to the replica window
+refill request (``u_replica``, 24 cells, 1239.6 ps). The dump arbiter's low
 figure is a port budget effect, because ``in_ready_o`` depends on
 ``in_valid_i`` through the round-robin grant and such a path keeps only 20 %
 of the period between the input and output budgets.
 
-The engine is about four times the 50,000 cells that the architecture
-assumed. It holds about 34,000 flops, and its largest parts are the nine
-accumulator lanes (about 56,000 cells), the slot-select multiplexers
-(``cg_engine_pick``, about 42,000) and the replica code windows (about
-31,000). It is too large to lay out whole.
+The engine is still more than three times the 50,000 cells that the
+architecture assumed, and it is laid out as the parts listed in the engine
+layout plan below, none of which is over 40,000 cells.
 
 The TLP holds 14,776 flops, of which about 5,300 are the register files of
 its two contexts and 4,500 the loop state of the 40 channels. Its worst
@@ -412,7 +424,9 @@ Engine layout plan
 
 The engine is synthesized hierarchically, so ``make synth-cg_corr_engine``
 reports the cells of every part in ``synth_stat.txt``. The figures below
-are from that report. No part of this plan is built yet.
+are from that report, for the engine before the one-hot selects and the
+split were built. The figures of the built engine are in the next
+section.
 
 .. list-table:: Cells of one engine
    :header-rows: 1
@@ -539,4 +553,128 @@ and 20,000. The paths that cross a part boundary need their own budgets
 in the SDC before the parts are laid out, because the default port
 budgets of 40 % in and 40 % out leave too little for a select between
 two parts.
+
+Built engine
+~~~~~~~~~~~~
+
+The one-hot selects and the split are built, and the rotation is not.
+Every ``cg_engine_pick`` now ORs the rows under a one-hot select, and an
+empty select reads zero as the padded index did. The sequencer keeps its
+slot as a one-hot register beside the binary number, and so does the last
+pipeline stage for the accumulator writes, so the seven pipeline selects,
+the accumulator reads and every accumulator write enable need no decode.
+The other selects decode their slot number once, with ``slot_select`` in
+``cg_engine_pkg``. Assertions in the pipeline check that each one-hot
+register agrees with its slot number. The host-read selects of ``u_regs``
+were kept, because waiting for the slot's turn would change what a read
+returns, so the interface specification is unchanged.
+
+Two parts differ from the plan. The shadow, command and update selects
+sit in the engine top, which drives them from the sequencer's one-hot
+register, and the host-read selects stay in ``u_regs``, which still fits.
+The two accumulator parts each keep saturation flags over their own taps,
+and the engine ORs them, which gives exactly the flag of one bank over
+every tap.
+
+Every dump stayed bit-exact. The engine bench passed all 13 of its tests,
+the top-level bench passed ``open_loop_one``, ``open_loop_all40``,
+``replica_kinds``, ``dump_periods``, ``code_step_minus2``,
+``rotation_access`` and ``measurements`` with seed 1, and the nine planted
+faults of the engine were killed or proved equivalent as before.
+
+.. list-table:: Layout parts of the built engine, from ``make synth-cg_corr_engine``
+   :header-rows: 1
+
+   * - Part
+     - Module
+     - Cells
+     - Area (µm²)
+     - Cells before
+   * - accumulators, pilot
+     - ``cg_engine_acc_pilot``
+     - 24,440
+     - 3,882.4
+     - 31,185
+   * - accumulators, BOC(6,1) and data
+     - ``cg_engine_acc_boc6``
+     - 19,552
+     - 3,105.9
+     - 24,948
+   * - pipeline
+     - ``cg_engine_pipe``
+     - 33,849
+     - 4,926.8
+     - 49,004
+   * - settings and commands
+     - ``cg_engine_regs``
+     - 34,227
+     - 5,005.5
+     - 40,841
+   * - dump path
+     - ``cg_engine_dump_buf`` and ``cg_engine_update``
+     - 20,107
+     - 3,263.9
+     - 24,018
+   * - measurements
+     - ``cg_engine_meas``
+     - 13,119
+     - 2,086.5
+     - 16,818
+   * - replica generator
+     - ``cg_replica``
+     - 34,332
+     - 4,149.2
+     - 34,559
+   * - engine top
+     - ``cg_corr_engine`` glue and its three selects
+     - 4,553
+     - 583.9
+     - 100
+   * - total
+     -
+     - 184,179
+     - 27,004.3
+     - 221,473
+
+The cells come from the hierarchical report of one engine, where a part
+is mapped on its own but with the engine's constants. The NCO select alone
+maps to 1,264 cells, as the trial predicted. A part synthesized as its own
+unit (``make synth-UNIT``) gets the budgets below in place of the default
+port budgets.
+
+.. list-table:: Port budgets between engine parts
+   :header-rows: 1
+
+   * - Part
+     - Ports
+     - Budget
+   * - ``cg_engine_pipe``
+     - shadow, command and update rows, their flags, ``claim_ok_i``
+     - input at 35 %
+   * - ``cg_engine_pipe``
+     - ``read_select_o``, the accumulator stage, ``ctrl_o``,
+       ``active_set_o``
+     - output 85 %
+   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
+     - accumulator stage from the pipeline
+     - input at 15 %
+   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
+     - ``read_select_i``
+     - input at 35 %
+   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
+     - ``saturated_o``
+     - output 85 %
+   * - ``cg_engine_regs``
+     - ``ctrl_i``, ``active_set_i``, ``update_pending_i``,
+       ``last_index_i``
+     - input at 15 %
+   * - ``cg_engine_regs``
+     - ``shadow_set_o``, ``committed_o``, ``cmd_o``
+     - output 85 %
+
+A port driven from a register is given 15 % of the period for the
+clock-to-output delay and the wire, and a port behind a select in the
+neighbouring part 35 %. An output budget is the share of the period left
+to the receiving part. The SDC stops with an error when a listed port
+pattern matches no port of the part.
 

@@ -7,6 +7,8 @@ SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
   cg_tlp cg_rec_writer
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
+ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
+  cg_engine_dump_buf cg_engine_update cg_engine_meas
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CG_REPO)/syn/config.mk NUM_CORES=$(SYN_CORES)
@@ -21,7 +23,7 @@ define syn_timing
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
-.PHONY: synth synth-units pnr flow-check
+.PHONY: synth synth-units synth-engine-parts pnr flow-check
 
 flow-check:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -44,6 +46,9 @@ synth-%: flow-check
 	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* synth
 	$(call syn_timing,$*,synth)
 	$(CG_REPO)/scripts/timing_summary.sh $(SYN_WORK)/$*/cg_timing_synth.rpt
+
+# Synthesize and time each layout part of the engine
+synth-engine-parts: $(addprefix synth-,$(ENGINE_PARTS))
 
 # Lay out every unit
 # A failing unit does not stop the others, and the target fails at the end.
