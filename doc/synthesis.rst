@@ -675,6 +675,47 @@ port budgets.
 A port driven from a register is given 15 % of the period for the
 clock-to-output delay and the wire, and a port behind a select in the
 neighbouring part 35 %. An output budget is the share of the period left
-to the receiving part. The SDC stops with an error when a listed port
-pattern matches no port of the part.
+to the receiving part. ``update_clear_o`` of the pipeline only enables the
+pending-update flags of the dump path part, so that part is left 15 %.
+The SDC stops with an error when a listed port pattern matches no port of
+the part.
+
+.. list-table:: Engine parts synthesized alone
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (µm²)
+     - Worst setup slack (ps)
+     - Worst register path slack (ps)
+     - Measured by
+   * - ``cg_engine_pipe``
+     - 30,591
+     - 4,776.2
+     - 83.6
+     - 1209.1
+     - ``make synth-cg_engine_pipe``
+   * - ``cg_engine_acc_pilot``
+     - 24,827
+     - 3,803.4
+     - 246.1
+     - 1591.8
+     - ``make synth-cg_engine_acc_pilot``
+   * - ``cg_engine_acc_boc6``
+     - 19,701
+     - 3,033.2
+     - 245.0
+     - 1581.2
+     - ``make synth-cg_engine_acc_boc6``
+   * - ``cg_engine_regs``
+     - 32,014
+     - 4,714.7
+     - 214.0
+     - 1370.9
+     - ``make synth-cg_engine_regs``
+
+The worst path of each part is a registered output against its 85 %
+budget, so its slack depends on the buffering of that register's fanout
+rather than on logic. The dump buffer, the update
+store and the measurement latches were not synthesized alone.
 
