@@ -716,6 +716,21 @@ the part.
 
 The worst path of each part is a registered output against its 85 %
 budget, so its slack depends on the buffering of that register's fanout
-rather than on logic. The dump buffer, the update
-store and the measurement latches were not synthesized alone.
+rather than on logic. The dump buffer, the update store and the
+measurement latches were not synthesized alone.
+
+Layout of one part
+~~~~~~~~~~~~~~~~~~
+
+``make pnr-cg_engine_acc_boc6`` placed the smaller accumulator part at
+45 % utilization (3,034 µm² of cells), built its clock tree and routed it
+globally without overflow. After global routing three ``saturated_o``
+outputs missed setup by 1.6 ps even after repair, because the clock
+insertion delay of the launching flops now counts against the 85 %
+output budget. Lower that budget to about 80 % before the parts are laid
+out together. Hold was repaired with 22 buffers, and no antenna violation
+was found. Detailed routing finished its first pass in about 16 minutes
+with 4,550 violations and peaked near 6.1 GB, and the run was stopped at
+the start of the second pass, so routing completeness, the final timing
+and the BC corner of the part are not measured.
 
