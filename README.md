@@ -2,20 +2,27 @@
 
 Chlef-GNSS is an L1 baseband for Galileo E1 OS and GPS L1C, written in
 SystemVerilog for ASAP7 at a 409.2 MHz core clock. It takes 8-bit complex
-samples at 40.92 Msps, requantizes them to 4 bits and correlates them in four
-engines of ten channel slots each. Every channel has nine complex correlators
-on 1-bit BOC(1,1) and BOC(6,1) replicas, with TMBOC blanking and overlay
-wipe. The tracking loops close in hardware: every dump goes through one
-time-shared tracking-loop processor, the lock estimators and the channel
-controller, and the update returns to its slot 512 samples after the dump.
-Measurement, event and dump records are written to two memory rings by an
-AXI4 master, and the host reaches everything through an AXI4-Lite slave.
+samples at 40.92 Msps, cleans them in a front end (DC removal, pulse
+blanker, two adaptive notch filters, AGC), requantizes them to 4 bits and
+correlates them in four engines of ten channel slots each. Every channel has
+nine complex correlators on 1-bit BOC(1,1) and BOC(6,1) replicas, with TMBOC
+blanking and overlay wipe. The tracking loops close in hardware: every dump
+goes through one time-shared tracking-loop processor, the lock estimators and
+the channel controller, and the update returns to its slot 512 samples after
+the dump. Measurement, event and dump records are written to two memory rings
+by an AXI4 master, and the host reaches everything through an AXI4-Lite
+slave. The datapath units of the FFT acquisition engine are built and tested
+on their own, but the engine itself is not yet assembled or connected.
 
 ```
             clk_adc domain  |                      clk_core domain
                             |
- adc_i/q --> input reg --> sample FIFO --> pacer --> requantizer --> timebase --> pps_out
- agc_gain <-- gain sync <---+--------------------- FE_GAIN        (sample index,   <-- event_in
+ adc_i/q --> input reg --> sample FIFO --> pacer --> DC removal --> blanker --> notch 1 --> notch 2
+ agc_gain <-- gain sync <---+---------- AGC loop <-- AGC statistics <-- requantizer <--+------+
+                            |                                              |        (acquisition tap,
+                            |                                              v         not connected)
+                            |                                          timebase --> pps_out
+                            |                                     (sample index,    <-- event_in
                             |                                      epochs, banks,
                             |                                      PPS, marks)
                             |                                            |
@@ -48,9 +55,16 @@ AXI4 master, and the host reaches everything through an AXI4-Lite slave.
 
 These work now and are covered by the tests in `doc/test_plan.rst`:
 
-- ADC port with a 16-entry asynchronous sample FIFO, reset bridges, pacer and
-  4-bit requantizer with a host-set scale, sample-gap and overflow flags, and
-  the RF gain word from a host register.
+- ADC port with a 16-entry asynchronous sample FIFO, reset bridges, pacer,
+  sample-gap and overflow flags.
+- Front end (`cg_frontend`) on one sample per strobe: DC removal by a
+  first-order high-pass per rail, a pulse blanker with hold count, blanked
+  count and an automatic threshold, two complex LMS notch filters with
+  host or detection enable, lock flags and a rule that keeps them off one
+  interferer, AGC statistics and a gain loop that drives `agc_gain`, and a
+  4-bit requantizer with symmetric rounding and a clipped-sample count.
+  Stage settings are staged and take effect together on one sample, and
+  every stage can be turned off.
 - Four correlator engines, each a ten-slot rotating pipeline with 32-bit
   carrier and code NCOs, 3-bit wipeoff and nine 26-bit saturating complex
   accumulators per slot, dumps on millisecond boundaries aligned to the code
@@ -88,6 +102,12 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
   records of enabled channels.
+- Acquisition datapath units, each tested on its own against the model:
+  the 8,192-point radix-2² single-path delay-feedback FFT (forward and
+  inverse), the 201-tap decimator and snapshot capture, code samples from the
+  code memory, the mixer and spectrum scaler, the product sum, the
+  non-coherent row, the candidate list and the detection test. The engine
+  that sequences them is not built yet.
 - AXI4-Lite slave with SLVERR on undefined addresses, sticky interrupt status
   and enable, and the `irq` output.
 
@@ -99,9 +119,9 @@ Software uses `sw/cg_regs.h`.
 ## Running the checks
 
 ```
-make lint      # Verilator -Wall and slang
+make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # model self-tests, engine, TLP, controller and top-level testbenches
+make test      # model self-tests, engine, TLP, controller, notch, acquisition and top-level benches
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
@@ -116,69 +136,123 @@ with `read_slang`, eqy and SymbiYosys.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Worst dump-to-update time, 40 channels dumping on one sample | 2,710 core cycles (6.6 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
+| Worst dump-to-update time, 40 channels dumping on one sample | 2,715 core cycles (6.6 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
-| Controller interval and latency | 7 and 6 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
-| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00098 chip and 0.00093 cycle RMS (targets 0.002 and 0.005), every dump, TLP result and update bit-exact | `make test` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin, model only, 50 ms after lock | 35 dB-Hz Galileo: 0.0008 chip and 0.0054 cycle RMS; 45 dB-Hz L1C: 0.0002 chip and 0.0007 cycle | `make test` (`model/loop_selftest`) |
-| Replica SNR loss against the model's value, 150 ms run | every combination within 0.3 dB, standard errors 0.04 to 0.4 dB | `make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=3` with `CG_SNR_MS=150` |
-| Top-level simulation speed, one thread, assertions on | 33,600 core cycles per processor second (`open_loop_all40`) | `make -f dv/tb/Makefile build`, then `cg_tb open_loop_all40 1` |
-| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +391 ps, `cg_tlp` +123 ps, `cg_chan_ctrl` +364 ps, `cg_rec_writer` +199 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer` |
-| Cells | engine 221,473, `cg_tlp` 106,008, `cg_lock_est` 126,398, `cg_chan_ctrl` 100,264, `cg_rec_writer` 26,270 | the same targets and `make synth-cg_lock_est` |
-| Planted test bugs (44) | 30 original rows: 23 killed, 6 proved equivalent, 1 waived; new rows M35 to M44 killed; M31 to M34 not run | `make mutants MUTANTS=all` |
+| Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
+| Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
+| Closed loops from handoff to lock at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893; large-Doppler handoff, half-cycle correction and overlay search pass | `make test` (`tb/loops_galileo_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00098 chip and 0.00093 cycle RMS (targets 0.002 and 0.005) | `make test` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin, model only, 35 dB-Hz Galileo, 50 ms after lock | 0.0008 chip and 0.0054 cycle RMS on 20 ms dumps (target 0.005 missed); 0.00136 cycle on 4 ms dumps | `make test` (`model/loop_selftest`), `loop_model_selftest split` |
+| Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.043 dB of the model's value (target 0.3 dB), standard errors 0.001 to 0.040 dB | `make test` (`tb/replica_snr_loss`) |
+| Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
+| Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
+| Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
+| Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
+| Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second; 41,186 to 46,053 with compiler profile feedback | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
+| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +199 ps, `cg_frontend` +759 ps, `cg_acq_fft` +28 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft` |
+| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 26,270; `cg_frontend` 31,900; `cg_acq_fft` 105,193 (15) | the same targets and `make synth-engine-parts` |
+| Planted test bugs (56) | 42 killed, 8 proved equivalent, 2 waived, M31 to M34 not run | `make mutants MUTANTS=all` |
 
 ## Known issues
 
-- Not built yet: DC removal, pulse blanker, notch filters, AGC loop and the
-  clipped-sample count of the front end, and the acquisition engine.
-- The closed-loop top-level tests from handoff to lock, the large-Doppler
-  handoff, the half-cycle correction, the overlay search, bump-jump, loss of
-  lock and reacquisition, and the tracking-accuracy run at 35 dB-Hz are in
-  the suite but have not passed yet, mostly because no run has finished
-  within the time limit. Each is listed with its reason in
-  `dv/known_failures.txt`, and every record they compared before they were
-  stopped was bit-exact. The 35 dB-Hz accuracy is measured on the model
-  only, where the carrier figure of 0.0054 cycle misses the 0.005 target.
-  The closed-loop runs take 10 to 40 minutes each and may run up to the
-  runner's cap of 3,600 s, so a CI run can take about an hour against the
-  aim of 10 minutes.
-- The replica SNR loss test (`tb/replica_snr_loss`) fails on precision. A
-  run that fits CI leaves standard errors of 0.07 to 0.8 dB, not well under
-  0.1 dB, so one loss can miss the model's value by more than 0.3 dB by
-  chance.
-- The dual-combination and multipath checks compare the TLP model's results
-  on the design's dumps, not the TLP results seen in the top level.
-- The tracking-loop processor runs two contexts instead of four. Its latency
-  of 111 cycles fits two dumps in flight at one dump every 64 cycles, and
-  four contexts cost 36,761 more cells.
-- The lock estimators and the controller keep about 12,000 bits of channel
-  state each in flops, in groups of more than 4,096 bits, instead of behind
-  the RAM wrapper, which makes them 126,398 and 100,264 cells.
-- The full `make synth` of `cg_top` with the loop units and the record
-  writer has not completed. The engine (221,473 cells) is too large to lay
-  out whole, and its split and reductions are planned in
-  `doc/synthesis.rst` but not built. `make pnr` has not been run, so routing,
-  hold and the BC corner are not measured.
+Acquisition:
+
+- The acquisition engine `cg_acq` is not assembled: its sequencer, the ring
+  of signal spectra, the code spectra and partial-sum buffers, its registers,
+  interrupt and record, and the core-reset and second-start handling are not
+  built, and the 0x00500 block still answers as reserved. So no search runs
+  on the RTL, the 20 ms search time and the seeded trials are measured on
+  the model only, and the top-level trial with a handoff is not run. The
+  datapath units are linted one by one (`make lint-acq`) because they are
+  not in `cg_top` yet.
+- In the model, the 42 dB-Hz Galileo pilot is found on 9 of the 10 seeded
+  trials but on only 33 of seeds 11 to 60, and the L1C pilot on 8 of 10
+  (`model/acq_trials_l1c_42`). The twin misses the same trials, so this is
+  the margin of a 4 ms coherent search, not the fixed-point arithmetic. With
+  N = 2 the Galileo pilot is found on 46 of 50 in an estimated 13.9 ms.
+- The reset CFAR factor marks only about two thirds of the found peaks as
+  detected, an in-band CW 10 dB above the noise leaves the L1C pilot found on
+  5 of 10 trials (`model/acq_trials_review_a2`), and the reported code phase
+  is the quarter chip that holds the true phase.
+- The memory plan needs 101 macros against the architecture's estimate of
+  about 95. The FFT is 105,193 cells, its port path from `valid_i` keeps
+  only 28 ps of slack, and it flushes itself after eight idle cycles at a
+  frame boundary. The decimator starts only on an exact match of the start
+  sample.
+
+Front end:
+
+- With two CW interferers near the BOC(6,1) lobes, notch 1 sees both and
+  settles 31.6 kHz off its CW with 22.2 dB of suppression, against the
+  specification's 5 kHz and 40 dB (`tb/fe_notch_two_cw`, a known failure,
+  which also shows one `NOTCH1_Z` read outside the harness's window). Notch
+  2 meets the figures. Adapting notch 1 on the error of notch 2 removes the
+  bias in a double-precision trial but is not specified or built.
+- The LMS update is not normalized, so the notch step must follow the
+  interferer level. The requantizer has no bypass. Front-end state registers
+  are read live, so a read can show up to three samples more than the one
+  it meets. The DC estimate settles about 0.25 ADC LSB low.
+- The fix of the false `FIFO_OVERFLOW` after an ADC reset (the crossing's
+  event now leaves a flop) cannot be shown by a zero-delay simulation, so
+  `tb/fe_adc_reset_overflow` passed before and after it. The notch bench
+  compares with an integer reference of the notch, not with the model.
+
+Tracking loops:
+
+- `tb/loops_l1c_lock`, `tb/loops_bump_jump` and `tb/loops_loss_reacq` have
+  not finished a run since they were shortened, and the reacquisition path
+  has not been exercised at the top level. `tb/loops_accuracy_35` is expected
+  to reach its time limit, because a 35 dB-Hz pilot pulled in on 1 ms dumps
+  does not hold its lock flags, and `tb/loops_accuracy_35_tracked`, which
+  pulls in at 45 dB-Hz, has not been run at the top level. Each is listed
+  with its reason in `dv/known_failures.txt`.
+- At 35 dB-Hz on 20 ms dumps the model's carrier phase stays 0.0054 cycle
+  RMS from the twin, against the 0.005 target, after two attempts. Almost all
+  of it comes from the 3-bit carrier wipeoff.
+- In the model, a 5 Hz frequency error at handoff makes a 45 dB-Hz channel
+  with 4 ms track dumps leave lock about 28 ms after it enters it.
+- The TLP runs two contexts instead of four. Its latency of 111 cycles fits
+  two dumps in flight at one dump every 64 cycles, and four contexts cost
+  about 36,800 cells more.
+- The loop coefficient memory is not reset, so software must write every
+  coefficient word of a channel before its handoff. The channel-state RAMs
+  of the TLP, lock estimators and controller use 40 rows of 64 and 113 to
+  306 bits of 256, and their rule that a read and a write never meet is
+  checked only by simulation assertions.
+- Planted test bugs M31 to M34 (lock estimators) are not run.
+
+Replica performance and synthesis:
+
+- The paired SNR-loss estimator reaches its precision only with the pilot
+  alone at 86 dB-Hz and Doppler between 1.5 and 4 kHz. With seed 2 one
+  standard error is 0.051 dB, above the test's own 0.05 dB limit. The
+  multipath test's clean pilot settles 0.0099 chip behind the direct path
+  against its 0.01 chip limit, and the combined early and late values are
+  checked only through the code error.
+- The full `make synth` of `cg_top` has not completed in two attempts on a
+  shared machine. Every unit is synthesized alone. The engine's
+  command-issue path has 157 ps of slack before placement. `make pnr` of
+  one engine part (`cg_engine_acc_boc6`) reached detailed routing, with 4,550
+  violations after its first pass, and was stopped, so routing, hold and the
+  BC corner are not measured. The 85 % output budget between engine parts is
+  too tight once clocks are propagated.
+
+Other:
+
+- A CI run takes about an hour against the aim of 10 minutes, because the
+  closed-loop runs take 10 to 60 minutes each. CI times were measured only
+  on a machine shared with other jobs.
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
   dump FIFO of four entries drops dump records, and counts them, when many
   channels with dump records enabled dump on one sample.
 - PPS and event time stamps are taken against the sample strobe in the core,
-  so the offset through the sample FIFO crossing, which can change with each
-  reset, is not removed.
-- An ADC reset can glitch the overflow event crossing (`cg_pulse_sync`) and
-  raise a false `FIFO_OVERFLOW`.
-- The lock estimators' interval and latency (8 and 37 cycles by design,
-  budget 64 and 128) have not been measured since their C/N0 change.
-- The controller does not check that `REACQ_DWELL` is at least the C/N0
-  window or that the track dump period is a multiple of the code period.
+  so the offset through the sample FIFO crossing and the front-end chain,
+  which can change with each reset, is not removed.
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
-- Planted test bugs M31 to M34 (lock estimators) are not run, because their
-  test has not passed yet.
-- Coverage and formal targets are not in CI yet. The CI stage times were
-  measured only on a machine shared with other jobs.
+- Coverage and formal targets are not in CI yet.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
