@@ -1765,6 +1765,11 @@ best peaks in registers and in an acquisition record. Every number and rule
 below is needed to reproduce a search bit for bit, and the reference model
 (``dv/model/cg_acq_*``) follows it.
 
+Note that only the engine's datapath units are built so far. The engine
+that sequences them is not, so the ``0x00500`` block still answers as a
+reserved block, and no acquisition record or ``ACQ_DONE`` interrupt is
+produced yet.
+
 FFT
 ~~~
 
