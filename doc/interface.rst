@@ -1766,8 +1766,8 @@ below is needed to reproduce a search bit for bit, and the reference model
 (``dv/model/cg_acq_*``) follows it.
 
 Note that only the engine's datapath units are built so far. The engine
-that sequences them is not, so the ``0x00500`` block still answers as a
-reserved block, and no acquisition record or ``ACQ_DONE`` interrupt is
+that sequences them is not, so every access to the ``0x00500`` block still
+answers SLVERR, and no acquisition record or ``ACQ_DONE`` interrupt is
 produced yet.
 
 FFT
