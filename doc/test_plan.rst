@@ -701,8 +701,8 @@ from the model's.
 Post-correlation SNR loss
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb/replica_snr_loss`` runs a Galileo CBOC('-') pilot alone for 10 ms and
-then an L1C TMBOC pilot alone for 10 ms, both without their data components.
+``tb/replica_snr_loss`` runs a Galileo CBOC('-') pilot alone for 20 ms and
+then an L1C TMBOC pilot alone for 20 ms, both without their data components.
 Each satellite is set to 86 dB-Hz, so the Galileo pilot has 83 dB-Hz and the
 L1C pilot 84.8 dB-Hz once the data share is removed. The synthesizer's noise
 is 16 LSB per rail, so the reset requantizer scale of 16 gives a step of one
@@ -899,8 +899,13 @@ proven.
 The next table gives the top-level losses in dB, measured with
 ``make -f dv/tb/Makefile test TEST=replica_snr_loss SEED=1`` and
 ``SEED=2``. The pilot taps and the BOC(6,1) taps with the same replica gave
-equal dumps, so they share a row. Each figure has 10 dumps, and ``e`` is
-its standard error.
+equal dumps, so they share a row. These figures were measured when each
+phase lasted 10 ms, so each has 10 dumps, and ``e`` is its standard error.
+In a full CI run the same 10 ms test with seed 1 gave 0.055 dB on the
+blanked BOC(6,1) rows of CBOC, above the test's limit of 0.05 dB, so each
+phase now lasts 20 ms. With seed 1 the 20 ms run (``cg_tb replica_snr_loss
+1``, 17.4 M core cycles) gives a largest difference of 0.012 dB from the
+model and a largest standard error of 0.035 dB.
 
 .. list-table::
    :header-rows: 1
@@ -1580,7 +1585,7 @@ idle core with assertions on (the ``tb`` tests print their own rate), which
 is 0.15 to 0.2 ms of signal per second. The engine testbench runs at 0.2 to
 0.4 M cycles per second. Tests are sized to fit: the longest open-loop top-level test
 (``accum_saturation``) runs about 13 M core cycles and the next
-(``replica_snr_loss``) about 9.5 M.
+(``replica_snr_loss``) about 17.4 M.
 
 The builds below were measured on ``tb/open_loop_all40`` (1,338,760 core
 cycles, all 40 slots running) with ``make -f dv/tb/Makefile build`` and the

@@ -132,7 +132,7 @@ void run_until_dumps(Harness &h, const std::vector<ChannelPlan> &plans, uint64_t
 // variable sets another count, up to 200, which the watchdog allows.
 int snr_phase_ms() {
   const char *text = std::getenv("CG_SNR_MS");
-  if (text == nullptr) return 10;
+  if (text == nullptr) return 20;
   return static_cast<int>(std::clamp<long>(std::strtol(text, nullptr, 10), 4, 200));
 }
 

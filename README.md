@@ -140,10 +140,10 @@ with `read_slang`, eqy and SymbiYosys.
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
-| Closed loops from handoff to lock at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893; large-Doppler handoff, half-cycle correction and overlay search pass | `make test` (`tb/loops_galileo_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`) |
-| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00098 chip and 0.00093 cycle RMS (targets 0.002 and 0.005) | `make test` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin, model only, 35 dB-Hz Galileo, 50 ms after lock | 0.0008 chip and 0.0054 cycle RMS on 20 ms dumps (target 0.005 missed); 0.00136 cycle on 4 ms dumps | `make test` (`model/loop_selftest`), `loop_model_selftest split` |
-| Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.043 dB of the model's value (target 0.3 dB), standard errors 0.001 to 0.040 dB | `make test` (`tb/replica_snr_loss`) |
+| Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make test` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00079 chip and 0.00048 cycle RMS (targets 0.002 and 0.005) | `make test` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels pulled in at 45 dB-Hz: the 20 channels that stay in lock within 0.00095 chip and 0.00134 cycle RMS, 20 leave lock (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make test` (`tb/loops_accuracy_35_tracked`, `model/loop_selftest`) |
+| Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.012 dB of the model's value (target 0.3 dB), largest standard error 0.035 dB | `make test` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
@@ -199,18 +199,21 @@ Front end:
 
 Tracking loops:
 
-- `tb/loops_l1c_lock`, `tb/loops_bump_jump` and `tb/loops_loss_reacq` have
-  not finished a run since they were shortened, and the reacquisition path
-  has not been exercised at the top level. `tb/loops_accuracy_35` is expected
-  to reach its time limit, because a 35 dB-Hz pilot pulled in on 1 ms dumps
-  does not hold its lock flags, and `tb/loops_accuracy_35_tracked`, which
-  pulls in at 45 dB-Hz, has not been run at the top level. Each is listed
-  with its reason in `dv/known_failures.txt`.
-- At 35 dB-Hz on 20 ms dumps the model's carrier phase stays 0.0054 cycle
-  RMS from the twin, against the 0.005 target, after two attempts. Almost all
-  of it comes from the 3-bit carrier wipeoff.
-- In the model, a 5 Hz frequency error at handoff makes a 45 dB-Hz channel
-  with 4 ms track dumps leave lock about 28 ms after it enters it.
+- The 35 dB-Hz accuracy target is missed after two attempts. In
+  `tb/loops_accuracy_35_tracked` the 40 channels lock at 45 dB-Hz, the
+  signal drops to 35 dB-Hz, and 20 channels leave lock during the 50 ms
+  comparison. The 20 that stay are within 0.00095 chip and 0.00134 cycle RMS
+  of the twin. `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, runs to
+  the runner's 3,600 s limit, because a 35 dB-Hz pilot on 1 ms dumps does not
+  hold its lock flags. On 20 ms dumps the model's carrier phase stays 0.0054
+  cycle RMS from the twin (target 0.005), almost all of it from the 3-bit
+  carrier wipeoff. The causes of the lock losses have not been studied.
+- The pull-in range from a handoff is narrow with the loop settings the tests
+  use. In the model, a 45 dB-Hz Galileo pilot with 20 ms track dumps locks
+  from a 20 or 30 Hz carrier error but is still in pull-in after 200 ms from
+  40 Hz or more, which an acquisition result one bin off (125 Hz) would
+  give. A 5 Hz error with 4 ms track dumps makes a channel leave lock about
+  28 ms after it enters it.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
@@ -224,8 +227,9 @@ Tracking loops:
 Replica performance and synthesis:
 
 - The paired SNR-loss estimator reaches its precision only with the pilot
-  alone at 86 dB-Hz and Doppler between 1.5 and 4 kHz. With seed 2 one
-  standard error is 0.051 dB, above the test's own 0.05 dB limit. The
+  alone at 86 dB-Hz and Doppler between 1.5 and 4 kHz, and it needs 20 ms
+  per pilot to keep every standard error under the test's own 0.05 dB limit
+  (10 ms gave 0.055 dB in a full CI run). The
   multipath test's clean pilot settles 0.0099 chip behind the direct path
   against its 0.01 chip limit, and the combined early and late values are
   checked only through the code error.
@@ -239,9 +243,10 @@ Replica performance and synthesis:
 
 Other:
 
-- A CI run takes about an hour against the aim of 10 minutes, because the
-  closed-loop runs take 10 to 60 minutes each. CI times were measured only
-  on a machine shared with other jobs.
+- A CI run takes 72 minutes (4,293 s for `.ci/run` on a clean checkout,
+  with two other simulations on the machine) against the aim of 10 minutes.
+  The closed-loop runs take 16 to 40 minutes each, and
+  `tb/loops_accuracy_35` runs to the runner's 3,600 s limit.
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
