@@ -433,6 +433,52 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``loop-model-selftest``, Galileo 35 dB-Hz
      - 0.0008 chip and 0.0054 cycle RMS, above the 0.005 cycle target
 
+A full ``.ci/run`` on a clean checkout, with the long tests on the
+profile-fed build and eight jobs side by side, gave the results below
+(seed 1). The times are the wall times in that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Core cycles, wall time
+   * - ``tb/loops_galileo_lock``
+     - pass, 29 TLP results and updates bit-exact
+     - 19.7 M, 1,135 s
+   * - ``tb/loops_l1c_lock``
+     - pass, 35 TLP results and updates bit-exact
+     - 36.8 M, 2,006 s
+   * - ``tb/loops_large_doppler``
+     - pass, first update 0.12 Hz from the handoff word
+     - 19.7 M, 1,156 s
+   * - ``tb/loops_half_cycle``
+     - pass, lock entered with the half cycle found
+     - 19.7 M, 969 s
+   * - ``tb/loops_overlay_search``
+     - pass, the search decided rotation 4
+     - 31.1 M, 1,654 s
+   * - ``tb/loops_bump_jump``
+     - pass, a bump-jump step of -32/64 chip
+     - 22.9 M, 1,122 s
+   * - ``tb/loops_loss_reacq``
+     - pass, 93 TLP results and 91 updates bit-exact through loss of
+       lock and reacquisition
+     - 28.7 M, 1,541 s
+   * - ``tb/loops_all40_latency``
+     - pass, worst dump-to-update time 2,722 core cycles (6.65 us)
+     - 3.4 M, 286 s
+   * - ``tb/loops_accuracy_45``
+     - pass, worst of 40 channels 0.00079 chip and 0.00048 cycle RMS
+     - 37.4 M, 2,248 s
+   * - ``tb/loops_accuracy_35_tracked``
+     - fail, 20 of 40 channels leave lock after the drop to 35 dB-Hz; the
+       other 20 within 0.00095 chip and 0.00134 cycle RMS
+     - 37.4 M, 2,317 s
+   * - ``tb/loops_accuracy_35``
+     - stopped by the runner's 3,600 s limit
+     - 3,600 s
+
 The accuracy tests run for about 36 M core cycles at 45 dB-Hz: the 40
 channels reach lock by core cycle 16.1 M, and each then spends 51 ms beside
 its twin. With 40 channels the bench runs at about 20,000 core cycles/s with

@@ -136,7 +136,7 @@ with `read_slang`, eqy and SymbiYosys.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Worst dump-to-update time, 40 channels dumping on one sample | 2,715 core cycles (6.6 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
+| Worst dump-to-update time, 40 channels dumping on one sample | 2,722 core cycles (6.65 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
