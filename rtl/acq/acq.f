@@ -13,3 +13,7 @@ rtl/acq/cg_acq_store.sv
 rtl/acq/cg_acq_corr.sv
 rtl/acq/cg_acq_power.sv
 rtl/acq/cg_acq_detect.sv
+rtl/acq/cg_acq_queue.sv
+rtl/acq/cg_acq_plan.sv
+rtl/acq/cg_acq_search.sv
+rtl/acq/cg_acq.sv

@@ -214,4 +214,85 @@ package cg_acq_pkg;
     return (value + bias) >>> shift;
   endfunction
 
+  // Engine top
+  localparam int SignalBanks = 21;
+  localparam int CodeBanks = 10;
+  localparam int BankRows = 4096;
+  localparam int BankAddrWidth = 12;
+  localparam int BankWidth = 5;
+  localparam int CodeBankWidth = 4;
+  localparam int FrameCountWidth = 8;
+  localparam int CodeExponent = 10;
+  localparam int WindowStep = 131202;
+  localparam int MaxWindows = 29;
+  localparam int MaxSpan = 20;
+  localparam int Peaks = 3;
+
+  typedef enum logic [1:0] {
+    FrameCode,
+    FrameWindow,
+    FrameInverse
+  } frame_kind_e;
+
+  // One FFT frame, in the order the FFT takes them
+  typedef struct packed {
+    frame_kind_e kind;
+    logic [WindowWidth-1:0] index;
+    logic [BankWidth-1:0] bank;
+    logic [31:0] frequency;
+    logic [CellPhaseWidth-1:0] offset;
+    logic signed [CellBinWidth-1:0] bin;
+    logic first;
+    logic last;
+    logic final_frame;
+  } frame_t;
+
+  // One pass of the product sum over 8,192 bins
+  typedef struct packed {
+    logic [CorrLanes-1:0] lane_on;
+    logic [CorrLanes-1:0][BankWidth-1:0] signal_bank;
+    logic [CorrLanes-1:0][CodeBankWidth-1:0] code_bank;
+    logic [CorrLanes-1:0][15:0] cosine;
+    logic [CorrLanes-1:0][15:0] sine;
+    logic [CorrLanes-1:0][ExponentWidth-1:0] shift;
+    logic signed [4:0] shift_bins;
+    logic partial_in;
+    logic partial_out;
+    logic to_fft;
+    logic [FrameCountWidth-1:0] need;
+  } pass_t;
+
+  // Search settings taken at the start
+  typedef struct packed {
+    logic [5:0] channel;
+    logic [3:0] period;
+    logic [3:0] coherent;
+    logic [4:0] blocks;
+    logic [3:0] per_period;
+    logic [4:0] span;
+    logic [31:0] doppler;
+    logic [CfarWidth-1:0] cfar;
+  } search_cfg_t;
+
+  // Search result
+  typedef struct packed {
+    logic [Peaks-1:0] valid;
+    logic [Peaks-1:0] detected;
+    cell_t [Peaks-1:0] peak;
+    logic [NoiseWidth-1:0] noise;
+    logic [ExponentWidth-1:0] exponent;
+  } result_t;
+
+  // Acquisition record fields, bytes 4 to 63
+  typedef struct packed {
+    logic [5:0] channel;
+    logic [3:0] period;
+    logic [3:0] coherent;
+    logic [4:0] blocks;
+    logic [63:0] date;
+    logic [31:0] doppler;
+    logic [CfarWidth-1:0] cfar;
+    result_t result;
+  } record_t;
+
 endpackage

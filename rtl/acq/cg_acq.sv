@@ -1,0 +1,469 @@
+// Acquisition engine
+
+module cg_acq #(
+    parameter  type         reg_req_t   = cg_pkg::cg_reg_req_t,
+    parameter  type         reg_rsp_t   = cg_pkg::cg_reg_rsp_t,
+    parameter  type         acq_req_t   = cg_pkg::cg_acq_rd_req_t,
+    parameter  type         acq_rsp_t   = cg_pkg::cg_acq_rd_rsp_t,
+    localparam int unsigned EngineWidth = cg_pkg::EngineWidth
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  reg_req_t                              reg_req_i,
+    output reg_rsp_t                              reg_rsp_o,
+    input  cg_pkg::cg_fe_tap_t                    tap_i,
+    output acq_req_t                              rd_req_o,
+    output logic                [EngineWidth-1:0] rd_engine_o,
+    input  acq_rsp_t                              rd_rsp_i,
+    output logic                                  done_evt_o,
+    output logic                                  record_valid_o,
+    input  logic                                  record_ready_i,
+    output cg_acq_pkg::record_t                   record_o
+);
+
+  import cg_acq_pkg::*;
+
+  localparam int unsigned SampleWidth = cg_pkg::SampleWidth;
+  localparam int unsigned LengthWidth = SnapIndexWidth + 1;
+  localparam int unsigned QuarterWidth = LengthWidth - 2;
+  localparam logic [LengthWidth-1:0] SnapMax = LengthWidth'(130944);
+  localparam logic [SampleWidth-1:0] GroupDelay = SampleWidth'(DecimHalf);
+  localparam int unsigned MaxChannel = cg_pkg::NumChannels - 1;
+  localparam int unsigned RegOffsetWidth = 8;
+
+  typedef enum logic [2:0] {
+    CheckIdle,
+    CheckPeriod,
+    CheckSpan,
+    CheckLength,
+    CheckAnswer
+  } check_state_e;
+
+  // Settings registers
+  logic                               capture_q;
+  logic                               record_q;
+  logic         [                5:0] channel_q;
+  logic         [                3:0] period_q;
+  logic         [                3:0] coherent_q;
+  logic         [                4:0] blocks_q;
+  logic         [               31:0] doppler_q;
+  logic         [      CfarWidth-1:0] cfar_q;
+  logic         [DecimScaleWidth-1:0] scale_q;
+  logic         [   QuarterWidth-1:0] length_q;
+  logic         [    SampleWidth-1:0] capture_start_q;
+
+  // Status and result registers
+  logic                               busy_q;
+  logic                               capturing_q;
+  logic                               searching_q;
+  logic                               done_q;
+  logic                               held_q;
+  logic         [    SampleWidth-1:0] snap_date_q;
+  logic         [    LengthWidth-1:0] snap_length_q;
+  result_t                            result_q;
+  logic                               record_valid_q;
+  logic                               done_evt_q;
+
+  // Last strobe seen on the tap
+  logic                               strobe_seen_q;
+  logic         [    SampleWidth-1:0] strobe_q;
+
+  // Register access
+  logic                               ready_q;
+  logic                               error_q;
+  logic         [               31:0] rdata_q;
+  logic                               access;
+  logic                               write;
+  logic         [ RegOffsetWidth-1:0] offset;
+  logic                               start_write;
+
+  // Start check
+  check_state_e                       check_state_q;
+  logic         [                3:0] remainder_q;
+  logic         [                3:0] per_period_q;
+  logic         [                4:0] block_q;
+  logic         [                4:0] period_index_q;
+  logic         [                3:0] slot_q;
+  logic         [                8:0] span_q;
+  logic                               accept_q;
+  logic         [    LengthWidth-1:0] length;
+  logic         [                8:0] windows;
+  logic         [    LengthWidth+1:0] needed;
+  logic signed  [      SampleWidth:0] lead;
+  logic signed  [      SampleWidth:0] last_strobe;
+  logic                               accept;
+
+  // Capture and search
+  logic                               capture_arm;
+  logic                               search_start;
+  search_cfg_t                        search_cfg;
+  logic                               decim_busy;
+  logic                               decim_valid;
+  logic signed  [ SnapSampleBits-1:0] decim_i;
+  logic signed  [ SnapSampleBits-1:0] decim_q;
+  logic         [    LengthWidth-1:0] written;
+  logic                               snap_read;
+  logic         [   SnapRowWidth-1:0] snap_row;
+  logic         [  SnapWordWidth-1:0] snap_data;
+  logic                               search_busy;
+  logic                               search_done;
+  result_t                            search_result;
+
+  assign access = reg_req_i.valid && !ready_q;
+  assign write = reg_req_i.write;
+  assign offset = reg_req_i.addr[RegOffsetWidth-1:0];
+  assign start_write = access && write && offset == 8'h04 && reg_req_i.wdata[0];
+
+  // Track the last strobe for the capture lead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_seen_q <= 1'b0;
+      strobe_q      <= '0;
+    end else if (tap_i.valid) begin
+      strobe_seen_q <= 1'b1;
+      strobe_q      <= tap_i.index;
+    end
+  end
+
+  // Check a start over a few cycles, dividing by repeated subtraction
+  assign length = capture_q ? {length_q, 2'b00} : snap_length_q;
+  assign windows = span_q + 9'(period_q) - 9'd2;
+  assign needed = (LengthWidth + 2)'(windows) * (LengthWidth + 2)'(SamplesPerMs) +
+      (LengthWidth + 2)'(FftPoints);
+  assign last_strobe = strobe_seen_q ? {1'b0, strobe_q} : '1;
+  assign lead = $signed({1'b0, capture_start_q}) - last_strobe;
+
+  always_comb begin
+    accept = 1'b1;
+    if (busy_q) accept = 1'b0;
+    if (span_q + 9'd1 > 9'(SignalBanks)) accept = 1'b0;
+    if ((LengthWidth + 2)'(length) < needed) accept = 1'b0;
+    if (!capture_q && !held_q) accept = 1'b0;
+    if (capture_q && length_q == '0) accept = 1'b0;
+    if (capture_q && (lead < 65'sd64 || lead > 65'sd2147483647)) accept = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_state_q  <= CheckIdle;
+      remainder_q    <= '0;
+      per_period_q   <= '0;
+      block_q        <= '0;
+      period_index_q <= '0;
+      slot_q         <= '0;
+      span_q         <= '0;
+      accept_q       <= 1'b0;
+    end else begin
+      unique case (check_state_q)
+        CheckIdle: begin
+          if (start_write) begin
+            accept_q <= 1'b0;
+            if (busy_q || channel_q > 6'(MaxChannel) || period_q == '0 || period_q > 4'd10 ||
+                coherent_q == '0 || coherent_q > period_q || blocks_q == '0) begin
+              check_state_q <= CheckAnswer;
+            end else begin
+              remainder_q   <= period_q;
+              per_period_q  <= '0;
+              check_state_q <= CheckPeriod;
+            end
+          end
+        end
+
+        // Blocks per code period, floor(K / M)
+        CheckPeriod: begin
+          if (remainder_q >= coherent_q) begin
+            remainder_q  <= remainder_q - coherent_q;
+            per_period_q <= per_period_q + 4'd1;
+          end else begin
+            block_q        <= '0;
+            period_index_q <= '0;
+            slot_q         <= '0;
+            check_state_q  <= CheckSpan;
+          end
+        end
+
+        // Place the last block
+        CheckSpan: begin
+          if (block_q == blocks_q - 5'd1) begin
+            span_q <= 9'(period_index_q * period_q) + 9'(slot_q * coherent_q) + 9'(coherent_q);
+            check_state_q <= CheckLength;
+          end else begin
+            block_q <= block_q + 5'd1;
+            if (slot_q == per_period_q - 4'd1) begin
+              slot_q         <= '0;
+              period_index_q <= period_index_q + 5'd1;
+            end else begin
+              slot_q <= slot_q + 4'd1;
+            end
+          end
+        end
+
+        CheckLength: begin
+          accept_q      <= accept;
+          check_state_q <= CheckAnswer;
+        end
+
+        CheckAnswer: check_state_q <= CheckIdle;
+
+        default: check_state_q <= CheckIdle;
+      endcase
+    end
+  end
+
+  assign capture_arm = check_state_q == CheckAnswer && accept_q && capture_q;
+
+  // Answer every access one cycle after valid, a start once it is checked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      if (check_state_q == CheckAnswer) begin
+        ready_q <= 1'b1;
+        error_q <= !accept_q;
+      end else if (access && !start_write && check_state_q == CheckIdle) begin
+        ready_q <= 1'b1;
+        rdata_q <= '0;
+        if (reg_req_i.addr[1:0] != 2'b00) begin
+          error_q <= 1'b1;
+        end else begin
+          unique casez (offset)
+            8'h00: rdata_q <= {30'd0, record_q, capture_q};
+            8'h04: rdata_q <= '0;
+            8'h08: rdata_q <= {11'd0, blocks_q, coherent_q, period_q, 2'd0, channel_q};
+            8'h0C: rdata_q <= doppler_q;
+            8'h10: rdata_q <= 32'(cfar_q);
+            8'h14: rdata_q <= 32'(scale_q);
+            8'h18: rdata_q <= 32'({length_q, 2'b00});
+            8'h1C: rdata_q <= capture_start_q[31:0];
+            8'h20: rdata_q <= capture_start_q[63:32];
+            8'h24:
+            rdata_q <= {
+              21'd0, result_q.detected, 1'b0, result_q.valid, held_q, done_q, capturing_q, busy_q
+            };
+            8'h28: rdata_q <= snap_date_q[31:0];
+            8'h2C: rdata_q <= snap_date_q[63:32];
+            8'h30: rdata_q <= 32'(snap_length_q);
+            8'h34: rdata_q <= 32'(result_q.exponent);
+            8'h38: rdata_q <= result_q.noise[31:0];
+            8'h3C: rdata_q <= 32'(result_q.noise[NoiseWidth-1:32]);
+            8'h40, 8'h50, 8'h60: rdata_q <= result_q.peak[offset[5:4]].value;
+            8'h44, 8'h54, 8'h64:
+            rdata_q <= {
+              2'd0, 14'(result_q.peak[offset[5:4]].phase >> 2), result_q.peak[offset[5:4]].phase
+            };
+            8'h48, 8'h58, 8'h68:
+            rdata_q <= {
+              22'd0,
+              result_q.detected[offset[5:4]],
+              result_q.valid[offset[5:4]],
+              8'(result_q.peak[offset[5:4]].bin)
+            };
+            default: error_q <= 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    reg_rsp_o       = '0;
+    reg_rsp_o.ready = ready_q;
+    reg_rsp_o.error = error_q;
+    reg_rsp_o.rdata = rdata_q;
+  end
+
+  // Settings writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_q       <= 1'b0;
+      record_q        <= 1'b0;
+      channel_q       <= '0;
+      period_q        <= 4'd4;
+      coherent_q      <= 4'd4;
+      blocks_q        <= 5'd1;
+      doppler_q       <= '0;
+      cfar_q          <= CfarWidth'(352);
+      scale_q         <= DecimScaleWidth'(128);
+      length_q        <= QuarterWidth'(SnapMax >> 2);
+      capture_start_q <= '0;
+    end else if (access && write && check_state_q == CheckIdle && reg_req_i.addr[1:0] == 2'b00) begin
+      unique case (offset)
+        8'h00:   {record_q, capture_q} <= reg_req_i.wdata[1:0];
+        8'h08: begin
+          channel_q  <= reg_req_i.wdata[5:0];
+          period_q   <= reg_req_i.wdata[11:8];
+          coherent_q <= reg_req_i.wdata[15:12];
+          blocks_q   <= reg_req_i.wdata[20:16];
+        end
+        8'h0C:   doppler_q <= reg_req_i.wdata;
+        8'h10:   cfar_q <= reg_req_i.wdata[CfarWidth-1:0];
+        8'h14:   scale_q <= reg_req_i.wdata[DecimScaleWidth-1:0];
+        8'h18: begin
+          length_q <= reg_req_i.wdata[31:18] != '0 ||
+              reg_req_i.wdata[17:2] > 16'(SnapMax >> 2) ? QuarterWidth'(SnapMax >> 2) :
+              reg_req_i.wdata[17:2];
+        end
+        8'h1C:   capture_start_q[31:0] <= reg_req_i.wdata;
+        8'h20:   capture_start_q[63:32] <= reg_req_i.wdata;
+        default: ;
+      endcase
+    end
+  end
+
+  // Run the accepted operation and keep its result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q         <= 1'b0;
+      capturing_q    <= 1'b0;
+      searching_q    <= 1'b0;
+      done_q         <= 1'b0;
+      held_q         <= 1'b0;
+      snap_date_q    <= '0;
+      snap_length_q  <= '0;
+      result_q       <= '0;
+      record_valid_q <= 1'b0;
+      done_evt_q     <= 1'b0;
+      search_cfg     <= '0;
+    end else begin
+      done_evt_q <= 1'b0;
+
+      if (check_state_q == CheckAnswer && accept_q) begin
+        busy_q <= 1'b1;
+        done_q <= 1'b0;
+        search_cfg <= '{
+            channel: channel_q,
+            period: period_q,
+            coherent: coherent_q,
+            blocks: blocks_q,
+            per_period: per_period_q,
+            span: 5'(span_q),
+            doppler: doppler_q,
+            cfar: cfar_q
+        };
+        if (capture_q) begin
+          capturing_q   <= 1'b1;
+          held_q        <= 1'b0;
+          snap_date_q   <= capture_start_q - GroupDelay;
+          snap_length_q <= {length_q, 2'b00};
+        end else begin
+          searching_q <= 1'b1;
+        end
+      end
+
+      // Search the snapshot once its last sample is written
+      if (capturing_q && written == snap_length_q && !decim_busy) begin
+        capturing_q <= 1'b0;
+        held_q      <= 1'b1;
+        searching_q <= 1'b1;
+      end
+
+      if (search_done) begin
+        searching_q <= 1'b0;
+        done_q      <= 1'b1;
+        done_evt_q  <= 1'b1;
+        result_q    <= search_result;
+        if (record_q) begin
+          record_valid_q <= 1'b1;
+        end else begin
+          busy_q <= 1'b0;
+        end
+      end
+
+      if (record_valid_q && record_ready_i) begin
+        record_valid_q <= 1'b0;
+        busy_q         <= 1'b0;
+      end
+    end
+  end
+
+  // Start the search one cycle after the snapshot is there
+  logic searching_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      searching_d_q <= 1'b0;
+    end else begin
+      searching_d_q <= searching_q;
+    end
+  end
+
+  assign search_start = searching_q && !searching_d_q;
+
+  cg_acq_decim u_decim (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (tap_i.valid),
+      .in_index_i (tap_i.index),
+      .in_i_i     (tap_i.i),
+      .in_q_i     (tap_i.q),
+      .arm_i      (capture_arm),
+      .start_i    (capture_start_q),
+      .length_i   ({length_q, 2'b00}),
+      .scale_i    (scale_q),
+      .busy_o     (decim_busy),
+      .out_valid_o(decim_valid),
+      .out_i_o    (decim_i),
+      .out_q_o    (decim_q)
+  );
+
+  cg_acq_snap u_snap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .arm_i         (capture_arm),
+      .sample_valid_i(decim_valid),
+      .sample_i_i    (decim_i),
+      .sample_q_i    (decim_q),
+      .written_o     (written),
+      .read_i        (snap_read),
+      .read_row_i    (snap_row),
+      .read_data_o   (snap_data)
+  );
+
+  cg_acq_search #(
+      .acq_req_t(acq_req_t),
+      .acq_rsp_t(acq_rsp_t)
+  ) u_search (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_i    (search_start),
+      .cfg_i      (search_cfg),
+      .busy_o     (search_busy),
+      .done_o     (search_done),
+      .result_o   (search_result),
+      .snap_read_o(snap_read),
+      .snap_row_o (snap_row),
+      .snap_data_i(snap_data),
+      .rd_req_o   (rd_req_o),
+      .rd_engine_o(rd_engine_o),
+      .rd_rsp_i   (rd_rsp_i)
+  );
+
+  assign done_evt_o = done_evt_q;
+  assign record_valid_o = record_valid_q;
+  assign record_o = '{
+          channel: search_cfg.channel,
+          period: search_cfg.period,
+          coherent: search_cfg.coherent,
+          blocks: search_cfg.blocks,
+          date: snap_date_q,
+          doppler: search_cfg.doppler,
+          cfar: search_cfg.cfar,
+          result: result_q
+      };
+
+`ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
+  // verilator lint_off SYNCASYNCNET
+
+  // A search is only started when the engine is idle
+  assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !search_busy)
+  else $error("cg_acq: search started while one runs");
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
