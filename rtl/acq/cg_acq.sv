@@ -91,6 +91,7 @@ module cg_acq #(
   logic         [    LengthWidth+1:0] needed;
   logic signed  [      SampleWidth:0] lead;
   logic signed  [      SampleWidth:0] last_strobe;
+  logic signed  [      SampleWidth:0] strobe_at_start_q;
   logic                               accept;
 
   // Capture and search
@@ -130,7 +131,7 @@ module cg_acq #(
   assign windows = span_q + 9'(period_q) - 9'd2;
   assign needed = (LengthWidth + 2)'(windows) * (LengthWidth + 2)'(SamplesPerMs) +
       (LengthWidth + 2)'(FftPoints);
-  assign last_strobe = strobe_seen_q ? {1'b0, strobe_q} : '1;
+  assign last_strobe = strobe_at_start_q;
   assign lead = $signed({1'b0, capture_start_q}) - last_strobe;
 
   always_comb begin
@@ -145,19 +146,21 @@ module cg_acq #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_state_q  <= CheckIdle;
-      remainder_q    <= '0;
-      per_period_q   <= '0;
-      block_q        <= '0;
-      period_index_q <= '0;
-      slot_q         <= '0;
-      span_q         <= '0;
-      accept_q       <= 1'b0;
+      check_state_q     <= CheckIdle;
+      remainder_q       <= '0;
+      per_period_q      <= '0;
+      block_q           <= '0;
+      period_index_q    <= '0;
+      slot_q            <= '0;
+      span_q            <= '0;
+      accept_q          <= 1'b0;
+      strobe_at_start_q <= '0;
     end else begin
       unique case (check_state_q)
         CheckIdle: begin
           if (start_write) begin
             accept_q <= 1'b0;
+            strobe_at_start_q <= strobe_seen_q ? {1'b0, strobe_q} : '1;
             if (busy_q || channel_q > 6'(MaxChannel) || period_q == '0 || period_q > 4'd10 ||
                 coherent_q == '0 || coherent_q > period_q || blocks_q == '0) begin
               check_state_q <= CheckAnswer;

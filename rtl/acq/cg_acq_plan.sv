@@ -71,6 +71,7 @@ module cg_acq_plan #(
   logic                          item_pass_q;
   frame_t                        frame_q;
   pass_t                         pass_q;
+  pass_t                         lanes_q;
   logic        [            5:0] lane_window;
   logic        [            3:0] lane_pair;
   logic        [            3:0] lane_code;
@@ -184,6 +185,7 @@ module cg_acq_plan #(
       item_pass_q    <= 1'b0;
       frame_q        <= '0;
       pass_q         <= '0;
+      lanes_q        <= '0;
       phase_q        <= '0;
     end else begin
       if (item_valid_q && item_ready_i) begin
@@ -264,18 +266,18 @@ module cg_acq_plan #(
         PlanLanes: begin
           if (!lane_phase_q) begin
             phase_q <= PhaseWidth'((shift_product <<< 10) - shift_product);
-            pass_q.lane_on[lane_q] <= lane_pair < cfg_q.coherent;
-            pass_q.signal_bank[lane_q] <= lane_window >= 6'(SignalBanks) ?
+            lanes_q.lane_on[lane_q] <= lane_pair < cfg_q.coherent;
+            lanes_q.signal_bank[lane_q] <= lane_window >= 6'(SignalBanks) ?
                 BankWidth'(lane_window - 6'(SignalBanks)) : BankWidth'(lane_window);
-            pass_q.code_bank[lane_q] <= CodeBankWidth'(lane_code);
-            pass_q.shift[lane_q] <= lane_pair < cfg_q.coherent ?
+            lanes_q.code_bank[lane_q] <= CodeBankWidth'(lane_code);
+            lanes_q.shift[lane_q] <= lane_pair < cfg_q.coherent ?
                 exponent_max_i - exponent_i[lane_window[4:0]] : '0;
             lane_phase_q <= 1'b1;
           end else begin
-            pass_q.cosine[lane_q] <= cosine;
-            pass_q.sine[lane_q]   <= sine;
-            lane_phase_q          <= 1'b0;
-            lane_q                <= lane_q + 2'd1;
+            lanes_q.cosine[lane_q] <= cosine;
+            lanes_q.sine[lane_q]   <= sine;
+            lane_phase_q           <= 1'b0;
+            lane_q                 <= lane_q + 2'd1;
             if (lane_q == 2'(Lanes - 1)) begin
               state_q <= PlanPass;
             end
@@ -288,6 +290,7 @@ module cg_acq_plan #(
             item_valid_q        <= 1'b1;
             item_pass_q         <= 1'b1;
             item_frame_q        <= pass_index_q == last_pass_q;
+            pass_q              <= lanes_q;
             pass_q.shift_bins   <= shift_bins_q;
             pass_q.partial_in   <= pass_index_q != 2'd0;
             pass_q.partial_out  <= pass_index_q != last_pass_q;

@@ -1,0 +1,54 @@
+# Acquisition engine testbench build
+#
+# make -f dv/acq_top_tb/build.mk acq_top_tb        build the engine testbench
+# make -f dv/acq_top_tb/build.mk acq_top_tb_run    build and run the short tests
+#
+# The binary takes test names (refusals, reset, galileo, l1c, galileo_m1,
+# l1c_n2), a seed, and Verilator plusargs.
+
+ACQ_TOP_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+ACQ_TOP_TB_ROOT := $(abspath $(ACQ_TOP_TB_DIR)/../..)
+ACQ_TOP_TB_BUILD ?= $(ACQ_TOP_TB_ROOT)/build/acq_top_tb
+ACQ_TOP_TB_JOBS ?= 2
+ACQ_TOP_TB_TESTS ?= refusals reset
+VERILATOR ?= verilator
+
+ACQ_TOP_TB_RTL := \
+  rtl/pkg/cg_pkg.sv \
+  rtl/common/cg_ram_sp.sv \
+  dv/models/fakeram7_2048x39.sv \
+  -f rtl/acq/acq.f \
+  $(ACQ_TOP_TB_ROOT)/dv/acq_top_tb/tb_acq_top.sv
+
+ACQ_TOP_TB_CPP := \
+  $(ACQ_TOP_TB_ROOT)/dv/acq_top_tb/main.cpp \
+  $(ACQ_TOP_TB_ROOT)/dv/model/cg_acq_fft.cpp \
+  $(ACQ_TOP_TB_ROOT)/dv/model/cg_acq_model.cpp \
+  $(ACQ_TOP_TB_ROOT)/dv/model/cg_acq_search.cpp \
+  $(ACQ_TOP_TB_ROOT)/dv/tb/synth.cpp
+
+ACQ_TOP_TB_FLAGS := \
+  --cc --exe --build \
+  --top-module tb_acq_top \
+  -O3 --assert \
+  --x-assign unique --x-initial unique \
+  --output-split 5000 --output-groups 0 \
+  -Wno-fatal \
+  -j $(ACQ_TOP_TB_JOBS) \
+  -CFLAGS "-O2 -std=c++20 -I$(ACQ_TOP_TB_ROOT)/dv/model -I$(ACQ_TOP_TB_ROOT)/dv/tb" \
+  --Mdir $(ACQ_TOP_TB_BUILD)
+
+ACQ_TOP_TB_BIN := $(ACQ_TOP_TB_BUILD)/Vtb_acq_top
+
+.PHONY: acq_top_tb acq_top_tb_run $(ACQ_TOP_TB_BIN)
+
+acq_top_tb: $(ACQ_TOP_TB_BIN)
+
+# Rebuild every time; Verilator skips the work when nothing changed
+$(ACQ_TOP_TB_BIN):
+	@echo "acq_top_tb: building in $(ACQ_TOP_TB_BUILD)"
+	@mkdir -p $(ACQ_TOP_TB_BUILD)
+	cd $(ACQ_TOP_TB_ROOT) && $(VERILATOR) $(ACQ_TOP_TB_FLAGS) $(ACQ_TOP_TB_RTL) $(ACQ_TOP_TB_CPP)
+
+acq_top_tb_run: $(ACQ_TOP_TB_BIN)
+	$(ACQ_TOP_TB_BIN) +verilator+rand+reset+2 $(ACQ_TOP_TB_TESTS)

@@ -1,0 +1,445 @@
+// Acquisition engine testbench
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_acq_top.h"
+#include "cg_acq_model.h"
+#include "cg_acq_search.h"
+#include "synth.h"
+#include "verilated.h"
+
+namespace acq = cg::acq;
+
+namespace {
+
+constexpr uint32_t kBlock = 0x500;
+constexpr uint32_t kCtrl = kBlock + 0x00;
+constexpr uint32_t kStart = kBlock + 0x04;
+constexpr uint32_t kSearch = kBlock + 0x08;
+constexpr uint32_t kDoppler = kBlock + 0x0C;
+constexpr uint32_t kCfar = kBlock + 0x10;
+constexpr uint32_t kLength = kBlock + 0x18;
+constexpr uint32_t kCaptureLo = kBlock + 0x1C;
+constexpr uint32_t kCaptureHi = kBlock + 0x20;
+constexpr uint32_t kStatus = kBlock + 0x24;
+constexpr uint32_t kSnapLength = kBlock + 0x30;
+constexpr uint32_t kExponent = kBlock + 0x34;
+constexpr uint32_t kNoiseLo = kBlock + 0x38;
+constexpr uint32_t kNoiseHi = kBlock + 0x3C;
+constexpr uint32_t kPeak = kBlock + 0x40;
+constexpr int kStrobeCycles = 10;
+
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const char *what) {
+  if (ok) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("    FAIL: %s\n", what);
+  }
+}
+
+struct Recorded : acq::InputStream {
+  std::vector<int8_t> i;
+  std::vector<int8_t> q;
+  void sample(int64_t n, int32_t &si, int32_t &sq) const override {
+    const bool inside = n >= 0 && n < static_cast<int64_t>(i.size());
+    si = inside ? acq::kTapScale * i[n] : 0;
+    sq = inside ? acq::kTapScale * q[n] : 0;
+  }
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, int argc, char **argv) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed));
+    top_ = std::make_unique<Vtb_acq_top>(context_.get());
+    reset();
+  }
+
+  // Hold the core reset for a few cycles
+  void reset() {
+    top_->rst_n = 0;
+    top_->reg_valid = 0;
+    top_->tap_valid = 0;
+    top_->record_ready = 0;
+    for (int c = 0; c < 4; ++c) tick();
+    top_->rst_n = 1;
+    next_index_ = 0;
+    tick();
+  }
+
+  // Drop the reset between two cycles for exactly one cycle
+  void pulse_reset() {
+    top_->rst_n = 0;
+    tick();
+    top_->rst_n = 1;
+    next_index_ = 0;
+  }
+
+  void set_input(const Recorded *input) { input_ = input; }
+  void set_record_ready(bool ready) { record_ready_ = ready; }
+  void set_pilot(const std::vector<uint32_t> &pilot) { pilot_ = pilot; }
+
+  // One register access, true when it answered SLVERR
+  bool access(bool write, uint32_t addr, uint32_t wdata, uint32_t &rdata) {
+    top_->reg_valid = 1;
+    top_->reg_write = write;
+    top_->reg_addr = addr;
+    top_->reg_wdata = wdata;
+    for (int c = 0; c < 1000; ++c) {
+      tick();
+      if (top_->reg_ready) {
+        const bool error = top_->reg_error;
+        rdata = top_->reg_rdata;
+        top_->reg_valid = 0;
+        tick();
+        return error;
+      }
+    }
+    top_->reg_valid = 0;
+    std::printf("    register access to 0x%05x timed out\n", addr);
+    ++timeouts_;
+    return true;
+  }
+  bool write(uint32_t addr, uint32_t data) {
+    uint32_t unused = 0;
+    return access(true, addr, data, unused);
+  }
+  uint32_t read(uint32_t addr) {
+    uint32_t data = 0;
+    access(false, addr, 0, data);
+    return data;
+  }
+
+  // Run until the done interrupt or a time-out, returning the cycles taken
+  int64_t wait_done(int64_t limit) {
+    const uint64_t from = cycles_;
+    capture_end_ = 0;
+    while (cycles_ - from < static_cast<uint64_t>(limit)) {
+      const bool capturing = top_->capturing;
+      tick();
+      if (capturing && !top_->capturing) capture_end_ = cycles_;
+      if (top_->done_evt) return static_cast<int64_t>(cycles_ - from);
+    }
+    return -1;
+  }
+
+  // Cycle in which the last capture ended
+  uint64_t capture_end() const { return capture_end_; }
+
+  void run(int cycles) {
+    for (int c = 0; c < cycles; ++c) tick();
+  }
+
+  uint64_t cycles() const { return cycles_; }
+  uint64_t last_strobe() const { return next_index_ - 1; }
+  int code_errors() const { return code_errors_; }
+  int timeouts() const { return timeouts_; }
+  int records() const { return records_; }
+
+ private:
+  void tick() {
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    observe();
+    ++cycles_;
+  }
+
+  // Present the tap and the code memory answers before the edge
+  void drive() {
+    top_->tap_valid = 0;
+    if (top_->rst_n && cycles_ % kStrobeCycles == 0) {
+      int32_t i = 0;
+      int32_t q = 0;
+      if (input_) input_->sample(static_cast<int64_t>(next_index_), i, q);
+      top_->tap_valid = 1;
+      top_->tap_index = next_index_;
+      top_->tap_i = static_cast<uint32_t>(i) & 0xFFF;
+      top_->tap_q = static_cast<uint32_t>(q) & 0xFFF;
+      ++next_index_;
+    }
+    top_->code_rd_ready = (rng_() % 4) != 0;
+    top_->code_rsp_valid = answer_at_ == 0;
+    top_->code_rsp_data = answer_;
+    top_->record_ready = record_ready_;
+    top_->eval();
+    if (answer_at_ >= 0) --answer_at_;
+    if (top_->code_rd_valid && top_->code_rd_ready) {
+      if (answer_at_ >= 0 || top_->code_rd_word >= pilot_.size()) ++code_errors_;
+      answer_ = top_->code_rd_word < pilot_.size() ? pilot_[top_->code_rd_word] : 0;
+      answer_at_ = 2 + static_cast<int>(rng_() % 4);
+    }
+    if (top_->record_valid && record_ready_) ++records_;
+  }
+
+  void observe() {}
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_acq_top> top_;
+  std::mt19937_64 rng_;
+  const Recorded *input_ = nullptr;
+  std::vector<uint32_t> pilot_;
+  uint64_t cycles_ = 0;
+  uint64_t capture_end_ = 0;
+  uint64_t next_index_ = 0;
+  int64_t answer_at_ = -1;
+  uint32_t answer_ = 0;
+  int code_errors_ = 0;
+  int timeouts_ = 0;
+  int records_ = 0;
+  bool record_ready_ = true;
+};
+
+struct Scenario {
+  tb::SignalKind kind = tb::SignalKind::kGalileoE1;
+  int seed = 1;
+  double cn0 = 42.0;
+  acq::SearchSettings settings;
+};
+
+struct Stimulus {
+  Recorded input;
+  std::vector<uint32_t> pilot;
+  uint64_t start = 0;
+  int length = 0;
+  double truth_phase = 0.0;
+  double truth_bin = 0.0;
+};
+
+// Synthesize the scenario the way the model's seeded trials do
+Stimulus make_stimulus(const Scenario &scenario) {
+  const auto &settings = scenario.settings;
+  const bool l1c = scenario.kind == tb::SignalKind::kGpsL1c;
+  tb::Synth synth(1000 + scenario.seed + (l1c ? 500 : 0));
+  const int sat = synth.add_satellite(scenario.kind, settings.period_ms, l1c ? 1800 : 25);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  auto &truth = synth.sat(sat);
+  truth.cn0_dbhz = scenario.cn0;
+  truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
+  truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
+  truth.carrier_phase_cycles = uniform(synth.rng());
+
+  Stimulus stimulus;
+  stimulus.start = 3000 + scenario.seed * 17;
+  stimulus.length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
+  const size_t total = stimulus.start + 10 * static_cast<size_t>(stimulus.length) + 1;
+  stimulus.input.i.resize(total);
+  stimulus.input.q.resize(total);
+  for (size_t n = 0; n < total; ++n) synth.next(stimulus.input.i[n], stimulus.input.q[n]);
+  stimulus.pilot = tb::Synth::pack(truth.pilot_code);
+  stimulus.truth_phase = 4.0 * std::fmod(truth.chips_at(stimulus.start - 100), truth.code_length());
+  stimulus.truth_bin =
+      (truth.doppler_hz - settings.doppler_word * 4092000.0 / 4294967296.0) / 125.0;
+  return stimulus;
+}
+
+uint32_t search_word(const acq::SearchSettings &settings) {
+  return static_cast<uint32_t>(settings.channel) | (static_cast<uint32_t>(settings.period_ms) << 8) |
+         (static_cast<uint32_t>(settings.coherent) << 12) |
+         (static_cast<uint32_t>(settings.blocks) << 16);
+}
+
+double wrap_error(double reported, double truth, int length) {
+  double x = std::fmod(reported - truth, static_cast<double>(length));
+  if (x > length / 2.0) x -= length;
+  if (x < -length / 2.0) x += length;
+  return x;
+}
+
+// Capture and search one scenario, then compare every result word with the model
+void run_trial(Bench &bench, const Scenario &scenario, const char *label) {
+  const auto &settings = scenario.settings;
+  const Stimulus stimulus = make_stimulus(scenario);
+  std::printf("  %s seed %d: K %d, M %d, N %d, %d samples from %llu\n", label, scenario.seed,
+              settings.period_ms, settings.coherent, settings.blocks, stimulus.length,
+              static_cast<unsigned long long>(stimulus.start));
+
+  const auto snapshot = acq::capture(stimulus.input, stimulus.start, stimulus.length, 128);
+  const auto code = acq::code_samples(stimulus.pilot, settings.period_ms);
+  const auto expected = acq::search(snapshot, code, settings);
+  const auto words = acq::result_words(expected);
+  bench.reset();
+  bench.set_input(&stimulus.input);
+  bench.set_pilot(stimulus.pilot);
+  check(!bench.write(kSearch, search_word(settings)), "ACQ_SEARCH write");
+  check(!bench.write(kDoppler, static_cast<uint32_t>(settings.doppler_word)), "ACQ_DOPPLER write");
+  check(!bench.write(kCfar, settings.cfar), "ACQ_CFAR write");
+  check(!bench.write(kLength, static_cast<uint32_t>(stimulus.length)), "ACQ_LENGTH write");
+  check(!bench.write(kCaptureLo, static_cast<uint32_t>(stimulus.start)), "ACQ_CAPTURE_LO write");
+  check(!bench.write(kCaptureHi, 0), "ACQ_CAPTURE_HI write");
+  check(!bench.write(kCtrl, 1), "ACQ_CTRL write");
+  check(!bench.write(kStart, 1), "ACQ_START accepted");
+
+  const int64_t capture_limit = static_cast<int64_t>(stimulus.start) * 10 + stimulus.length * 100 + 4000;
+  const int64_t taken = bench.wait_done(capture_limit + 12'000'000);
+  check(taken >= 0, "ACQ_DONE raised");
+  if (taken < 0) return;
+  const uint64_t search_cycles = bench.cycles() - bench.capture_end();
+  std::printf("    ACQ_DONE %lld cycles after the start response, search %llu cycles (%.2f ms)\n",
+              static_cast<long long>(taken), static_cast<unsigned long long>(search_cycles),
+              search_cycles / 409.2e3);
+  if (settings.coherent == 4 && settings.blocks == 1)
+    check(search_cycles <= 8'184'000, "search within 20 ms of core time");
+
+  const uint32_t status = bench.read(kStatus);
+  std::printf("    status 0x%03x (model 0x%03x)\n", status, words.status);
+  check(status == words.status, "ACQ_STATUS");
+  check(bench.read(kSnapLength) == static_cast<uint32_t>(stimulus.length), "ACQ_SNAP_LENGTH");
+  const uint32_t exponent = bench.read(kExponent);
+  const uint32_t noise_lo = bench.read(kNoiseLo);
+  const uint32_t noise_hi = bench.read(kNoiseHi);
+  std::printf("    e_max %u (model %u), noise 0x%08x%08x (model 0x%08x%08x)\n", exponent, words.exponent,
+              noise_hi, noise_lo, words.noise_hi, words.noise_lo);
+  check(exponent == words.exponent, "ACQ_EXPONENT");
+  check(noise_lo == words.noise_lo && noise_hi == words.noise_hi, "ACQ_NOISE");
+  for (int p = 0; p < acq::kPeaks; ++p) {
+    const uint32_t value = bench.read(kPeak + 0x10 * p);
+    const uint32_t code_word = bench.read(kPeak + 0x10 * p + 4);
+    const uint32_t bin = bench.read(kPeak + 0x10 * p + 8);
+    std::printf("    peak %d: value %u code 0x%08x bin 0x%03x (model %u 0x%08x 0x%03x)\n", p, value,
+                code_word, bin, words.value[p], words.code[p], words.bin[p]);
+    check(value == words.value[p] && code_word == words.code[p] && bin == words.bin[p], "peak words");
+  }
+  check(bench.code_errors() == 0, "code memory reads");
+
+  const int code_samples = acq::kSamplesPerMs * settings.period_ms;
+  const double phase_error = wrap_error(expected.peaks[0].phase, stimulus.truth_phase, code_samples);
+  const double bin_error = expected.peaks[0].bin - stimulus.truth_bin;
+  const bool found = std::fabs(phase_error) <= 1.0 && std::fabs(bin_error) <= 1.0;
+  std::printf("    truth phase %.2f bin %.2f, %s\n", stimulus.truth_phase, stimulus.truth_bin,
+              found ? "found" : "missed");
+}
+
+// Start checks against the model's rules, with no capture running
+void test_refusals(Bench &bench, uint64_t seed) {
+  std::printf("  refusals\n");
+  std::mt19937_64 rng(seed);
+  bench.reset();
+  bench.set_input(nullptr);
+  int agree = 0;
+  int disagree = 0;
+  for (int trial = 0; trial < 200; ++trial) {
+    acq::StartRequest request;
+    request.settings.channel = static_cast<int>(rng() % 44);
+    request.settings.period_ms = static_cast<int>(rng() % 12);
+    request.settings.coherent = static_cast<int>(rng() % 12);
+    request.settings.blocks = static_cast<int>(rng() % 24);
+    request.capture = true;
+    request.capture_length = 4 * static_cast<uint32_t>(rng() % 32737);
+    bench.run(static_cast<int>(rng() % 40));
+    request.last_strobe = static_cast<int64_t>(bench.last_strobe()) + 8;
+    const int64_t lead = (rng() % 2) ? static_cast<int64_t>(rng() % 128) : static_cast<int64_t>(rng() % 100000);
+    request.capture_start = static_cast<uint64_t>(request.last_strobe + lead);
+    bench.write(kSearch, search_word(request.settings));
+    bench.write(kLength, request.capture_length);
+    bench.write(kCaptureLo, static_cast<uint32_t>(request.capture_start));
+    bench.write(kCtrl, 1);
+    request.last_strobe = static_cast<int64_t>(bench.last_strobe());
+    const bool model = acq::start_accepted(request);
+    const bool refused = bench.write(kStart, 1);
+    if (refused == !model) {
+      ++agree;
+    } else {
+      ++disagree;
+      std::printf("    trial %d: K %d M %d N %d length %u, model %s, RTL %s\n", trial,
+                  request.settings.period_ms, request.settings.coherent, request.settings.blocks,
+                  request.capture_length, model ? "accepts" : "refuses", refused ? "refuses" : "accepts");
+    }
+    // Abort an accepted capture with a core reset
+    if (!refused) bench.reset();
+  }
+  std::printf("    %d agree, %d disagree\n", agree, disagree);
+  check(disagree == 0, "start checks match the model");
+
+  // A search of the held snapshot is refused after a reset
+  bench.reset();
+  bench.write(kCtrl, 0);
+  check(bench.write(kStart, 1), "search without a snapshot refused");
+  check((bench.read(kStatus) & 0xF) == 0, "status idle after a refused start");
+}
+
+// A core reset mid-search, then a start in the first cycle after it
+void test_reset(Bench &bench, int argc, char **argv) {
+  (void)argc;
+  (void)argv;
+  std::printf("  reset mid-search\n");
+  Scenario scenario;
+  scenario.seed = 1;
+  const Stimulus stimulus = make_stimulus(scenario);
+  bench.reset();
+  bench.set_input(&stimulus.input);
+  bench.set_pilot(stimulus.pilot);
+  bench.write(kSearch, search_word(scenario.settings));
+  bench.write(kLength, static_cast<uint32_t>(stimulus.length));
+  bench.write(kCaptureLo, static_cast<uint32_t>(stimulus.start));
+  bench.write(kCtrl, 1);
+  check(!bench.write(kStart, 1), "first start accepted");
+  bench.run(static_cast<int>(stimulus.start * 10 + stimulus.length * 100 + 200000));
+  check((bench.read(kStatus) & 0x9) == 0x9, "busy and held while searching");
+  bench.pulse_reset();
+  check(bench.write(kStart, 1), "start of the held snapshot after a reset refused");
+  check(bench.read(kStatus) == 0, "status cleared by the reset");
+  check(bench.read(kSnapLength) == 0, "snapshot length cleared by the reset");
+  check(bench.wait_done(20000) < 0, "no ACQ_DONE after the reset");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::vector<std::string> names;
+  uint64_t seed = 1;
+  for (int a = 1; a < argc; ++a) {
+    if (argv[a][0] == '+') continue;
+    if (std::isdigit(static_cast<unsigned char>(argv[a][0]))) {
+      seed = std::strtoull(argv[a], nullptr, 10);
+    } else {
+      names.emplace_back(argv[a]);
+    }
+  }
+  if (names.empty()) names = {"refusals", "reset", "galileo"};
+
+  Bench bench(seed, argc, argv);
+  for (const auto &name : names) {
+    std::printf("test %s, seed %llu\n", name.c_str(), static_cast<unsigned long long>(seed));
+    if (name == "refusals") {
+      test_refusals(bench, seed);
+    } else if (name == "reset") {
+      test_reset(bench, argc, argv);
+    } else if (name == "galileo" || name == "l1c" || name == "galileo_m1" || name == "l1c_n2" ||
+               name == "l1c_m10" || name == "galileo_n2") {
+      Scenario scenario;
+      scenario.seed = static_cast<int>(seed);
+      if (name.rfind("l1c", 0) == 0) {
+        scenario.kind = tb::SignalKind::kGpsL1c;
+        scenario.settings.period_ms = 10;
+      }
+      if (name == "galileo_m1") scenario.settings.coherent = 1;
+      if (name == "l1c_n2" || name == "galileo_n2") scenario.settings.blocks = 2;
+      if (name == "l1c_m10") scenario.settings.coherent = 10;
+      run_trial(bench, scenario, name.c_str());
+    } else {
+      std::printf("  unknown test\n");
+      ++failed;
+    }
+  }
+  check(bench.timeouts() == 0, "register accesses answered");
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
