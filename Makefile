@@ -22,16 +22,17 @@ lint-slang:
 	slang --quiet --top $(TOP) -f rtl/cg_top_sim.f
 	@echo "lint: slang clean"
 
-# Lint the acquisition units one by one until the engine top joins cg_top
+# Lint the acquisition units one by one as well as inside cg_top
 # Package parameters that another unit uses are unused in a single unit, so
 # that warning is off here only.
 ACQ_UNITS := cg_acq_fft cg_acq_decim cg_acq_snap cg_acq_code cg_acq_cand cg_acq_mix \
-             cg_acq_store cg_acq_corr cg_acq_power cg_acq_detect
+             cg_acq_store cg_acq_corr cg_acq_power cg_acq_detect cg_acq_queue cg_acq_plan \
+             cg_acq_search cg_acq
 lint-acq:
 	@for unit in $(ACQ_UNITS); do \
 	  echo "lint: verilator -Wall and slang on $$unit"; \
-	  verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $$unit -f rtl/cg_top_sim.f -f rtl/acq/acq.f || exit 1; \
-	  slang --quiet --top $$unit -f rtl/cg_top_sim.f -f rtl/acq/acq.f || exit 1; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $$unit -f rtl/cg_top_sim.f || exit 1; \
+	  slang --quiet --top $$unit -f rtl/cg_top_sim.f || exit 1; \
 	done
 	@echo "lint: acquisition units clean"
 

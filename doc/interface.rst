@@ -1765,10 +1765,9 @@ best peaks in registers and in an acquisition record. Every number and rule
 below is needed to reproduce a search bit for bit, and the reference model
 (``dv/model/cg_acq_*``) follows it.
 
-Note that only the engine's datapath units are built so far. The engine
-that sequences them is not, so every access to the ``0x00500`` block still
-answers SLVERR, and no acquisition record or ``ACQ_DONE`` interrupt is
-produced yet.
+Note that the record writer does not take the acquisition record yet. The
+engine offers it and it is lost, so ``ACQ_CTRL.record`` only delays the
+clearing of ``busy`` by one cycle.
 
 FFT
 ~~~

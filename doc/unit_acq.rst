@@ -8,13 +8,28 @@ product sums), so the engine is built around keeping that FFT busy. The
 search rules, the fixed-point formats and the registers are given in the
 interface specification. This document describes how the engine is built.
 
-The datapath units below are written and each passes its own test in the
-acquisition testbench. The engine top ``cg_acq`` is not written yet. Its
-sequencer that runs the energy passes for the search exponent, the spectrum banks with the ring of 21 signal windows, the
-partial-sum buffer, the registers of the ``0x00500`` block, the interrupt
-and the record are missing, so the block is still answered by
-``cg_reg_reserved`` at the top level and ``rtl/acq/acq.f`` is not part of
-``rtl/cg_top.f``.
+The engine top ``cg_acq`` answers the ``0x00500`` block in ``cg_top``. It
+takes the front end's acquisition tap and reads the pilot codes through the
+code memory's acquisition read port of the engine that holds the channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``cg_acq``
+     - registers, start check, capture, result registers, ``ACQ_DONE`` and
+       the record offer
+   * - ``cg_acq_search``
+     - energy pass, FFT input and output registers, spectrum store, row and
+       candidate list, peak tests
+   * - ``cg_acq_sum``
+     - spectrum banks, partial-sum buffer and the product sum passes
+   * - ``cg_acq_plan``
+     - walks the search order and emits the FFT frames and product sum
+       passes, with the phase correction of every lane
+   * - ``cg_acq_queue``
+     - small queue in flops between the planner and its consumers
 
 .. list-table::
    :header-rows: 1
@@ -105,6 +120,54 @@ rebuilds the list in the next, so it takes a cell every second cycle. The
 entries at least as large as the cell form a prefix of the sorted list, so
 the new place of every kept entry is the number of kept entries before it,
 plus one after the cell.
+
+Engine top
+----------
+
+A start is checked over a few cycles before it is answered. The checker
+finds ``P = floor(K / M)`` by repeated subtraction and places the last block
+by counting, so no divider is needed, and the answer comes about
+``K / M + N + 4`` cycles after the write. The index of the last strobe is
+taken in the cycle of the write, so strobes that arrive during the check do
+not change the lead.
+
+The planner walks the search order of the specification and emits items
+into four queues: the FFT frames in the order the FFT takes them, the product
+sum passes, the windows for the mixer and the blocks for the code generator.
+The code spectra come first, then for each fractional offset the first
+``span`` windows. The window ``s + span`` is placed after the first row of
+step ``s``, which leaves at least 19 inverse frames before step ``s + 1``
+needs it. Window ``w`` is kept in bank ``w mod 21``, and the code block ``c``
+in code bank ``c``.
+
+Each pass carries the number of forward frames that must be stored before
+it may read. The FFT output side counts the stored frames, so a pass waits
+for its windows but never for the window that is placed during its own
+step. The first pass of every fractional offset therefore waits for about
+one FFT latency while its first windows pass through, which costs four
+flush frames per search.
+
+The planner builds each pass one lane per two cycles. It forms ``u = (1,023
+d w) mod 2,048`` from a 5-bit product and reads ``C(4u)`` and ``S(4u)``
+from the twiddle octant at stride four, split into chunks of 128 entries
+like the FFT's own tables.
+
+The FFT's input and output handshakes sit in flops at the engine top. The
+input register is loaded from the code generator, the mixer or the product
+sum queue, as the head of the frame queue says, and a frame descriptor is
+queued with its first sample. The output register gives each bin to the
+spectrum store or to the row, as the descriptor at the head says.
+
+Product sum reads are issued at one bin per cycle. A pass that feeds the
+inverse FFT is throttled by credits, so that the 16-entry queue in front of
+the FFT never overflows while the FFT stalls. An intermediate pass (``M``
+above 4) writes the partial-sum buffer and is never throttled. Its row
+writes wait in a two-entry queue for the cycles without a read, because the
+buffer is a single-port macro and reads take every second cycle.
+
+A core reset clears every flop of the engine. The snapshot and the banks
+keep their contents, but ``held`` is clear, so they are never read before
+they are written again.
 
 Memory plan
 -----------
@@ -321,9 +384,43 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        peaks and the largest factor
      - the detection formula
 
-Every test above passes. No test of the whole search exists yet, so the
-seeded trials, the time target and the review trials are not run on the
-RTL. The planted faults M45 to M48 fall on these units. M45 to M47 are
+Every test above passes.
+
+The engine testbench (``dv/acq_top_tb``) drives ``cg_acq`` through its
+register port and its tap, captures a synthesized signal and searches it.
+Every result register is compared with the reference model, and the search
+time is measured from the end of the capture to ``ACQ_DONE``. The test then
+searches the held snapshot again and measures the time from the
+``ACQ_START`` response to ``ACQ_DONE``, which is the figure the 20 ms target
+applies to. You build it
+with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
+its name and a seed. ``make test`` runs ``refusals``, ``reset``,
+``galileo`` and ``l1c`` with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - ``refusals``
+     - 200 starts with random settings, lengths and leads around 64, each
+       accepted capture stopped by a core reset, and a search of the held
+       snapshot after a reset
+     - model start check
+   * - ``reset``
+     - a core reset during a search, then a start in the first cycle after
+       it
+     - refusal, cleared status and snapshot length, no ``ACQ_DONE``
+   * - ``galileo``, ``l1c``
+     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
+     - model result registers, bit for bit, and the 20 ms target
+   * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
+     - other coherent lengths and block counts
+     - model result registers, bit for bit
+
+The seeded trials over ten seeds, the trials of the review findings and the
+top-level trial from the ADC port are not run on the RTL yet. The planted faults M45 to M48 fall on these units. M45 to M47 are
 killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
 line keeps its delay from either pair phase.
 
@@ -399,3 +496,10 @@ mixer, scaler and detection test have not been synthesized.
    * - detection test
      - 3 cycles
      - ``detection``
+   * - Galileo search of the held snapshot, ``M`` = 4, ``N`` = 1, seed 1,
+       ``ACQ_START`` response to ``ACQ_DONE``
+     - 3,080,970 cycles (7.53 ms)
+     - ``acq_top_tb galileo``
+   * - L1C search after the capture, ``M`` = 4, ``N`` = 1, seed 1
+     - 7,251,020 cycles (17.72 ms)
+     - ``acq_top_tb l1c``

@@ -10,6 +10,7 @@ rtl/common/cg_ram_sp.sv
 -f rtl/tlp/tlp.f
 -f rtl/loop/loop.f
 -f rtl/record/record.f
+-f rtl/acq/acq.f
 rtl/top/cg_dump_arb.sv
 rtl/top/cg_dump_fifo.sv
 rtl/top/cg_top.sv

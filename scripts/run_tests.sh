@@ -40,7 +40,9 @@ start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_
 start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
 start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" FE_TB_JOBS=1 fe_tb
 start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
-suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb"
+start_build acq_top_tb make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$root/$build/acq_top_tb" ACQ_TOP_TB_JOBS=1 \
+  acq_top_tb
+suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -83,6 +85,7 @@ fi
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
   "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
+  for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
   echo "fe_tb notch_lobes"
@@ -155,6 +158,7 @@ run_one() {
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \

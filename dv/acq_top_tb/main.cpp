@@ -263,6 +263,8 @@ double wrap_error(double reported, double truth, int length) {
   return x;
 }
 
+void compare_result(Bench &bench, const acq::ResultWords &words, int length);
+
 // Capture and search one scenario, then compare every result word with the model
 void run_trial(Bench &bench, const Scenario &scenario, const char *label) {
   const auto &settings = scenario.settings;
@@ -288,20 +290,43 @@ void run_trial(Bench &bench, const Scenario &scenario, const char *label) {
   check(!bench.write(kStart, 1), "ACQ_START accepted");
 
   const int64_t capture_limit = static_cast<int64_t>(stimulus.start) * 10 + stimulus.length * 100 + 4000;
-  const int64_t taken = bench.wait_done(capture_limit + 12'000'000);
+  const int64_t passes = 81LL * settings.period_ms * settings.blocks * ((settings.coherent + 3) / 4);
+  const int64_t frames = passes + 4LL * acq::windows_used(settings) + acq::code_blocks_used(settings);
+  const int64_t taken = bench.wait_done(capture_limit + 3 * 8192 * frames / 2);
   check(taken >= 0, "ACQ_DONE raised");
   if (taken < 0) return;
   const uint64_t search_cycles = bench.cycles() - bench.capture_end();
-  std::printf("    ACQ_DONE %lld cycles after the start response, search %llu cycles (%.2f ms)\n",
-              static_cast<long long>(taken), static_cast<unsigned long long>(search_cycles),
-              search_cycles / 409.2e3);
-  if (settings.coherent == 4 && settings.blocks == 1)
-    check(search_cycles <= 8'184'000, "search within 20 ms of core time");
+  std::printf("    ACQ_DONE %lld cycles after the start response, %llu after the capture\n",
+              static_cast<long long>(taken), static_cast<unsigned long long>(search_cycles));
+  compare_result(bench, words, stimulus.length);
 
+  // Search the held snapshot again and time it from the start response
+  check(!bench.write(kCtrl, 0), "ACQ_CTRL write");
+  check(!bench.write(kStart, 1), "ACQ_START of the held snapshot accepted");
+  const int64_t again = bench.wait_done(3 * 8192 * frames / 2);
+  check(again >= 0, "ACQ_DONE raised for the held snapshot");
+  if (again < 0) return;
+  std::printf("    held snapshot: ACQ_DONE %lld cycles (%.2f ms) after the start response\n",
+              static_cast<long long>(again), again / 409.2e3);
+  if (settings.coherent == 4 && settings.blocks == 1)
+    check(again <= 8'184'000, "search within 20 ms of core time");
+  compare_result(bench, words, stimulus.length);
+  check(bench.code_errors() == 0, "code memory reads");
+
+  const int code_samples = acq::kSamplesPerMs * settings.period_ms;
+  const double phase_error = wrap_error(expected.peaks[0].phase, stimulus.truth_phase, code_samples);
+  const double bin_error = expected.peaks[0].bin - stimulus.truth_bin;
+  const bool found = std::fabs(phase_error) <= 1.0 && std::fabs(bin_error) <= 1.0;
+  std::printf("    truth phase %.2f bin %.2f, %s\n", stimulus.truth_phase, stimulus.truth_bin,
+              found ? "found" : "missed");
+}
+
+// Read every result register and compare it with the model's words
+void compare_result(Bench &bench, const acq::ResultWords &words, int length) {
   const uint32_t status = bench.read(kStatus);
   std::printf("    status 0x%03x (model 0x%03x)\n", status, words.status);
   check(status == words.status, "ACQ_STATUS");
-  check(bench.read(kSnapLength) == static_cast<uint32_t>(stimulus.length), "ACQ_SNAP_LENGTH");
+  check(bench.read(kSnapLength) == static_cast<uint32_t>(length), "ACQ_SNAP_LENGTH");
   const uint32_t exponent = bench.read(kExponent);
   const uint32_t noise_lo = bench.read(kNoiseLo);
   const uint32_t noise_hi = bench.read(kNoiseHi);
@@ -317,14 +342,6 @@ void run_trial(Bench &bench, const Scenario &scenario, const char *label) {
                 code_word, bin, words.value[p], words.code[p], words.bin[p]);
     check(value == words.value[p] && code_word == words.code[p] && bin == words.bin[p], "peak words");
   }
-  check(bench.code_errors() == 0, "code memory reads");
-
-  const int code_samples = acq::kSamplesPerMs * settings.period_ms;
-  const double phase_error = wrap_error(expected.peaks[0].phase, stimulus.truth_phase, code_samples);
-  const double bin_error = expected.peaks[0].bin - stimulus.truth_bin;
-  const bool found = std::fabs(phase_error) <= 1.0 && std::fabs(bin_error) <= 1.0;
-  std::printf("    truth phase %.2f bin %.2f, %s\n", stimulus.truth_phase, stimulus.truth_bin,
-              found ? "found" : "missed");
 }
 
 // Start checks against the model's rules, with no capture running
@@ -391,8 +408,10 @@ void test_reset(Bench &bench, int argc, char **argv) {
   bench.write(kCaptureLo, static_cast<uint32_t>(stimulus.start));
   bench.write(kCtrl, 1);
   check(!bench.write(kStart, 1), "first start accepted");
+  check(bench.write(kStart, 1), "second start while capturing refused");
   bench.run(static_cast<int>(stimulus.start * 10 + stimulus.length * 100 + 200000));
   check((bench.read(kStatus) & 0x9) == 0x9, "busy and held while searching");
+  check(bench.write(kStart, 1), "second start while searching refused");
   bench.pulse_reset();
   check(bench.write(kStart, 1), "start of the held snapshot after a reset refused");
   check(bench.read(kStatus) == 0, "status cleared by the reset");

@@ -15,5 +15,6 @@ rtl/acq/cg_acq_power.sv
 rtl/acq/cg_acq_detect.sv
 rtl/acq/cg_acq_queue.sv
 rtl/acq/cg_acq_plan.sv
+rtl/acq/cg_acq_sum.sv
 rtl/acq/cg_acq_search.sv
 rtl/acq/cg_acq.sv

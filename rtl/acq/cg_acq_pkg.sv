@@ -225,7 +225,6 @@ package cg_acq_pkg;
   localparam int CodeExponent = 10;
   localparam int WindowStep = 131202;
   localparam int MaxWindows = 29;
-  localparam int MaxSpan = 20;
   localparam int Peaks = 3;
 
   typedef enum logic [1:0] {

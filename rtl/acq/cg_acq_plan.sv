@@ -27,7 +27,6 @@ module cg_acq_plan #(
   import cg_acq_twiddle_pkg::TwiddleSin;
 
   localparam int unsigned ChunkEntries = 128;
-  localparam int unsigned PhaseEntries = 256;
   localparam int unsigned PhaseWidth = 11;
   localparam int unsigned FrameCount = cg_acq_pkg::FrameCountWidth;
   localparam logic signed [4:0] FirstShift = -5'sd10;

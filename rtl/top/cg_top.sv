@@ -45,6 +45,7 @@ module cg_top #(
   import cg_pkg::IrqRingError;
   import cg_pkg::IrqRecordDrop;
   import cg_pkg::IrqEventMark;
+  import cg_pkg::IrqAcqDone;
 
   typedef cg_pkg::cg_reg_req_t reg_req_t;
   typedef cg_pkg::cg_reg_rsp_t reg_rsp_t;
@@ -116,9 +117,14 @@ module cg_top #(
   logic dump_queue_valid;
   logic dump_queue_ready;
 
-  // Waive the acquisition read port, which has no reader yet.
-  // verilator lint_off UNUSEDSIGNAL
   acq_rsp_t [NumEngines-1:0] acq_rsp;
+  acq_req_t acq_rd_req;
+  logic [cg_pkg::EngineWidth-1:0] acq_rd_engine;
+  logic acq_done_evt;
+  // Waive the acquisition record, which the record writer does not take yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic acq_record_valid;
+  cg_acq_pkg::record_t acq_record;
   // verilator lint_on UNUSEDSIGNAL
 
   // Loop chain
@@ -139,10 +145,7 @@ module cg_top #(
   logic notch_lock_evt;
   logic blank_rate_evt;
 
-  // Waive the acquisition tap, which has no reader yet.
-  // verilator lint_off UNUSEDSIGNAL
   cg_pkg::cg_fe_tap_t fe_tap;
-  // verilator lint_on UNUSEDSIGNAL
 
   logic meas_ready_evt;
   logic epoch_drop_evt;
@@ -275,7 +278,7 @@ module cg_top #(
         .rst_n       (rst_core_sync_n),
         .refill_req_i(refill_req[e]),
         .refill_rsp_o(refill_rsp[e]),
-        .acq_req_i   ('0),
+        .acq_req_i   (acq_rd_engine == cg_pkg::EngineWidth'(e) ? acq_rd_req : '0),
         .acq_rsp_o   (acq_rsp[e]),
         .reg_req_i   (cm_req[e]),
         .reg_rsp_o   (cm_rsp[e])
@@ -396,6 +399,9 @@ module cg_top #(
     irq_evt[IrqNotchLock]      = notch_lock_evt;
     irq_evt[IrqBlankRate]      = blank_rate_evt;
 
+    // Acquisition
+    irq_evt[IrqAcqDone]        = acq_done_evt;
+
     // Record rings and event marks
     irq_evt[IrqRing0Written]   = ring_written[0];
     irq_evt[IrqRing1Written]   = ring_written[1];
@@ -474,15 +480,27 @@ module cg_top #(
       .drop_evt_o        (record_drop)
   );
 
-  // Answer the blocks of the units that are not built yet
-  cg_reg_reserved #(
+  // Acquisition engine
+  // The record writer has no acquisition input yet, so the record is taken
+  // at once and lost, which lets ACQ_STATUS.busy clear with ACQ_CTRL.record set.
+  cg_acq #(
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
-  ) u_acq_reserved (
-      .clk      (clk_core),
-      .rst_n    (rst_core_sync_n),
-      .reg_req_i(acq_req),
-      .reg_rsp_o(acq_rsp_bus)
+      .reg_rsp_t(reg_rsp_t),
+      .acq_req_t(acq_req_t),
+      .acq_rsp_t(acq_rsp_t)
+  ) u_acq (
+      .clk           (clk_core),
+      .rst_n         (rst_core_sync_n),
+      .reg_req_i     (acq_req),
+      .reg_rsp_o     (acq_rsp_bus),
+      .tap_i         (fe_tap),
+      .rd_req_o      (acq_rd_req),
+      .rd_engine_o   (acq_rd_engine),
+      .rd_rsp_i      (acq_rsp[acq_rd_engine]),
+      .done_evt_o    (acq_done_evt),
+      .record_valid_o(acq_record_valid),
+      .record_ready_i(1'b1),
+      .record_o      (acq_record)
   );
 
 `ifndef SYNTHESIS
