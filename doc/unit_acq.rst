@@ -500,6 +500,7 @@ mixer, scaler and detection test have not been synthesized.
        ``ACQ_START`` response to ``ACQ_DONE``
      - 3,080,970 cycles (7.53 ms)
      - ``acq_top_tb galileo``
-   * - L1C search after the capture, ``M`` = 4, ``N`` = 1, seed 1
-     - 7,251,020 cycles (17.72 ms)
+   * - L1C search of the held snapshot, ``M`` = 4, ``N`` = 1, seed 1,
+       ``ACQ_START`` response to ``ACQ_DONE``
+     - 7,242,826 cycles (17.70 ms)
      - ``acq_top_tb l1c``

@@ -70,20 +70,30 @@ module cg_acq_plan #(
   logic                          item_pass_q;
   frame_t                        frame_q;
   pass_t                         pass_q;
-  pass_t                         lanes_q;
-  logic        [            5:0] lane_window;
-  logic        [            3:0] lane_pair;
-  logic        [            3:0] lane_code;
-  logic signed [           10:0] shift_product;
-  logic        [ PhaseWidth-1:0] phase_q;
-  logic        [           15:0] cosine;
-  logic        [           15:0] sine;
-  logic signed [            4:0] last_shift_bins;
-  logic                          last_row;
-  logic                          last_block;
-  logic                          last_step;
-  logic        [            3:0] code_offset;
-  logic                          take;
+  // One pass is built here while the previous one waits in pass_q
+  typedef struct packed {
+    logic [Lanes-1:0] lane_on;
+    logic [Lanes-1:0][BankWidth-1:0] signal_bank;
+    logic [Lanes-1:0][CodeBankWidth-1:0] code_bank;
+    logic [Lanes-1:0][15:0] cosine;
+    logic [Lanes-1:0][15:0] sine;
+    logic [Lanes-1:0][ExponentWidth-1:0] shift;
+  } lanes_t;
+
+  lanes_t                       lanes_q;
+  logic        [           5:0] lane_window;
+  logic        [           3:0] lane_pair;
+  logic        [           3:0] lane_code;
+  logic signed [          10:0] shift_product;
+  logic        [PhaseWidth-1:0] phase_q;
+  logic        [          15:0] cosine;
+  logic        [          15:0] sine;
+  logic signed [           4:0] last_shift_bins;
+  logic                         last_row;
+  logic                         last_block;
+  logic                         last_step;
+  logic        [           3:0] code_offset;
+  logic                         take;
 
   // Split the phase table into chunks below the memory inference limit
   function automatic chunk_t chunk_values(int chunk, bit sine_table);
@@ -289,7 +299,12 @@ module cg_acq_plan #(
             item_valid_q        <= 1'b1;
             item_pass_q         <= 1'b1;
             item_frame_q        <= pass_index_q == last_pass_q;
-            pass_q              <= lanes_q;
+            pass_q.lane_on      <= lanes_q.lane_on;
+            pass_q.signal_bank  <= lanes_q.signal_bank;
+            pass_q.code_bank    <= lanes_q.code_bank;
+            pass_q.cosine       <= lanes_q.cosine;
+            pass_q.sine         <= lanes_q.sine;
+            pass_q.shift        <= lanes_q.shift;
             pass_q.shift_bins   <= shift_bins_q;
             pass_q.partial_in   <= pass_index_q != 2'd0;
             pass_q.partial_out  <= pass_index_q != last_pass_q;
