@@ -155,7 +155,8 @@ front-end design added F1 to F5.
        buffer and places every block inside one code period.
      - model tests ``acq_selftest`` (block placement) and
        ``acq_trials_l1c_long`` (``M`` = 10 found 9 of 10, ``M`` = 4 with
-       ``N`` = 2 found 10 of 10); the RTL trials are planned
+       ``N`` = 2 found 10 of 10); engine tests ``acq_top_tb/l1c_m10`` and
+       ``acq_top_tb/galileo_n2``, bit-exact with the model on seed 1
    * - D3
      - A handoff with a new code length starts with the old length, because
        shadowed settings switch only at a dump.
@@ -248,7 +249,9 @@ front-end design added F1 to F5.
      - A start is refused with SLVERR unless ``span + 1`` is at most 21 and
        the snapshot holds ``4,092 (K + span - 2) + 8,192`` samples.
      - model test ``acq_selftest`` (span 20 accepted, 21 refused, a
-       snapshot one row short refused); the RTL test is planned
+       snapshot one row short refused) and engine test
+       ``acq_top_tb/refusals`` (the same three cases and 200 random starts
+       against the model)
    * - A5
      - The macro count of the acquisition memories was short.
      - medium

@@ -1525,6 +1525,14 @@ required of it and of the top level.
        model, then a handoff from the reported code phase and bin that the
        channel pulls in from
 
+The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
+the search time, the start checks, a reset during a search and single
+trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
+``M`` = 1 and with ``N`` = 2, L1C with ``M`` = 10 and with ``N`` = 2), each
+bit-exact with the model. The ten seeded trials per signal, the review
+trials, the silent snapshot and the top-level trial are not run on the RTL
+yet, and a reset during a capture is only covered by the refusal test.
+
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
 list replacing two entries with one cell, equal cell values, and cells that

@@ -1,5 +1,6 @@
 // Acquisition engine testbench
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -352,7 +353,15 @@ void test_refusals(Bench &bench, uint64_t seed) {
   bench.set_input(nullptr);
   int agree = 0;
   int disagree = 0;
-  for (int trial = 0; trial < 200; ++trial) {
+  int accepted = 0;
+  // Span 20 and 21, and a snapshot one row short, come first
+  struct Fixed {
+    int period, coherent, blocks;
+    int64_t length_change;
+  };
+  const Fixed fixed[] = {{10, 1, 20, 0}, {10, 1, 21, 0}, {4, 4, 1, 0}, {4, 4, 1, -4}, {10, 4, 2, -4}};
+  const int fixed_count = static_cast<int>(sizeof(fixed) / sizeof(fixed[0]));
+  for (int trial = 0; trial < fixed_count + 200; ++trial) {
     acq::StartRequest request;
     request.settings.channel = static_cast<int>(rng() % 44);
     request.settings.period_ms = static_cast<int>(rng() % 12);
@@ -360,9 +369,20 @@ void test_refusals(Bench &bench, uint64_t seed) {
     request.settings.blocks = static_cast<int>(rng() % 24);
     request.capture = true;
     request.capture_length = 4 * static_cast<uint32_t>(rng() % 32737);
+    if (trial < fixed_count) {
+      const Fixed &f = fixed[trial];
+      request.settings = {};
+      request.settings.period_ms = f.period;
+      request.settings.coherent = f.coherent;
+      request.settings.blocks = f.blocks;
+      request.capture_length = static_cast<uint32_t>(
+          std::min<int64_t>(acq::kSnapshotMax, (acq::samples_needed(request.settings) + 3) / 4 * 4 + f.length_change));
+      std::printf("    K %d M %d N %d, %u samples\n", f.period, f.coherent, f.blocks, request.capture_length);
+    }
     bench.run(static_cast<int>(rng() % 40));
     request.last_strobe = static_cast<int64_t>(bench.last_strobe()) + 8;
-    const int64_t lead = (rng() % 2) ? static_cast<int64_t>(rng() % 128) : static_cast<int64_t>(rng() % 100000);
+    int64_t lead = (rng() % 2) ? static_cast<int64_t>(rng() % 128) : static_cast<int64_t>(rng() % 100000);
+    if (trial < fixed_count) lead = 1000;
     request.capture_start = static_cast<uint64_t>(request.last_strobe + lead);
     bench.write(kSearch, search_word(request.settings));
     bench.write(kLength, request.capture_length);
@@ -379,10 +399,14 @@ void test_refusals(Bench &bench, uint64_t seed) {
                   request.settings.period_ms, request.settings.coherent, request.settings.blocks,
                   request.capture_length, model ? "accepts" : "refuses", refused ? "refuses" : "accepts");
     }
+    if (trial < fixed_count) std::printf("      %s\n", refused ? "refused" : "accepted");
     // Abort an accepted capture with a core reset
-    if (!refused) bench.reset();
+    if (!refused) {
+      ++accepted;
+      bench.reset();
+    }
   }
-  std::printf("    %d agree, %d disagree\n", agree, disagree);
+  std::printf("    %d agree (%d accepted), %d disagree\n", agree, accepted, disagree);
   check(disagree == 0, "start checks match the model");
 
   // A search of the held snapshot is refused after a reset
