@@ -1529,9 +1529,11 @@ The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
 the search time, the start checks, a reset during a search and single
 trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
 ``M`` = 1 and with ``N`` = 2, L1C with ``M`` = 10 and with ``N`` = 2), each
-bit-exact with the model. The ten seeded trials per signal, the review
-trials, the silent snapshot and the top-level trial are not run on the RTL
-yet, and a reset during a capture is only covered by the refusal test.
+bit-exact with the model. The ten seeded trials per signal were run by
+hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
+and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
+silent snapshot and the top-level trial are not run on the RTL yet, and a
+reset during a capture is only covered by the refusal test.
 
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate

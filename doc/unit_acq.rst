@@ -419,7 +419,12 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
      - other coherent lengths and block counts
      - model result registers, bit for bit
 
-The seeded trials over ten seeds, the trials of the review findings and the
+The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
+10, ``galileo`` and ``l1c`` with the seed as argument), and every result
+word of both searches in each trial is bit-exact with the model. The
+Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
+the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
+L1C target of 9 of 10 is not met. The trials of the review findings and the
 top-level trial from the ADC port are not run on the RTL yet. The planted faults M45 to M48 fall on these units. M45 to M47 are
 killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
 line keeps its delay from either pair phase.
@@ -503,4 +508,10 @@ mixer, scaler and detection test have not been synthesized.
    * - L1C search of the held snapshot, ``M`` = 4, ``N`` = 1, seed 1,
        ``ACQ_START`` response to ``ACQ_DONE``
      - 7,242,826 cycles (17.70 ms)
+     - ``acq_top_tb l1c``
+   * - Galileo search of the held snapshot, seeds 1 to 10
+     - 3,064,586 to 3,080,970 cycles (7.49 to 7.53 ms)
+     - ``acq_top_tb galileo``
+   * - L1C search of the held snapshot, seeds 1 to 10
+     - 7,242,824 to 7,259,211 cycles (17.70 to 17.74 ms)
      - ``acq_top_tb l1c``
