@@ -56,6 +56,8 @@ class Target {
   // Tap source, strobed every ten cycles from index 0 after construction
   virtual void set_input(const cg::acq::InputStream *input) = 0;
   virtual uint64_t next_index() const = 0;
+  // Idle to the cycle after a strobe, so that two accesses see the same last strobe
+  virtual void align_to_strobe() = 0;
 
   // Pilot words that the code memory returns for a channel
   virtual void set_pilot(int channel, const std::vector<uint32_t> &words) = 0;

@@ -1,5 +1,6 @@
 // Acquisition search tests
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -424,6 +425,106 @@ void test_snapshot_length() {
   std::printf("  %d samples needed, %d held: refused\n", needed, shorter.length);
 }
 
+// Capture lead at its edges and a second start while busy
+void test_start_checks() {
+  auto target = new_target();
+  Scenario scenario;
+  auto settings = scenario.settings;
+  settings.channel = 39;
+  Signal signal = synthesize(scenario);
+  target->set_pilot(settings.channel, signal.pilot);
+  target->set_input(&signal.input);
+  target->idle(1000);
+
+  // Refuse a lead of 63 samples over the last strobe
+  CHECK(target->write(acq_tb::kAcqLength, static_cast<uint32_t>(signal.length)));
+  CHECK(target->write(acq_tb::kAcqCaptureHi, 0));
+  program(*target, settings, acq_tb::kCtrlCapture);
+  target->align_to_strobe();
+  CHECK(target->write(acq_tb::kAcqCaptureLo, static_cast<uint32_t>(target->next_index() - 1 + 63)));
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+  CHECK_EQ(target->read(acq_tb::kAcqStatus), 0);
+
+  // Refuse a search of a snapshot that is not held, and an ACQ_LENGTH of 0
+  program(*target, settings, 0);
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+  CHECK(target->write(acq_tb::kAcqLength, 0));
+  CHECK_EQ(target->read(acq_tb::kAcqLength), 0);
+  CHECK(target->write(acq_tb::kAcqCaptureLo, static_cast<uint32_t>(target->next_index() + 1000)));
+  program(*target, settings, acq_tb::kCtrlCapture);
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+
+  // Store at most 130,944 samples
+  CHECK(target->write(acq_tb::kAcqLength, 0x3FFFC));
+  CHECK_EQ(target->read(acq_tb::kAcqLength), acq::kSnapshotMax);
+
+  // Refuse the settings outside their ranges
+  const acq::SearchSettings bad[] = {
+      {40, 4, 4, 1, 0, acq::kCfarReset}, {0, 0, 1, 1, 0, acq::kCfarReset}, {0, 11, 4, 1, 0, acq::kCfarReset},
+      {0, 4, 0, 1, 0, acq::kCfarReset},  {0, 4, 5, 1, 0, acq::kCfarReset}, {0, 4, 4, 0, 0, acq::kCfarReset},
+  };
+  CHECK(target->write(acq_tb::kAcqCaptureLo, static_cast<uint32_t>(target->next_index() + 1000)));
+  for (const auto &b : bad) {
+    program(*target, b, acq_tb::kCtrlCapture);
+    CHECK(!target->write(acq_tb::kAcqStart, 1));
+  }
+  CHECK_EQ(target->read(acq_tb::kAcqStatus), 0);
+
+  // Accept a lead of exactly 64, then refuse a second start while it runs
+  Recorded shifted;
+  const uint64_t base = target->next_index() + 300;
+  shifted.i.assign(base, 0);
+  shifted.q.assign(base, 0);
+  shifted.i.insert(shifted.i.end(), signal.input.i.begin(), signal.input.i.end());
+  shifted.q.insert(shifted.q.end(), signal.input.q.begin(), signal.input.q.end());
+  target->set_input(&shifted);
+  target->idle(10ull * (base - 64 - target->next_index()));
+  CHECK(target->write(acq_tb::kAcqLength, static_cast<uint32_t>(signal.length)));
+  program(*target, settings, acq_tb::kCtrlCapture);
+  target->align_to_strobe();
+  const uint64_t start = target->next_index() - 1 + 64;
+  CHECK(target->write(acq_tb::kAcqCaptureLo, static_cast<uint32_t>(start)));
+  CHECK(target->write(acq_tb::kAcqStart, 1));
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+  CHECK_EQ(target->read(acq_tb::kAcqSnapLo), static_cast<uint32_t>(start - 100));
+  Signal moved = signal;
+  moved.input = shifted;
+  moved.start = start;
+  wait_capture(*target, moved);
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+  CHECK(wait_search(*target, settings) >= 0);
+  const auto snapshot = acq::capture(shifted, start, signal.length, 128);
+  check_results(*target, acq::search(snapshot, acq::code_samples(signal.pilot, 4), settings));
+  CHECK_EQ(target->done_pulses(), 1);
+}
+
+// A silent tap gives the hand-worked peaks of an all-zero snapshot
+void test_silent() {
+  auto target = new_target();
+  Scenario scenario;
+  auto settings = scenario.settings;
+  settings.channel = 0;
+  Signal signal = synthesize(scenario);
+  std::fill(signal.input.i.begin(), signal.input.i.end(), 0);
+  std::fill(signal.input.q.begin(), signal.input.q.end(), 0);
+  target->set_pilot(settings.channel, signal.pilot);
+  capture(*target, signal, 128);
+  program(*target, settings, acq_tb::kCtrlCapture);
+  CHECK(target->write(acq_tb::kAcqStart, 1));
+  wait_capture(*target, signal);
+  CHECK(wait_search(*target, settings) >= 0);
+  CHECK_EQ(target->read(acq_tb::kAcqExponent), 1);
+  CHECK_EQ(target->read(acq_tb::kAcqNoiseLo), 0);
+  CHECK_EQ(target->read(acq_tb::kAcqNoiseHi), 0);
+  const uint32_t phases[] = {0, 14320, 15344};
+  for (int p = 0; p < acq::kPeaks; ++p) {
+    CHECK_EQ(target->read(acq_tb::kAcqPeakValue + 0x10 * p), 0);
+    CHECK_EQ(target->read(acq_tb::kAcqPeakCode + 0x10 * p), phases[p] | ((phases[p] >> 2) << 16));
+    CHECK_EQ(target->read(acq_tb::kAcqPeakBin + 0x10 * p), 0xD8u | (1u << 8));
+  }
+  CHECK_EQ(target->read(acq_tb::kAcqStatus), acq_tb::kStatusDone | acq_tb::kStatusHeld | (7u << 4));
+}
+
 // A core reset mid-search, then a start in the first cycle after it
 void test_reset_mid_search() {
   auto target = new_target();
@@ -480,6 +581,30 @@ void test_reset_mid_search() {
   CHECK_EQ(target->done_pulses(), 1);
 }
 
+// A core reset halfway through a capture leaves nothing held
+void test_reset_mid_capture() {
+  auto target = new_target();
+  Scenario scenario;
+  auto settings = scenario.settings;
+  settings.channel = 17;
+  const Signal signal = synthesize(scenario);
+  target->set_pilot(settings.channel, signal.pilot);
+  capture(*target, signal, 128);
+  program(*target, settings, acq_tb::kCtrlCapture | acq_tb::kCtrlRecord);
+  CHECK(target->write(acq_tb::kAcqStart, 1));
+  target->idle(10ull * signal.start + 50ull * signal.length);
+  CHECK_EQ(target->read(acq_tb::kAcqStatus) & 0xFu, acq_tb::kStatusBusy | acq_tb::kStatusCapturing);
+  target->core_reset();
+  CHECK(!target->write_after_reset(acq_tb::kAcqStart, 1));
+  CHECK_EQ(target->read(acq_tb::kAcqStatus), 0);
+  CHECK_EQ(target->read(acq_tb::kAcqSnapLo), 0);
+  CHECK_EQ(target->read(acq_tb::kAcqSnapLength), 0);
+  target->idle(100ull * signal.length);
+  CHECK_EQ(target->read(acq_tb::kAcqStatus), 0);
+  CHECK_EQ(target->done_pulses(), 0);
+  CHECK(target->take_records().empty());
+}
+
 // Core cycles from the ACQ_START response to ACQ_DONE on a held snapshot
 void test_search_time() {
   if (!new_target()->measures_time()) {
@@ -529,6 +654,9 @@ int main(int argc, char **argv) {
       {"search_l1c_m10", test_l1c_m10},
       {"search_l1c_n2", test_l1c_n2},
       {"search_snapshot_length", test_snapshot_length},
+      {"search_start_checks", test_start_checks},
+      {"search_silent", test_silent},
+      {"search_reset_mid_capture", test_reset_mid_capture},
       {"search_reset_mid_search", test_reset_mid_search},
       {"search_time", test_search_time},
   };

@@ -46,6 +46,10 @@ class RtlTarget : public Target {
 
   void set_input(const cg::acq::InputStream *input) override { input_ = input; }
   uint64_t next_index() const override { return next_index_; }
+
+  void align_to_strobe() override {
+    while (cycles_ % kCyclesPerSample != 1) tick();
+  }
   void set_pilot(int channel, const std::vector<uint32_t> &words) override { pilot_[channel] = words; }
 
   void idle(uint64_t count) override {
