@@ -1486,9 +1486,12 @@ reset CFAR factor detects 20 of 33 and 21 of 29 with ``N`` = 1.
 Tests of the RTL
 ~~~~~~~~~~~~~~~~
 
-The unit testbench of ``cg_acq`` preloads the snapshot in the RAM layout
-of the specification and compares with the model. The checks below are
-required of it and of the top level.
+The whole-search tests of the acquisition testbench (listed in the
+acquisition unit document) capture the snapshot through the acquisition tap
+and compare every result with the model. They are written against the ports
+that the specification and the top level give ``cg_acq``, and they have run
+only on a register stand-in built from the model, because the engine top is
+not written. The checks below are required of them and of the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1524,6 +1527,26 @@ required of it and of the top level.
      - capture, search, result and acquisition record bit-exact with the
        model, then a handoff from the reported code phase and bin that the
        channel pulls in from
+
+The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
+``cg_acq`` replaces the reserved block in ``cg_top``. It runs as follows:
+
+1. The synthesizer drives the ADC port with one Galileo pilot at 45 dB-Hz
+   and a Doppler of about +2.3 kHz, with every front-end stage off, and the
+   test loads the pilot code of channel 5.
+2. The test sets ``ACQ_CTRL`` to capture and record, ``S`` 2,000 samples
+   ahead, ``M`` = 4 and ``N`` = 1, and writes ``ACQ_START``.
+3. It waits for ``IRQ_STATUS.ACQ_DONE`` and compares the result registers
+   and the acquisition record in ring 0 with the model's search of the
+   model's capture of the same front-end tap.
+4. It hands channel 5 off at ``(phase + 0.5) / 4`` chips at receiver time
+   ``S - 100``, carried forward to the handoff sample at the code rate of
+   ``f0 + 125 b``, and at the carrier frequency ``f0 + 125 b``.
+5. The channel must pass pull-in and reach lock as in
+   ``tb/loops_galileo_lock``, with every dump bit-exact with the model.
+
+The handoff error is at most one sample (a quarter chip) and one bin
+(125 Hz), which lies inside the pull-in range of the loops.
 
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate

@@ -321,9 +321,92 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        peaks and the largest factor
      - the detection formula
 
-Every test above passes. No test of the whole search exists yet, so the
-seeded trials, the time target and the review trials are not run on the
-RTL. The planted faults M45 to M48 fall on these units. M45 to M47 are
+Every test above passes.
+
+Whole-search tests
+~~~~~~~~~~~~~~~~~~
+
+The whole-search tests drive ``cg_acq`` only through its ports, wrapped in
+``tb_acq_search``: the register block, the acquisition tap, the code
+memory's acquisition read port, the ``ACQ_DONE`` pulse and the record
+output. The snapshot is captured through the tap rather than preloaded, so
+no test depends on the engine's internal hierarchy. A capture takes 100
+core cycles per snapshot sample (3.3 million cycles for the Galileo trials
+and 8.2 million for L1C). The code memory answers each read after one to
+four cycles, the record output sees random backpressure, and the tap keeps
+running through every search and reset.
+
+Every result register, the snapshot registers and bytes 4 to 63 of the
+acquisition record are compared with ``search`` and ``result_words`` of
+the model, on the model's own capture of the same stream. Peak 0 is also
+compared with the synthesizer's truth, drawn as the model's trials draw
+it, so the RTL must find the trials that the model finds. You build and
+run the tests with ``make -f dv/acq_tb/build.mk acq_search_run`` and pick
+tests with ``ACQ_SEARCH_TESTS``. The target ``acq_search_model_run`` runs
+the same tests on a stand-in that follows the register rules of the
+specification with the model's search and takes no time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``search_trials_galileo_42``, ``search_trials_l1c_42``
+     - seeds 1 to 10 at 42 dB-Hz, ``M`` = 4, ``N`` = 1, channel ``7 seed
+       mod 40``
+     - bit-exact, peak 0 within one sample and one bin of the truth on at
+       least 9 of 10
+   * - ``search_review_a1``
+     - Galileo pilot at 45 and 48 dB-Hz, 62.5 Hz from a bin and within
+       2.5 samples of a ``k`` boundary
+     - bit-exact, found, peaks 1 and 2 apart from peak 0 and not detected
+   * - ``search_review_a2``
+     - L1C pilot with a CW at +1 MHz, 10 dB above the noise, at scales 128
+       and 64
+     - bit-exact, at least 7 of 10 found at scale 64
+   * - ``search_review_a4``
+     - L1C, ``M`` = 1, ``N`` = 21 and then 20, on a capture long enough
+       for both
+     - span 21 refused with nothing changed, span 20 accepted, a second
+       start refused while it runs, then stopped by a core reset
+   * - ``search_epoch_in_span``
+     - Galileo pilot at 45 dB-Hz, overlay flipping at every epoch, the
+       epoch in each of the four milliseconds at three offsets
+     - bit-exact and found
+   * - ``search_l1c_m10``, ``search_l1c_n2``
+     - L1C seeds 1 to 10 with ``M`` = 10, and with ``M`` = 4 and ``N`` = 2
+     - bit-exact, at least 9 of 10 found
+   * - ``search_start_checks``
+     - lead of 63 and 64 samples, no snapshot held, ``ACQ_LENGTH`` of 0
+       and above 130,944, settings out of range, a start while busy
+     - SLVERR and nothing changed, except the lead of 64, which is
+       searched bit-exact
+   * - ``search_snapshot_length``
+     - capture 4 samples short of the search, then hold such a snapshot
+       and search it
+     - both refused with nothing changed
+   * - ``search_silent``
+     - an all-zero tap
+     - the hand-worked peaks, ``e_max`` of 1 and a noise sum of 0
+   * - ``search_reset_mid_capture``, ``search_reset_mid_search``
+     - core reset halfway through a capture, and 500,000 cycles into a
+       search, then ``ACQ_START`` in the first cycle after the reset
+     - start refused, registers at reset, no interrupt or record, and a
+       later capture and search bit-exact
+   * - ``search_time``
+     - Galileo and L1C trial of seed 1, searched again on the held
+       snapshot
+     - at most 8,184,000 cycles from the ``ACQ_START`` response to
+       ``ACQ_DONE``, printed
+
+``cg_acq`` is not written yet, so none of these tests has run on the RTL.
+The build stops with a message while ``rtl/acq/cg_acq.sv`` is missing, and
+the suite is not part of ``make test``. The ports in ``tb_acq_search`` are
+assumed from the specification and the top level's wiring and must be
+checked against the engine when it is written. On the stand-in, every test
+passes except ``search_trials_l1c_42`` (8 of 10, as in the model) and
+``search_time``, which fails because the stand-in takes no time. The planted faults M45 to M48 fall on these units. M45 to M47 are
 killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
 line keeps its delay from either pair phase.
 
