@@ -1545,8 +1545,12 @@ The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
 5. The channel must pass pull-in and reach lock as in
    ``tb/loops_galileo_lock``, with every dump bit-exact with the model.
 
-The handoff error is at most one sample (a quarter chip) and one bin
-(125 Hz), which lies inside the pull-in range of the loops.
+The handoff can be off by one sample (a quarter chip) and one bin
+(125 Hz). The specification gives no pull-in range for such an error, and
+the loop model already left lock after pull-in with a 5 Hz error and 4 ms
+track dumps (see the loop results above). The trial must therefore first
+pass in the model with a handoff error of 125 Hz and one sample before it
+is enabled.
 
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
