@@ -370,6 +370,23 @@ void test_epoch_in_span() {
       CHECK(run_trial(*target, scenario).found);
     }
   }
+
+  // Shorter blocks, each of which must stay inside its code period
+  for (int coherent : {2, 1}) {
+    for (int ms = 0; ms < 4; ++ms) {
+      Scenario scenario;
+      scenario.seed = 30 + ms;
+      scenario.cn0 = 45.0;
+      scenario.settings.coherent = coherent;
+      scenario.settings.blocks = 4 / coherent;
+      scenario.alternate_overlay = true;
+      scenario.set_phase = true;
+      scenario.phase_samples = 4092.0 * ms + 2046.25;
+      std::printf("  M %d, N %d, epoch in millisecond %d\n", coherent, 4 / coherent, ms);
+      auto target = new_target();
+      CHECK(run_trial(*target, scenario).found);
+    }
+  }
 }
 
 void test_l1c_m10() {

@@ -352,6 +352,18 @@ int main(int argc, char **argv) {
     return failures == 0 ? 0 : 1;
   }
 
+  // Pull-in from the errors of an acquisition handoff: chips, Hz, seed, and l1c for the L1C pilot
+  if (argc > 3 && std::string(argv[1]) == "handoff") {
+    const double chips = std::atof(argv[2]);
+    const double hz = std::atof(argv[3]);
+    const uint64_t seed = argc > 4 ? std::strtoull(argv[4], nullptr, 0) : 1;
+    const bool l1c = argc > 5 && std::string(argv[5]) == "l1c";
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+    run_to_lock(l1c ? tb::SignalKind::kGpsL1c : tb::SignalKind::kGalileoE1, 45, chips, hz, seed);
+    std::printf("%d passed, %d failed\n", passes, failures);
+    return failures == 0 ? 0 : 1;
+  }
+
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const char *only = std::getenv("LOOP_ONLY");
   const int pick = only ? std::atoi(only) : -1;
