@@ -372,7 +372,8 @@ specification with the model's search and takes no time.
        start refused while it runs, then stopped by a core reset
    * - ``search_epoch_in_span``
      - Galileo pilot at 45 dB-Hz, overlay flipping at every epoch, the
-       epoch in each of the four milliseconds at three offsets
+       epoch in each of the four milliseconds at three offsets, and again
+       at mid-millisecond with ``M`` = 2, ``N`` = 2 and ``M`` = 1, ``N`` = 4
      - bit-exact and found
    * - ``search_l1c_m10``, ``search_l1c_n2``
      - L1C seeds 1 to 10 with ``M`` = 10, and with ``M`` = 4 and ``N`` = 2
