@@ -1546,11 +1546,35 @@ The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
    ``tb/loops_galileo_lock``, with every dump bit-exact with the model.
 
 The handoff can be off by one sample (a quarter chip) and one bin
-(125 Hz). The specification gives no pull-in range for such an error, and
-the loop model already left lock after pull-in with a 5 Hz error and 4 ms
-track dumps (see the loop results above). The trial must therefore first
-pass in the model with a handoff error of 125 Hz and one sample before it
-is enabled.
+(125 Hz), and half a bin (62.5 Hz) is common. The specification gives no
+pull-in range. In the loop model the Galileo pilot at 45 dB-Hz does not
+pull in from these errors within 200 ms, so the trial will fail as the
+loops stand. The table below was measured with ``loop_model_selftest
+handoff CHIPS HZ 1`` after ``make -f dv/model/Makefile.inc
+loop-model-selftest``, with the gains of ``dv/tests/loop_plan.cpp``, 20 ms track dumps and
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code error (chip)
+     - Carrier error (Hz)
+     - Result within 200 ms
+   * - 0
+     - 20
+     - lock at 124 ms
+   * - 0
+     - 30
+     - lock at 176 ms
+   * - 0
+     - 40, -40, 50, 62.5 and 125
+     - still in pull-in
+   * - 0.25
+     - 0
+     - lock at 108 ms
+   * - 0.25 and -0.25
+     - 125 and -62.5
+     - still in pull-in (also the L1C pilot at -125 Hz)
 
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
