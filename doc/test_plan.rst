@@ -1551,8 +1551,8 @@ pull-in range. In the loop model the Galileo pilot at 45 dB-Hz does not
 pull in from these errors within 200 ms, so the trial will fail as the
 loops stand. The table below was measured with ``loop_model_selftest
 handoff CHIPS HZ 1`` after ``make -f dv/model/Makefile.inc
-loop-model-selftest``, with the gains of ``dv/tests/loop_plan.cpp``, 20 ms track dumps and
-seed 1.
+loop-model-selftest``, with the gains of ``dv/tests/loop_plan.cpp``,
+20 ms track dumps and seed 1.
 
 .. list-table::
    :header-rows: 1

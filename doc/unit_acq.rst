@@ -378,6 +378,13 @@ specification with the model's search and takes no time.
    * - ``search_l1c_m10``, ``search_l1c_n2``
      - L1C seeds 1 to 10 with ``M`` = 10, and with ``M`` = 4 and ``N`` = 2
      - bit-exact, at least 9 of 10 found
+   * - ``search_record_hold``
+     - record output held off after a search, then a start in the cycle
+       after the record is taken, with new settings written while that
+       search runs
+     - busy kept and a start refused until the record is taken, the old
+       result readable during the next search, which runs on the settings
+       of its start
    * - ``search_start_checks``
      - lead of 63 and 64 samples, no snapshot held, ``ACQ_LENGTH`` of 0
        and above 130,944, settings out of range, a start while busy

@@ -70,6 +70,11 @@ class Target {
   virtual void core_reset() = 0;
   virtual bool write_after_reset(uint32_t address, uint32_t data) = 0;
 
+  // Hold the record output off, or let it run until a record is taken and
+  // write in the cycle after
+  virtual void hold_records(bool hold) = 0;
+  virtual bool write_after_record(uint32_t address, uint32_t data) = 0;
+
   virtual uint64_t cycles() const = 0;
   virtual uint64_t done_pulses() const = 0;
   virtual std::vector<Record> take_records() = 0;

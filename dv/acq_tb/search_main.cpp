@@ -236,6 +236,7 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   CHECK_EQ(target.read(acq_tb::kAcqSnapLength), signal.length);
   check_results(target, result);
   check_record(target, result, settings, snapshot.date);
+  CHECK_EQ(target.done_pulses(), 1);
   CHECK_EQ(target.port_errors(), 0);
 
   const int code_samples = acq::kSamplesPerMs * settings.period_ms;
@@ -440,6 +441,66 @@ void test_snapshot_length() {
   CHECK_EQ(target->read(acq_tb::kAcqPeakValue), value);
   CHECK_EQ(target->done_pulses(), 1);
   std::printf("  %d samples needed, %d held: refused\n", needed, shorter.length);
+}
+
+// Record held off after a search, then settings written during the next search
+void test_record_hold() {
+  auto target = new_target();
+  Scenario scenario;
+  scenario.seed = 3;
+  auto settings = scenario.settings;
+  settings.channel = 21;
+  const Signal signal = synthesize(scenario);
+  target->set_pilot(settings.channel, signal.pilot);
+  const auto snapshot = acq::capture(signal.input, signal.start, signal.length, 128);
+  const auto code = acq::code_samples(signal.pilot, 4);
+
+  // Hold the record off, so busy stays set after ACQ_DONE
+  capture(*target, signal, 128);
+  program(*target, settings, acq_tb::kCtrlCapture | acq_tb::kCtrlRecord);
+  target->hold_records(true);
+  CHECK(target->write(acq_tb::kAcqStart, 1));
+  wait_capture(*target, signal);
+  CHECK(wait_search(*target, settings) >= 0);
+  target->idle(2000);
+  const auto first = acq::search(snapshot, code, settings);
+  CHECK_EQ(target->read(acq_tb::kAcqStatus) & 0xFu, acq_tb::kStatusBusy | acq_tb::kStatusDone | acq_tb::kStatusHeld);
+  CHECK_EQ(target->read(acq_tb::kAcqPeakValue), acq::result_words(first).value[0]);
+  CHECK(!target->write(acq_tb::kAcqStart, 1));
+  CHECK(target->take_records().empty());
+
+  // Start in the cycle after the record is taken, on the held snapshot
+  auto second = settings;
+  second.coherent = 2;
+  second.blocks = 2;
+  second.doppler_word = static_cast<int32_t>(std::llround(1000.0 * 4294967296.0 / 4092000.0));
+  second.cfar = 200;
+  CHECK(target->write(acq_tb::kAcqSearch, search_word(second)));
+  CHECK(target->write(acq_tb::kAcqDoppler, static_cast<uint32_t>(second.doppler_word)));
+  CHECK(target->write(acq_tb::kAcqCfar, second.cfar));
+  CHECK(target->write(acq_tb::kAcqCtrl, 0));
+  CHECK(target->write_after_record(acq_tb::kAcqStart, 1));
+  check_record(*target, first, settings, snapshot.date);
+
+  // Write other settings while it runs; the old result stays readable
+  target->idle(100000);
+  CHECK_EQ(target->read(acq_tb::kAcqStatus) & 0xFu, acq_tb::kStatusBusy | acq_tb::kStatusHeld);
+  CHECK_EQ(target->read(acq_tb::kAcqPeakValue), acq::result_words(first).value[0]);
+  CHECK_EQ(target->read(acq_tb::kAcqNoiseLo), acq::result_words(first).noise_lo);
+  acq::SearchSettings third;
+  third.channel = 12;
+  third.period_ms = 10;
+  third.coherent = 3;
+  third.blocks = 5;
+  third.doppler_word = -5000;
+  third.cfar = 1;
+  program(*target, third, acq_tb::kCtrlCapture | acq_tb::kCtrlRecord);
+  CHECK(wait_search(*target, second) >= 0);
+  target->idle(64);
+  check_results(*target, acq::search(snapshot, code, second));
+  CHECK(target->take_records().empty());
+  CHECK_EQ(target->done_pulses(), 2);
+  CHECK_EQ(target->port_errors(), 0);
 }
 
 // Capture lead at its edges and a second start while busy
@@ -671,6 +732,7 @@ int main(int argc, char **argv) {
       {"search_l1c_m10", test_l1c_m10},
       {"search_l1c_n2", test_l1c_n2},
       {"search_snapshot_length", test_snapshot_length},
+      {"search_record_hold", test_record_hold},
       {"search_start_checks", test_start_checks},
       {"search_silent", test_silent},
       {"search_reset_mid_capture", test_reset_mid_capture},

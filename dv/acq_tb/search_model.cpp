@@ -100,6 +100,17 @@ class ModelTarget : public Target {
 
   bool write_after_reset(uint32_t address, uint32_t data) override { return write(address, data); }
 
+  void hold_records(bool hold) override {
+    hold_ = hold;
+    release();
+  }
+
+  bool write_after_record(uint32_t address, uint32_t data) override {
+    hold_ = false;
+    release();
+    return write(address, data);
+  }
+
   uint64_t cycles() const override { return cycles_; }
   uint64_t done_pulses() const override { return done_pulses_; }
 
@@ -123,6 +134,7 @@ class ModelTarget : public Target {
     length_ = acq::kSnapshotMax;
     capture_ = 0;
     busy_ = capturing_ = done_ = held_ = search_due_ = false;
+    pending_.reset();
     snapshot_ = {};
     words_ = {};
     strobes_since_reset_ = false;
@@ -175,10 +187,18 @@ class ModelTarget : public Target {
     const auto result = acq::search(snapshot_, code, running_);
     words_ = acq::result_words(result);
     search_due_ = false;
-    busy_ = false;
     done_ = true;
     ++done_pulses_;
-    if (record_) records_.push_back(acq::acquisition_record(result, running_, snapshot_.date, 0));
+    busy_ = record_;
+    if (record_) pending_ = acq::acquisition_record(result, running_, snapshot_.date, 0);
+    release();
+  }
+
+  void release() {
+    if (hold_ || !pending_) return;
+    records_.push_back(*pending_);
+    pending_.reset();
+    busy_ = false;
   }
 
   void step() {
@@ -207,6 +227,8 @@ class ModelTarget : public Target {
   uint64_t capture_;
   bool busy_, capturing_, done_, held_, search_due_, strobes_since_reset_;
   bool record_ = false;
+  bool hold_ = false;
+  std::optional<Record> pending_;
   acq::SearchSettings running_;
   uint64_t capture_start_ = 0;
   uint32_t capture_length_ = 0;

@@ -77,6 +77,19 @@ class RtlTarget : public Target {
     return access(true, address, data, nullptr);
   }
 
+  void hold_records(bool hold) override { hold_records_ = hold; }
+
+  bool write_after_record(uint32_t address, uint32_t data) override {
+    hold_records_ = false;
+    const size_t before = records_.size();
+    for (int c = 0; c < 100000 && records_.size() == before; ++c) tick();
+    if (records_.size() == before) {
+      std::printf("  no record taken in 100,000 cycles\n");
+      ++port_errors_;
+    }
+    return access(true, address, data, nullptr);
+  }
+
   uint64_t cycles() const override { return cycles_; }
   uint64_t done_pulses() const override { return done_pulses_; }
 
@@ -150,7 +163,7 @@ class RtlTarget : public Target {
     top_->code_rd_ready = (rng_() % 4) != 0;
     top_->code_rsp_valid = !reads_.empty() && reads_.front().wait == 0;
     top_->code_rsp_data = top_->code_rsp_valid ? reads_.front().data : 0;
-    top_->record_ready = (rng_() % 3) != 0;
+    top_->record_ready = !hold_records_ && (rng_() % 3) != 0;
   }
 
   // Sample the outputs at the clock edge
@@ -202,6 +215,7 @@ class RtlTarget : public Target {
   uint64_t next_index_ = 0;
   uint64_t done_pulses_ = 0;
   int port_errors_ = 0;
+  bool hold_records_ = false;
 };
 
 }  // namespace
