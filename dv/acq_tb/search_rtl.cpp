@@ -170,7 +170,6 @@ class RtlTarget : public Target {
   void observe() {
     if (top_->code_rsp_valid) reads_.pop_front();
     for (auto &r : reads_) r.wait = r.wait > 0 ? r.wait - 1 : 0;
-    if (top_->code_rd_multiple) ++port_errors_;
     if (top_->code_rd_valid && top_->code_rd_ready) {
       const int channel = top_->code_rd_engine * kSlots + top_->code_rd_slot;
       const auto it = pilot_.find(channel);
@@ -185,11 +184,32 @@ class RtlTarget : public Target {
       reads_.push_back({std::max(after, 1 + static_cast<int>(rng_() % 4)), word});
     }
     if (top_->done_evt) ++done_pulses_;
-    if (top_->record_valid && top_->record_ready) {
-      Record record{};
-      for (int b = 0; b < 64; ++b) record[b] = static_cast<uint8_t>(top_->record_data[b / 4] >> (8 * (b % 4)));
-      records_.push_back(record);
+    if (top_->record_valid && top_->record_ready) records_.push_back(record_bytes());
+  }
+
+  // Lay the record fields out as bytes 4 to 63 of the acquisition record
+  Record record_bytes() const {
+    Record bytes{};
+    auto put = [&](int at, uint64_t value, int count) {
+      for (int b = 0; b < count; ++b) bytes[at + b] = static_cast<uint8_t>(value >> (8 * b));
+    };
+    put(4, top_->record_channel, 1);
+    put(5, top_->record_period, 1);
+    put(6, top_->record_coherent, 1);
+    put(7, top_->record_blocks, 1);
+    put(8, top_->record_date, 8);
+    put(16, top_->record_noise, 8);
+    put(24, top_->record_doppler, 4);
+    put(28, top_->record_cfar, 2);
+    put(30, top_->record_exponent, 1);
+    put(31, top_->record_peak_valid | (top_->record_peak_detected << 4), 1);
+    for (int p = 0; p < 3; ++p) {
+      const uint32_t bin = (top_->record_peak_bin >> (7 * p)) & 0x7F;
+      put(32 + 8 * p, top_->record_peak_value[p], 4);
+      put(36 + 8 * p, top_->record_peak_phase >> (16 * p), 2);
+      put(38 + 8 * p, bin & 0x40 ? bin | 0x80 : bin, 1);
     }
+    return bytes;
   }
 
   void tick() {
