@@ -1,6 +1,7 @@
 // Acquisition search tests
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -201,6 +202,7 @@ bool wait_capture(Target &target, const Signal &signal) {
 
 struct Outcome {
   acq::SearchResult expected;
+  std::array<acq::Peak, acq::kPeaks> seen{};
   bool found = false;
   int64_t search_cycles = -1;
 };
@@ -239,19 +241,38 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   CHECK_EQ(target.done_pulses(), 1);
   CHECK_EQ(target.port_errors(), 0);
 
+  // Judge the engine's own peaks against the truth
+  for (int p = 0; p < acq::kPeaks; ++p) {
+    const uint32_t word = target.read(acq_tb::kAcqPeakBin + 0x10 * p);
+    auto &peak = outcome.seen[p];
+    peak.value = target.read(acq_tb::kAcqPeakValue + 0x10 * p);
+    peak.phase = static_cast<uint16_t>(target.read(acq_tb::kAcqPeakCode + 0x10 * p) & 0xFFFFu);
+    peak.bin = static_cast<int8_t>(word & 0xFFu);
+    peak.valid = (word >> 8) & 1;
+    peak.detected = (word >> 9) & 1;
+  }
   const int code_samples = acq::kSamplesPerMs * settings.period_ms;
-  const double phase_err = phase_error(result.peaks[0].phase, signal.truth_phase, code_samples);
-  const double bin_err = result.peaks[0].bin - signal.truth_bin;
+  const int phase = outcome.seen[0].phase;
+  const int bin = outcome.seen[0].bin;
+  const uint32_t bin_word = outcome.seen[0].detected ? 1u << 9 : 0u;
+  const double phase_err = phase_error(phase, signal.truth_phase, code_samples);
+  const double bin_err = bin - signal.truth_bin;
   outcome.found = std::fabs(phase_err) <= 1.0 && std::fabs(bin_err) <= 1.0;
   std::printf("  seed %d: truth phase %8.2f bin %+6.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
-              "detected %d, search about %lld cycles after the capture, %s\n",
-              scenario.seed, signal.truth_phase, signal.truth_bin, result.peaks[0].phase, phase_err,
-              result.peaks[0].bin, bin_err, result.peaks[0].detected,
+              "detected %d, model peak phase %5d bin %3d, search about %lld cycles after the capture, %s\n",
+              scenario.seed, signal.truth_phase, signal.truth_bin, phase, phase_err, bin, bin_err,
+              (bin_word >> 9) & 1, result.peaks[0].phase, result.peaks[0].bin,
               static_cast<long long>(outcome.search_cycles), outcome.found ? "found" : "MISSED");
   return outcome;
 }
 
+// ACQ_SEARCH_SEEDS cuts a run short for a quick look; the test then fails
 int run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
+  if (const char *limit = std::getenv("ACQ_SEARCH_SEEDS")) {
+    last = std::min(last, first - 1 + std::atoi(limit));
+    std::printf("  seeds %d to %d only\n", first, last);
+    ++case_failures;
+  }
   int found = 0;
   for (int seed = first; seed <= last; ++seed) {
     scenario.seed = seed;
@@ -288,7 +309,7 @@ void test_review_a1() {
       auto target = new_target();
       const auto outcome = run_trial(*target, scenario);
       CHECK(outcome.found);
-      const auto &peaks = outcome.expected.peaks;
+      const auto &peaks = outcome.seen;
       acq::CandidateList list(4 * acq::kSamplesPerMs);
       for (int p = 1; p < acq::kPeaks; ++p) {
         CHECK(!list.neighbours({0.0, peaks[0].phase, peaks[0].bin}, {0.0, peaks[p].phase, peaks[p].bin}));
