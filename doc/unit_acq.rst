@@ -329,7 +329,8 @@ Whole-search tests
 The whole-search tests drive ``cg_acq`` only through its ports, wrapped in
 ``tb_acq_search``: the register block, the acquisition tap, the code
 memory's acquisition read port, the ``ACQ_DONE`` pulse and the record
-output. The snapshot is captured through the tap rather than preloaded, so
+fields, which the bench lays out as bytes 4 to 63 of the acquisition
+record. The snapshot is captured through the tap rather than preloaded, so
 no test depends on the engine's internal hierarchy. A capture takes 100
 core cycles per snapshot sample (3.3 million cycles for the Galileo trials
 and 8.2 million for L1C). The code memory answers each read after one to
@@ -342,7 +343,9 @@ the model, on the model's own capture of the same stream. Peak 0 is also
 compared with the synthesizer's truth, drawn as the model's trials draw
 it, so the RTL must find the trials that the model finds. You build and
 run the tests with ``make -f dv/acq_tb/build.mk acq_search_run`` and pick
-tests with ``ACQ_SEARCH_TESTS``. The target ``acq_search_model_run`` runs
+tests with ``ACQ_SEARCH_TESTS``. With ``ACQ_SEARCH_SEEDS`` set to a
+count, the seeded tests take only that many seeds and then fail, which
+gives a quick look at one trial. The target ``acq_search_model_run`` runs
 the same tests on a stand-in that follows the register rules of the
 specification with the model's search and takes no time.
 
