@@ -355,6 +355,9 @@ specification with the model's search and takes no time.
    * - Test
      - Stimulus
      - Pass condition
+   * - ``search_strong``
+     - Galileo pilot at 55 dB-Hz on a bin centre, at 0 Hz and at +2 kHz
+     - bit-exact and found
    * - ``search_trials_galileo_42``, ``search_trials_l1c_42``
      - seeds 1 to 10 at 42 dB-Hz, ``M`` = 4, ``N`` = 1, channel ``7 seed
        mod 40``

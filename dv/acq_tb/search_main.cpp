@@ -295,6 +295,21 @@ void test_trials_l1c() {
   CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 1") >= 9);
 }
 
+// Strong pilot on a bin centre, at zero Doppler and then at +2 kHz
+void test_strong() {
+  for (double doppler : {0.0, 2000.0}) {
+    Scenario scenario;
+    scenario.seed = 5;
+    scenario.cn0 = 55.0;
+    scenario.set_doppler = true;
+    scenario.doppler = doppler;
+    scenario.set_phase = true;
+    scenario.phase_samples = 1000.5;
+    auto target = new_target();
+    CHECK(run_trial(*target, scenario).found);
+  }
+}
+
 // Strong pilots beside a k boundary and between bins, with peaks 1 and 2 apart from peak 0
 void test_review_a1() {
   for (double cn0 : {45.0, 48.0}) {
@@ -744,6 +759,7 @@ int main(int argc, char **argv) {
   argc_saved = argc;
   argv_saved = argv;
   const Case cases[] = {
+      {"search_strong", test_strong},
       {"search_trials_galileo_42", test_trials_galileo},
       {"search_trials_l1c_42", test_trials_l1c},
       {"search_review_a1", test_review_a1},
