@@ -321,7 +321,9 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        peaks and the largest factor
      - the detection formula
 
-Every test above passes.
+Every test above passes. The planted faults M45 to M48 fall on these units. M45 to M47 are
+killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
+line keeps its delay from either pair phase.
 
 Whole-search tests
 ~~~~~~~~~~~~~~~~~~
@@ -414,15 +416,40 @@ specification with the model's search and takes no time.
      - at most 8,184,000 cycles from the ``ACQ_START`` response to
        ``ACQ_DONE``, printed
 
-``cg_acq`` is not written yet, so none of these tests has run on the RTL.
-The build stops with a message while ``rtl/acq/cg_acq.sv`` is missing, and
-the suite is not part of ``make test``. The ports in ``tb_acq_search`` are
-assumed from the specification and the top level's wiring and must be
-checked against the engine when it is written. On the stand-in, every test
-passes except ``search_trials_l1c_42`` (8 of 10, as in the model) and
-``search_time``, which fails because the stand-in takes no time. The planted faults M45 to M48 fall on these units. M45 to M47 are
-killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
-line keeps its delay from either pair phase.
+The engine top is not on this branch yet. You run the tests against a
+tree that has it by setting ``ACQ_TB_RTL_ROOT`` to that tree, and the build
+stops with a message while ``rtl/acq/cg_acq.sv`` is missing, so the suite
+is not part of ``make test``. The table gives the results against the first
+version of the engine top (``search_trials_*`` with ``ACQ_SEARCH_SEEDS``
+set to 1). ``search_epoch_in_span``, ``search_review_a1``,
+``search_review_a2``, ``search_l1c_m10`` and ``search_l1c_n2`` were not run
+on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on the RTL
+   * - ``search_silent``, ``search_snapshot_length``,
+       ``search_reset_mid_capture``, ``search_review_a4``
+     - pass
+   * - ``search_start_checks``, ``search_reset_mid_search``
+     - every refusal, reset and register check passes, the search result
+       differs from the model
+   * - ``search_record_hold``
+     - the hold-off passes, the result differs from the model, and a
+       record is given for a search whose start had ``ACQ_CTRL.record``
+       clear, because the bit was set while it ran
+   * - ``search_strong``
+     - the code phase is right and the bin is 4 off (one whole-bin shift),
+       with near-equal peaks at ``b - 4`` and ``b + 4`` and none at ``b``
+   * - ``search_trials_galileo_42``, ``search_trials_l1c_42``, seed 1
+     - not found and not bit-exact, about 3.05 and 7.24 million cycles
+       from the end of the capture to ``ACQ_DONE``
+
+On the stand-in every test passes except ``search_trials_l1c_42`` (8 of
+10, as in the model) and ``search_time``, which fails because the stand-in
+takes no time.
 
 Results
 -------
