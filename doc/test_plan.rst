@@ -1489,9 +1489,9 @@ Tests of the RTL
 The whole-search tests of the acquisition testbench (listed in the
 acquisition unit document) capture the snapshot through the acquisition tap
 and compare every result with the model. They are written against the ports
-that the specification and the top level give ``cg_acq``, and they have run
-only on a register stand-in built from the model, because the engine top is
-not written. The checks below are required of them and of the top level.
+of ``cg_acq``. Their results against the first version of the engine top,
+which is not yet on this branch, are given in the acquisition unit
+document. The checks below are required of them and of the top level.
 
 .. list-table::
    :header-rows: 1

@@ -321,9 +321,9 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        peaks and the largest factor
      - the detection formula
 
-Every test above passes. The planted faults M45 to M48 fall on these units. M45 to M47 are
-killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
-line keeps its delay from either pair phase.
+Every test above passes. The planted faults M45 to M48 fall on these
+units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
+waived because a delay line keeps its delay from either pair phase.
 
 Whole-search tests
 ~~~~~~~~~~~~~~~~~~
