@@ -1490,7 +1490,7 @@ The whole-search tests of the acquisition testbench (listed in the
 acquisition unit document) capture the snapshot through the acquisition tap
 and compare every result with the model. They are written against the ports
 of ``cg_acq``. Their results against the first version of the engine top,
-which is not yet on this branch, are given in the acquisition unit
+which is not yet in ``rtl/acq``, are given in the acquisition unit
 document. The checks below are required of them and of the top level.
 
 .. list-table::

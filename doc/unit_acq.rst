@@ -416,7 +416,7 @@ specification with the model's search and takes no time.
      - at most 8,184,000 cycles from the ``ACQ_START`` response to
        ``ACQ_DONE``, printed
 
-The engine top is not on this branch yet. You run the tests against a
+The engine top is not in ``rtl/acq`` yet. You run the tests against a
 tree that has it by setting ``ACQ_TB_RTL_ROOT`` to that tree, and the build
 stops with a message while ``rtl/acq/cg_acq.sv`` is missing, so the suite
 is not part of ``make test``. The table gives the results against the first
