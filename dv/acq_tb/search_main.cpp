@@ -226,9 +226,15 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   outcome.expected = acq::search(snapshot, code, settings);
   const auto &result = outcome.expected;
 
-  if (!wait_capture(target, signal)) return outcome;
+  if (!wait_capture(target, signal)) {
+    target.set_input(nullptr);
+    return outcome;
+  }
   const uint64_t started = target.cycles();
   const int64_t waited = wait_search(target, settings);
+
+  // Stream zeros from here on, because the signal goes out of scope
+  target.set_input(nullptr);
   if (waited < 0) return outcome;
   outcome.search_cycles = static_cast<int64_t>(target.cycles() - started);
   target.idle(64);
