@@ -444,8 +444,11 @@ on it.
      - the code phase is right and the bin is 4 off (one whole-bin shift),
        with near-equal peaks at ``b - 4`` and ``b + 4`` and none at ``b``
    * - ``search_trials_galileo_42``, ``search_trials_l1c_42``, seed 1
-     - not found and not bit-exact, about 3.05 and 7.24 million cycles
-       from the end of the capture to ``ACQ_DONE``
+     - not found and not bit-exact
+   * - ``search_time``
+     - 3,064,596 cycles (7.49 ms) for the Galileo pilot and 7,242,830
+       cycles (17.70 ms) for the L1C pilot, within the 8,184,000 of the
+       target, but the test fails because the results are not bit-exact
 
 On the stand-in every test passes except ``search_trials_l1c_42`` (8 of
 10, as in the model) and ``search_time``, which fails because the stand-in
