@@ -1537,9 +1537,12 @@ reset CFAR factor detects 20 of 33 and 21 of 29 with ``N`` = 1.
 Tests of the RTL
 ~~~~~~~~~~~~~~~~
 
-The unit testbench of ``cg_acq`` preloads the snapshot in the RAM layout
-of the specification and compares with the model. The checks below are
-required of it and of the top level.
+The whole-search tests of the acquisition testbench (listed in the
+acquisition unit document) capture the snapshot through the acquisition tap
+and compare every result with the model. They are written against the ports
+of ``cg_acq``. Their results against the first version of the engine top,
+which is not yet in ``rtl/acq``, are given in the acquisition unit
+document. The checks below are required of them and of the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1585,6 +1588,53 @@ hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
 and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
 silent snapshot and the top-level trial are not run on the RTL yet, and a
 reset during a capture is only covered by the refusal test.
+The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
+``cg_acq`` replaces the reserved block in ``cg_top``. It runs as follows:
+
+1. The synthesizer drives the ADC port with one Galileo pilot at 45 dB-Hz
+   and a Doppler of about +2.3 kHz, with every front-end stage off, and the
+   test loads the pilot code of channel 5.
+2. The test sets ``ACQ_CTRL`` to capture and record, ``S`` 2,000 samples
+   ahead, ``M`` = 4 and ``N`` = 1, and writes ``ACQ_START``.
+3. It waits for ``IRQ_STATUS.ACQ_DONE`` and compares the result registers
+   and the acquisition record in ring 0 with the model's search of the
+   model's capture of the same front-end tap.
+4. It hands channel 5 off at ``(phase + 0.5) / 4`` chips at receiver time
+   ``S - 100``, carried forward to the handoff sample at the code rate of
+   ``f0 + 125 b``, and at the carrier frequency ``f0 + 125 b``.
+5. The channel must pass pull-in and reach lock as in
+   ``tb/loops_galileo_lock``, with every dump bit-exact with the model.
+
+The handoff can be off by one sample (a quarter chip) and one bin
+(125 Hz), and half a bin (62.5 Hz) is common. The specification gives no
+pull-in range. In the loop model the Galileo pilot at 45 dB-Hz does not
+pull in from these errors within 200 ms, so the trial will fail as the
+loops stand. The table below was measured with ``loop_model_selftest
+handoff CHIPS HZ 1`` after ``make -f dv/model/Makefile.inc
+loop-model-selftest``, with the gains of ``dv/tests/loop_plan.cpp``,
+20 ms track dumps and seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code error (chip)
+     - Carrier error (Hz)
+     - Result within 200 ms
+   * - 0
+     - 20
+     - lock at 124 ms
+   * - 0
+     - 30
+     - lock at 176 ms
+   * - 0
+     - 40, -40, 50, 62.5 and 125
+     - still in pull-in
+   * - 0.25
+     - 0
+     - lock at 108 ms
+   * - 0.25 and -0.25
+     - 125 and -62.5
+     - still in pull-in (also the L1C pilot at -125 Hz)
 
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
