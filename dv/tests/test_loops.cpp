@@ -242,10 +242,26 @@ void run_accuracy(Harness &h, double pull_cn0, double cn0) {
   });
 
   // Run until every channel has had its 50 ms beside the twin
+  // Stop as soon as a channel that is not yet beside its twin can no longer
+  // get its 51 ms in before the limit. The verdict is the one the limit
+  // would give, and the run is 52 ms of signal shorter.
   const uint64_t samples_needed = window + kSamplesPerMs;
+  const uint64_t max_cycles = 260 * kSamplesPerMs * 10;
+  const uint64_t last_start_cycle = h.cycle() + max_cycles - (samples_needed + kSamplesPerMs) * 10;
   uint64_t next_report = 0;
   h.run_until(
       [&] {
+        if (h.cycle() > last_start_cycle) {
+          std::string late;
+          for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+            if (compare->start[channel] == 0) late += " " + std::to_string(channel);
+          }
+          if (!late.empty()) {
+            throw TestAbort("timed out waiting for 50 ms of lock on every channel: channels" + late +
+                            " not in lock at core cycle " + std::to_string(h.cycle()) +
+                            ", too late for 50 ms of lock within 260 ms");
+          }
+        }
         // Change the level once every channel is in lock
         if (!compare->at_level) {
           int locked = 0;
@@ -272,7 +288,7 @@ void run_accuracy(Harness &h, double pull_cn0, double cn0) {
         }
         return done == cg::kNumChannels;
       },
-      260 * kSamplesPerMs * 10, "50 ms of lock on every channel");
+      max_cycles, "50 ms of lock on every channel");
   h.set_model_strobe_tap(nullptr);
 
   // Report every channel and the worst
