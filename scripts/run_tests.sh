@@ -4,122 +4,98 @@ set -uo pipefail
 
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
+only=${TESTS:-}
 root=$(pwd)
+case $build in
+  /*) ;;
+  *) build="$build" ;;
+esac
 logs="$build/logs"
 known_file=dv/known_failures.txt
 weights_file=dv/test_weights.tsv
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.rc
+rm -f "$logs"/*.log "$logs"/*.rc "$logs"/*.cores "$logs"/queue.txt "$logs"/results.txt
 source scripts/build_env.sh
+run_start=$(date +%s)
 
-# Start one build in the background, with its log and exit status
+# Start one build in the background, with its log, exit status and compile jobs
 start_build() {
-  local suite=$1
-  shift
+  local suite=$1 cores=$2
+  shift 2
+  echo "$cores" > "$logs/build_$suite.cores"
   (
     started=$(date +%s)
     "$@" > "$logs/build_$suite.txt" 2>&1
     rc=$?
-    echo "test: built $suite in $(($(date +%s) - started)) s"
+    echo "test: built $suite in $(($(date +%s) - started)) s, at $(($(date +%s) - run_start)) s"
     echo $rc > "$logs/build_$suite.rc"
   ) &
 }
 
-# Build the suites side by side
-# The top-level bench is by far the largest compile, so it gets most of the jobs.
-build_start=$(date +%s)
-tb_jobs=$(( jobs > 2 ? jobs - 2 : 1 ))
-echo "test: building with $jobs jobs"
-start_build model make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
+# Start every build at once
+# The profile-fed top-level build is compiled twice with a training run
+# between, and the longest tests wait for it, so it gets the most jobs.
+fast_jobs=$(( jobs > 3 ? jobs / 2 : 1 ))
+tb_jobs=$(( jobs > 5 ? jobs / 2 - 1 : 1 ))
+echo "test: building with $jobs jobs ($fast_jobs for tb_fast, $tb_jobs for tb), tests start as their builds finish"
+start_build tb_fast "$fast_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb_fast" VARIANT=fast \
+  BUILD_JOBS="$fast_jobs" pgo
+start_build tb "$tb_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb" BUILD_JOBS="$tb_jobs" build
+start_build model 1 make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
   "$build/model/loop_model_selftest" "$build/model/snr_model_selftest" "$build/model/acq_model_selftest" \
   "$build/model/fe_model_selftest"
-start_build engine_tb make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$root/$build/engine_tb" ENGINE_TB_JOBS=1 engine_tb
-start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_jobs build
-start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
-  "$root/$build/tlp_tb/tlp_model_selftest"
-start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
-start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" FE_TB_JOBS=1 fe_tb
-start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
-start_build acq_top_tb make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$root/$build/acq_top_tb" ACQ_TOP_TB_JOBS=1 \
-  acq_top_tb
-suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
-wait
+start_build engine_tb 1 make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$build/engine_tb" ENGINE_TB_JOBS=1 \
+  engine_tb
+start_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
+  "$build/tlp_tb/tlp_model_selftest"
+start_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
+start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
+start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
+start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
+  ACQ_TOP_TB_JOBS=1 acq_top_tb
+pending="tb_fast tb model engine_tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
 
-# Build the fast top-level bench only when a test asks for it
-if "$build/tb/cg_tb" --list 2>/dev/null | awk '$3 == "fast" { found = 1 } END { exit !found }'; then
-  start_build tb_fast make -s -f dv/tb/Makefile BUILD="$root/$build/tb_fast" VARIANT=fast BUILD_JOBS=$jobs pgo
-  suites="$suites tb_fast"
-  wait
-fi
-echo "test: builds done in $(($(date +%s) - build_start)) s"
+# List the tests of one built suite, one "suite name [watchdog]" a line
+list_suite() {
+  case $1 in
+    model)
+      for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
+        acq_trials_review_a1 acq_trials_review_a2 acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest; do
+        echo "model $name"
+      done ;;
+    tlp_tb)
+      echo "tlp_model selftest"
+      "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }' ;;
+    engine_tb) "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }' ;;
+    acq_tb) "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }' ;;
+    acq_top_tb) for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done ;;
+    tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
+    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
+    ctrl_tb) echo "ctrl_tb smoke" ;;
+    fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same ;;
+  esac
+}
 
-status=0
-for suite in $suites; do
-  if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
-    echo "test: FAIL build of $suite"
-    tail -30 "$logs/build_$suite.txt"
-    status=1
-  fi
-done
-if [ "$status" -ne 0 ]; then
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-
-# List the tests of every suite with their expected run time
+# Put each test in front of its expected run time
 # A test missing from the weights file is estimated from its watchdog at the
 # slowest top-level rate, so a newly added long run still starts early.
-{
-  echo "model selftest"
-  echo "model loop_selftest"
-  echo "model snr_selftest"
-  echo "model acq_selftest"
-  echo "model acq_trials_galileo_42"
-  echo "model acq_trials_l1c_42"
-  echo "model acq_trials_review_a1"
-  echo "model acq_trials_review_a2"
-  echo "model acq_trials_epoch_in_span"
-  echo "model acq_trials_l1c_long"
-  echo "model fe_selftest"
-  echo "tlp_model selftest"
-  "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
-  "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
-  "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
-  for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done
-  "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
-  echo "ctrl_tb smoke"
-  echo "fe_tb notch_lobes"
-  echo "fe_tb notch_same"
-} | awk -v weights="$weights_file" '
-  BEGIN {
-    while ((getline line < weights) > 0) {
-      if (line ~ /^#/ || split(line, field, "\t") < 2) continue
-      seconds[field[1]] = field[2]
+estimate() {
+  awk -v weights="$weights_file" '
+    BEGIN {
+      while ((getline line < weights) > 0) {
+        if (line ~ /^#/ || split(line, field, "\t") < 2) continue
+        seconds[field[1]] = field[2]
+      }
     }
-  }
-  {
-    suite = $1 == "tb_fast" ? "tb" : $1
-    key = suite "/" $2
-    if (key in seconds) estimate = seconds[key]
-    else if ($3 != "") estimate = int($3 / 60000)
-    else estimate = 5
-    print estimate, $1, $2
-  }' | sort -k1,1nr -s > "$logs/tests.txt"
-total=$(wc -l < "$logs/tests.txt")
-
-# Show the planned order and the finish time of a longest-first schedule
-awk -v jobs="$jobs" '
-  {
-    best = 0
-    for (slot = 1; slot < jobs; slot++) if (free[slot] < free[best]) best = slot
-    start = free[best]
-    free[best] += $1
-    if (free[best] > span) span = free[best]
-    if (NR <= 8) printf "test: plan %-32s %4d s from %4d s\n", $2 "/" $3, $1, start
-  }
-  END { printf "test: plan %d tests on %d jobs, about %d s\n", NR, jobs, span }
-' "$logs/tests.txt"
-echo "test: running $total tests on $jobs jobs"
+    {
+      suite = $1 == "tb_fast" ? "tb" : $1
+      key = suite "/" $2
+      if (key in seconds) estimate = seconds[key]
+      else if ($3 != "") estimate = int($3 / 60000)
+      else estimate = 5
+      print estimate, $1, $2
+    }'
+}
 
 # Run one test and keep its log
 run_one() {
@@ -165,25 +141,93 @@ run_one() {
         > "$log" 2>&1 ;;
   esac
   rc=$?
+  local line
   local timing="$((started - run_start)) $(($(date +%s) - started))"
   if [ $rc -eq 0 ] && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
-    echo "PASS $label/$name $timing"
+    line="PASS $label/$name $timing"
   else
-    echo "FAIL $label/$name $timing exit $rc"
+    line="FAIL $label/$name $timing exit $rc"
   fi
+  echo "$line"
+  echo "$line" >> "$logs/results.txt"
 }
-export -f run_one
 base_limit=${TEST_TIMEOUT:-1200}
 limit_factor=${TEST_TIMEOUT_FACTOR:-4}
 limit_cap=${TEST_TIMEOUT_CAP:-3600}
-run_start=$(date +%s)
-export build logs base_limit limit_factor limit_cap run_start
-awk '{ print $2, $3, $1 }' "$logs/tests.txt" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' \
-  | tee "$logs/results.txt"
-echo "test: tests done in $(($(date +%s) - run_start)) s"
+
+# Queue each suite's tests once its build is done, longest first, and keep
+# the cores that the running builds leave free busy with tests
+touch "$logs/queue.txt" "$logs/results.txt"
+running=""
+queued_total=0
+build_failed=0
+while :; do
+  still=""
+  for suite in $pending; do
+    if [ ! -f "$logs/build_$suite.rc" ]; then
+      still="$still $suite"
+      continue
+    fi
+    if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
+      echo "test: FAIL build of $suite"
+      tail -30 "$logs/build_$suite.txt"
+      echo "FAIL $suite/build $(($(date +%s) - run_start)) 0" >> "$logs/results.txt"
+      build_failed=$((build_failed + 1))
+      continue
+    fi
+    if ! list_suite "$suite" > "$logs/list_$suite.txt"; then
+      echo "test: FAIL listing the tests of $suite"
+      echo "FAIL $suite/list $(($(date +%s) - run_start)) 0" >> "$logs/results.txt"
+      continue
+    fi
+    if [ -n "$only" ]; then
+      awk -v only="$only" '{ label = ($1 == "tb_fast" ? "tb" : $1) "/" $2 } label ~ only' \
+        "$logs/list_$suite.txt" > "$logs/list_$suite.only"
+      mv "$logs/list_$suite.only" "$logs/list_$suite.txt"
+    fi
+    count=$(wc -l < "$logs/list_$suite.txt")
+    queued_total=$((queued_total + count))
+    echo "test: queued $count tests of $suite at $(($(date +%s) - run_start)) s"
+    estimate < "$logs/list_$suite.txt" | cat - "$logs/queue.txt" | sort -k1,1nr -s > "$logs/queue.next"
+    mv "$logs/queue.next" "$logs/queue.txt"
+  done
+  pending=$still
+
+  # Count the cores held by builds and by running tests
+  build_cores=0
+  for suite in $pending; do
+    build_cores=$((build_cores + $(cat "$logs/build_$suite.cores")))
+  done
+  alive=""
+  for pid in $running; do
+    kill -0 "$pid" 2>/dev/null && alive="$alive $pid"
+  done
+  running=$alive
+  slots=$((jobs - build_cores))
+  [ "$slots" -lt 1 ] && slots=1
+
+  # Start the longest waiting tests on the free cores
+  set -- $running
+  busy=$#
+  while [ "$busy" -lt "$slots" ] && [ -s "$logs/queue.txt" ]; do
+    read -r seconds suite name < "$logs/queue.txt"
+    sed -i 1d "$logs/queue.txt"
+    run_one "$suite" "$name" "$seconds" &
+    running="$running $!"
+    busy=$((busy + 1))
+  done
+
+  if [ -z "$pending" ] && [ -z "$running" ] && [ ! -s "$logs/queue.txt" ]; then
+    break
+  fi
+  sleep 1
+done
+wait
+echo "test: $queued_total tests and the builds done in $(($(date +%s) - run_start)) s"
 
 # Show the longest runs as they happened
-sort -k4,4nr "$logs/results.txt" | head -8 | awk '{ printf "test: took %-32s %4d s from %4d s\n", $2, $4, $3 }'
+grep -v '/build \|/list ' "$logs/results.txt" | sort -k4,4nr | head -8 \
+  | awk '{ printf "test: took %-32s %4d s from %4d s\n", $2, $4, $3 }'
 
 # Sort out known issues
 passed=0
@@ -197,7 +241,10 @@ while read -r verdict name rest; do
     echo "test: known issue $name: $(grep "^$name " "$known_file" | cut -d' ' -f2-)"
   else
     failed=$((failed + 1))
-    echo "test: unexpected failure $name, log $logs/${name/\//.}.log"
+    case $name in
+      */build) echo "test: unexpected failure $name, log $logs/build_${name%/build}.txt" ;;
+      *) echo "test: unexpected failure $name, log $logs/${name/\//.}.log" ;;
+    esac
   fi
 done < "$logs/results.txt"
 
