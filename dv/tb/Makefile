@@ -26,8 +26,9 @@ THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 # from the build folder, then rebuild in the same folder with PGO=use
 PGO ?=
 PGO_DIR ?= $(BUILD)/pgo
+PGO_USE_CFLAGS := -fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile
 PGO_CFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR)) \
-              $(if $(filter use,$(PGO)),-fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile)
+              $(if $(filter use,$(PGO)),$(PGO_USE_CFLAGS))
 PGO_LDFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR))
 
 FILELIST := $(RTL_ROOT)/rtl/cg_top_sim.f
@@ -37,6 +38,7 @@ TB_SRC := $(sort $(wildcard $(ROOT)/dv/tb/*.cpp)) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
 TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)
 BIN := $(BUILD)/cg_tb
+TB_CFLAGS := -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model
 
 # Assertions on and X replaced by random values; the harness also draws the
 # initial flop values from the test seed
@@ -46,7 +48,7 @@ BIN := $(BUILD)/cg_tb
 VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial unique $(THREAD_FLAGS) \
           --top-module tb_top --no-timing -Wno-fatal -Wno-lint -Wno-style \
           --output-split $(OUTPUT_SPLIT) --output-groups 0 \
-          -CFLAGS "$(CXX_OPT) $(PGO_CFLAGS) -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model" \
+          -CFLAGS "$(CXX_OPT) $(PGO_CFLAGS) $(TB_CFLAGS)" \
           $(if $(PGO_LDFLAGS),-LDFLAGS "$(PGO_LDFLAGS)") \
           -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
@@ -56,15 +58,24 @@ VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial uni
 build: $(BIN)
 
 # Build with profile feedback in one folder: instrumented build, a short
-# training run, then the final build from the profile
-# The objects are deleted between the builds because their rules do not
-# depend on the compiler flags.
-pgo:
-	rm -rf $(BIN) $(PGO_DIR) $(BUILD)/obj/*.o
+# training run, then the final build from the profile, skipped when no
+# source has changed since the last one
+# The objects and precompiled headers are deleted between the builds because
+# their rules do not depend on the compiler flags. The second build compiles
+# the C++ that the first one generated, with the profile, and does not run
+# Verilator again.
+pgo: $(BUILD)/pgo.done
+
+$(BUILD)/pgo.done: $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC) \
+                   $(lastword $(MAKEFILE_LIST))
+	rm -rf $@ $(BIN) $(PGO_DIR) $(BUILD)/obj/*.o $(BUILD)/obj/*.gch
 	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=generate build
 	cd $(BUILD) && ./cg_tb open_loop_one 1 > pgo_training.log
-	rm -f $(BIN) $(BUILD)/obj/*.o
-	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) BUILD=$(BUILD) PGO=use build
+	rm -f $(BIN) $(BUILD)/obj/*.o $(BUILD)/obj/*.a $(BUILD)/obj/*.gch
+	$(MAKE) -C $(BUILD)/obj -f Vtb_top.mk -j $(BUILD_JOBS) \
+	  VM_USER_CFLAGS="$(CXX_OPT) $(PGO_USE_CFLAGS) $(TB_CFLAGS)" VM_USER_LDLIBS= \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)
+	touch $@
 
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
