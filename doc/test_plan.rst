@@ -1646,20 +1646,33 @@ Run time of the checks
 
 CI runs ``.ci/run``, which installs its packages and then runs the four make
 targets side by side: ``lint`` and ``elab`` are single jobs, and ``test``
-and ``mutants`` share the cores. Each stage prints its lines with its name
-in front, and the run ends with the wall time and the processor time of
-every stage. Every build caches its compiled objects with ccache in the
+and ``mutants`` share the cores. ``mutants`` runs at a lower priority
+(``nice -n 10``), because the top-level builds and the closed-loop tests
+make up the longest path of the run. Each stage prints its lines with its
+name in front, and the run ends with the wall time and the processor time
+of every stage. Every build caches its compiled objects with ccache in the
 build folder (``CCACHE_DIR``), so a run with an empty ``HOME`` still hits
 the cache.
 
-``make test`` starts the longest tests first. Their expected run times on
-one idle core are listed in ``dv/test_weights.tsv``, and a top-level test
-that is missing there is estimated from its watchdog at 60,000 core cycles
-per second, so a newly added long run still starts early. Before the tests
-start, the runner prints the planned order and the finish time of that
-schedule, and after them it prints the longest runs with their start times.
-Add a line to the weights file when you add a test of more than a few
-seconds.
+``make test`` starts every build at once and queues the tests of a suite as
+soon as its own build is done, so the model, the unit testbenches and the
+default top-level bench run their tests while the profile-fed bench
+(``tb_fast``) is still compiling. That build gets half of the compile jobs
+and the default top-level build most of the rest, because the ten long
+closed-loop tests wait for it. While builds run, tests take only the cores
+that the builds leave free, and at least one. Waiting tests start longest
+first. Their expected run times on one idle core are listed in
+``dv/test_weights.tsv``, and a top-level test that is missing there is
+estimated from its watchdog at 60,000 core cycles per second, so a newly
+added long run still starts early. The runner prints when each build ends
+and how many tests it queued, and after the tests it prints the longest
+runs with their start times. Add a line to the weights file when you add a
+test of more than a few seconds.
+
+You can run part of the suite with ``TESTS``, an extended regular
+expression on ``suite/test`` (for example
+``make test TESTS='^tb/open_loop|^model/'``). Every build still runs.
+``BUILD`` can be relative to the checkout or absolute.
 
 Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
@@ -1667,21 +1680,156 @@ longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
 that never ends on its own inside the CI budget. The closed-loop tests are
 in the weights file at their cycle counts (from a finished run or from the
-model's lock time) and the measured rate of the build they run on. On 8
-idle cores the longest-first schedule of the weighted tests ends after
-about 1,060 s without ``loops_accuracy_35`` and after about 2,600 s with it,
-because that run is expected to end only at its own 260 ms limit (see its
-known issue). The builds come before that, and the fast build is compiled
-twice with a training run between, so CI stays under 30 minutes only once
-``loops_accuracy_35`` ends early. This schedule is computed from the
-weights, not measured, because no full ``make test`` was run on an idle
-machine.
+model's lock time) and the measured rate of the build they run on.
+``loops_accuracy_35`` stops by itself as soon as a channel that is not yet
+in lock could no longer get its 51 ms beside the twin before the 260 ms
+limit. This gives the verdict of the limit 52 ms of signal earlier (85 M
+instead of 106 M core cycles), about 2,080 s on an idle core. On a machine
+loaded as in CI it still runs into the 3,600 s cap, because that needs
+23,600 core cycles per second of wall time.
+
+The profile-fed build is made by ``make -f dv/tb/Makefile pgo VARIANT=fast``.
+It is skipped when no source, file list or the makefile itself has changed
+since the last one, so a second ``make test`` in the same build folder
+does not compile it again. Within one run it cannot reuse the objects of the
+default build, because the flags differ, and its second compile cannot come
+from the cache, because the profile is new. The second compile reuses the
+C++ that Verilator wrote for the first, so Verilator runs once. Do not edit
+a source of the bench while this build runs, because the profile then no
+longer matches the source and the second compile fails.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
-A one-line fault still changes almost every generated file, which is why
-``make mutants`` plants the faults of one testbench in one shared copy (see
-`Planted test bugs`_) rather than relying on the cache.
+A few evaluation functions still reach 8,000 to 14,000 lines and make files
+of 1 to 2 MB that end every build (the combinational logic of the channel
+controller, the TLP and the acquisition engine, and the initial settle of
+the whole design). ``--output-split-cfuncs 5000`` was tried and left these
+functions whole, so it is not used. A one-line fault still changes almost
+every generated file, which is why ``make mutants`` plants the faults of
+one testbench in one shared copy (see `Planted test bugs`_) rather than
+relying on the cache.
+
+Measured build times
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured one build at a time beside other jobs, at
+a load average of 25 to 33 on 8 cores, so the wall times are well above
+those of an idle machine. No full ``make test``
+or ``.ci/run`` was run after the changes of this section, so their effect
+on the CI time is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Wall time
+     - Processor time
+   * - profile-fed bench, instrumented compile with Verilator (63 s of it
+       Verilator's own elaboration and conversion)
+     - ``make -f dv/tb/Makefile pgo VARIANT=fast BUILD_JOBS=2``
+     - 637 s
+     - not taken apart
+   * - training run (``open_loop_one``, 2.2 M core cycles)
+     - as above
+     - 150 s
+     - not taken apart
+   * - second compile with the profile, without Verilator
+     - as above
+     - about 217 s
+     - not taken apart
+   * - the whole profile-fed build
+     - as above
+     - 1,004 s
+     - 1,021 s
+   * - the same again with no source changed
+     - as above
+     - 0.04 s
+     - 0.03 s
+   * - model self-tests
+     - the ``model`` build of ``scripts/run_tests.sh``
+     - 171 s
+     - 67 s
+   * - engine testbench
+     - ``make -f dv/engine_tb/build.mk engine_tb ENGINE_TB_JOBS=1``
+     - 289 s
+     - 122 s
+   * - TLP testbench and model self-test
+     - ``make -f dv/tlp_tb/build.mk tlp_tb TLP_TB_JOBS=1``
+     - 108 s
+     - 58 s
+   * - controller testbench
+     - ``make -f dv/ctrl_tb/build.mk ctrl_tb CTRL_TB_JOBS=1``
+     - 67 s
+     - 60 s
+   * - acquisition unit testbench
+     - ``make -f dv/acq_tb/build.mk acq_tb ACQ_TB_JOBS=1``
+     - 52 s
+     - 44 s
+   * - acquisition engine testbench
+     - ``make -f dv/acq_top_tb/build.mk acq_top_tb ACQ_TOP_TB_JOBS=1``
+     - 70 s
+     - 59 s
+   * - front-end notch testbench
+     - ``make -f dv/fe_tb/build.mk fe_tb FE_TB_JOBS=1``
+     - 6 s
+     - 5 s
+
+Before this change the profile-fed build ran only after every other build
+had finished (249 s in the last CI run), Verilator ran twice in it, and
+every ``make test`` compiled it again. A run of the runner with the suites
+already built (``JOBS=3`` and a ``TESTS`` subset of 13 tests from every
+suite) started its first test 2 s after the start. With the model build
+forced to run again, the top-level tests ran from 2 s while that build
+ended at 17 s.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The profile below was taken on the profile-fed build with
+``perf record -F 499 -- cg_tb TEST 1`` for the first 240 s of each run
+(handoff and pull-in, before any twin starts), and read with
+``perf report --no-children --sort dso,symbol``. Two runs were recorded side
+by side at a load average of 20 to 30 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share of samples
+     - ``loops_galileo_lock``
+     - ``loops_accuracy_45``
+   * - Verilated design and Verilator runtime
+     - 96.7 %
+     - 94.5 %
+   * - of which the assertion switch (``VerilatedContext::assertCtlGet``)
+     - 3.0 %
+     - 2.7 %
+   * - Harness and tests (clocks, port sampling, AXI master and memory,
+       monitors)
+     - 1.5 %
+     - 1.8 %
+   * - Reference model
+     - 0.3 %
+     - 1.8 %
+   * - Signal synthesizer
+     - 0.1 %
+     - 0.3 %
+   * - C++ library and kernel
+     - 1.3 %
+     - 1.6 %
+
+The bench spends nearly all of its time in the design, so no change to the
+harness or the model can make it more than a few percent faster, and none
+was made. The largest single item outside the generated code is the check
+of the assertion switch, which Verilator makes for every assertion on
+every evaluation. The double-precision twins of the accuracy runs were not
+profiled, because they start only once a channel is in lock.
+
+Inside the design no single function stands out. The three largest
+combinational functions (``_nba_comb__TOP__0`` to ``2``) take 13.7 % of the
+samples in ``loops_galileo_lock``, and they mix the logic of the channel
+controller and the TLP with that of the acquisition engine, which is idle
+in every closed-loop test but is still evaluated on every core cycle.
 
 Simulation speed
 ----------------
