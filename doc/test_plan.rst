@@ -37,12 +37,11 @@ Suites
        synthesizer, AXI4-Lite master with random valid and ready timing,
        resets of each domain
    * - ``tlp_model``, ``tlp_tb``
-     - the TLP model and the tracking-loop processor, which is not connected
-       in the top yet
+     - the TLP model and the tracking-loop processor on its own
      - dumps with random accumulators, modes and coefficients, result sink
        with random backpressure
    * - ``ctrl_tb``
-     - the channel controller, which is not connected in the top yet
+     - the channel controller on its own
      - hand-worked lock estimator results, register bus, update sink with
        random backpressure
    * - ``fe_tb``

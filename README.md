@@ -11,16 +11,16 @@ goes through one time-shared tracking-loop processor, the lock estimators and
 the channel controller, and the update returns to its slot 512 samples after
 the dump. Measurement, event and dump records are written to two memory rings
 by an AXI4 master, and the host reaches everything through an AXI4-Lite
-slave. The datapath units of the FFT acquisition engine are built and tested
-on their own, but the engine itself is not yet assembled or connected.
+slave. An FFT acquisition engine captures a decimated snapshot of the cleaned
+stream and searches one PRN at a time over code phase and Doppler.
 
 ```
             clk_adc domain  |                      clk_core domain
                             |
  adc_i/q --> input reg --> sample FIFO --> pacer --> DC removal --> blanker --> notch 1 --> notch 2
  agc_gain <-- gain sync <---+---------- AGC loop <-- AGC statistics <-- requantizer <--+------+
-                            |                                              |        (acquisition tap,
-                            |                                              v         not connected)
+                            |                                              |        (acquisition tap
+                            |                                              v         to cg_acq)
                             |                                          timebase --> pps_out
                             |                                     (sample index,    <-- event_in
                             |                                      epochs, banks,
@@ -102,12 +102,14 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
   records of enabled channels.
-- Acquisition datapath units, each tested on its own against the model:
-  the 8,192-point radix-2² single-path delay-feedback FFT (forward and
-  inverse), the 201-tap decimator and snapshot capture, code samples from the
-  code memory, the mixer and spectrum scaler, the product sum, the
-  non-coherent row, the candidate list and the detection test. The engine
-  that sequences them is not built yet.
+- Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
+  decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
+  from the code memory, one 8,192-point radix-2² single-path delay-feedback
+  FFT for every forward and inverse transform, mixing by four fractional
+  offsets, coherent sums up to the code period, non-coherent blocks, a
+  candidate list with the exclusion of finding A1, a CFAR test and three
+  peaks, with the acceptance check of finding A4 and the `ACQ_DONE`
+  interrupt. Every result word is bit-exact with the model.
 - AXI4-Lite slave with SLVERR on undefined addresses, sticky interrupt status
   and enable, and the `irq` output.
 
@@ -148,6 +150,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
+| Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second; 41,186 to 46,053 with compiler profile feedback | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +199 ps, `cg_frontend` +759 ps, `cg_acq_fft` +28 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 26,270; `cg_frontend` 31,900; `cg_acq_fft` 105,193 (15) | the same targets and `make synth-engine-parts` |
@@ -157,14 +160,13 @@ with `read_slang`, eqy and SymbiYosys.
 
 Acquisition:
 
-- The acquisition engine `cg_acq` is not assembled: its sequencer, the ring
-  of signal spectra, the code spectra and partial-sum buffers, its registers,
-  interrupt and record, and the core-reset and second-start handling are not
-  built, and the 0x00500 block still answers as reserved. So no search runs
-  on the RTL, the 20 ms search time and the seeded trials are measured on
-  the model only, and the top-level trial with a handoff is not run. The
-  datapath units are linted one by one (`make lint-acq`) because they are
-  not in `cg_top` yet.
+- The acquisition record is built but the record writer has no input for
+  it, so `cg_top` drops it uncounted. The seeded trials at 42 dB-Hz have
+  been run on the RTL one seed at a time by hand (seeds 1 to 10, Galileo 9
+  of 10 found, L1C 8 of 10, every result word bit-exact), and `make test`
+  runs seed 1 of each. The review trials (A1, A2, epoch in the span) and the
+  top-level trial with a handoff are not run on the RTL yet, and `cg_acq` has
+  not been synthesized as a whole.
 - In the model, the 42 dB-Hz Galileo pilot is found on 9 of the 10 seeded
   trials but on only 33 of seeds 11 to 60, and the L1C pilot on 8 of 10
   (`model/acq_trials_l1c_42`). The twin misses the same trials, so this is
