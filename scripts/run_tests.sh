@@ -78,7 +78,8 @@ list_suite() {
 
 # Put each test in front of its expected run time
 # A test missing from the weights file is estimated from its watchdog at the
-# slowest top-level rate, so a newly added long run still starts early.
+# idle top-level rate of 60,000 core cycles per second, so a newly added long
+# run still starts early.
 estimate() {
   awk -v weights="$weights_file" '
     BEGIN {
