@@ -1932,3 +1932,14 @@ the ten long closed-loop tests run on it. ``loops_all40_latency`` and
 also run there. The training run (``open_loop_one``) exercises the engines,
 which take most of the bench's time, but not the loop chain. Both builds
 keep ``--assert``, ``--x-initial unique`` and the seeded initial values.
+
+With the acquisition engine in the top level, two profile-fed builds ran
+the first 5 M core cycles of ``cg_tb loops_galileo_lock 1`` side by side at
+a load average of 15 to 28. The build whose second compile skips Verilator
+took 142.6 s of processor time (35,100 core cycles per processor second,
+25,524 core cycles/s of wall time), and the build of the earlier flow
+took 150.5 s (33,200 and 24,644). Both are about a fifth below the 41,186
+and 46,053 core cycles per processor second recorded before the engine was
+connected, and the weights file still uses 41,000. The idle engine's logic
+shares the largest evaluation functions (see `Where the time goes`_), but
+its share of the slowdown was not measured apart.
