@@ -8,7 +8,7 @@ only=${TESTS:-}
 root=$(pwd)
 case $build in
   /*) ;;
-  *) build="$build" ;;
+  *) build="$root/$build" ;;
 esac
 logs="$build/logs"
 known_file=dv/known_failures.txt
