@@ -395,10 +395,81 @@ searches the held snapshot again and measures the time from the
 applies to. You build it
 with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
 its name and a seed. ``make test`` runs ``refusals``, ``reset``,
-``galileo`` and ``l1c`` with seed 1.
+``preload``, ``galileo`` and ``l1c`` with seed 1.
 Every test above passes. The planted faults M45 to M48 fall on these
 units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
 waived because a delay line keeps its delay from either pair phase.
+
+Snapshot preload
+~~~~~~~~~~~~~~~~
+
+A unit testbench can skip the capture, which takes 100 core cycles per
+snapshot sample, by writing the snapshot memory directly and then marking
+it as held. ``cg_acq`` has two simulation-only tasks for this. They are
+compiled only when ``SYNTHESIS`` is not defined, so they are absent from
+every synthesized netlist and have no register or port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Arguments
+     - Effect
+   * - ``preload_snapshot_row(row, word)``
+     - ``row``, 15 bits (0 to 32,735); ``word``, 32 bits
+     - writes ``word`` into the macro that holds ``row`` at once, with
+       bits 32 to 38 set to 0
+   * - ``hold_preloaded_snapshot(snapshot_date, snapshot_length)``
+     - ``snapshot_date``, 64 bits; ``snapshot_length``, 18 bits
+     - at the next rising clock edge, if ``ACQ_STATUS.busy`` is clear,
+       sets ``held``, ``ACQ_SNAP_LO`` and ``ACQ_SNAP_HI`` to the date and
+       ``ACQ_SNAP_LENGTH`` to the length; while ``busy`` is set the request
+       is dropped
+
+You call them by hierarchical reference on the engine instance, which is
+``u_acq`` in ``cg_top``. Call them between clock edges (on the falling edge
+or from an exported DPI task) while the engine is idle and out of reset.
+The row writes bypass the RAM port, so a write during a capture or a
+search corrupts that operation without any warning. A later core reset
+clears ``held`` as usual and leaves the preloaded rows in place.
+
+The snapshot is held in 16 macros of 2,048 rows. Macro ``r`` (0 to 15) is
+``u_snap.u_ram.gen_row[r].gen_col[0].gen_deep.u_macro`` below the engine,
+its array is ``mem`` (2,048 words of 39 bits), and it holds snapshot rows
+``2,048 r`` to ``2,048 r + 2,047``. Snapshot sample ``j`` is placed in row
+``j >> 2`` and in byte lane ``j & 3`` of that row, as the table shows. Each
+rail is the 4-bit two's complement ``z`` of the decimator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of a row
+     - Content
+   * - 7 to 0
+     - sample ``4 row``, I in bits 3 to 0, Q in bits 7 to 4
+   * - 15 to 8
+     - sample ``4 row + 1``, same layout
+   * - 23 to 16
+     - sample ``4 row + 2``, same layout
+   * - 31 to 24
+     - sample ``4 row + 3``, same layout
+   * - 38 to 32
+     - 0
+
+The reference model gives the same word with ``snapshot_row(snapshot,
+row >> 11, row & 2047)``. Only the rows below ``snapshot_length / 4`` need
+to be written, because a search never reads past the held length.
+
+The date must be that of snapshot sample 0 in receiver time, which is
+``S - 100`` for a capture from ``S``. The length must be a multiple of four
+from 4 to 130,944, since the start check and the search use it exactly as
+they would use a captured length. Neither is checked by the task.
+
+The engine testbench test ``preload`` uses the hook. ``tb_acq_top`` calls
+both tasks on the falling clock edge from its ``preload_*`` and ``hold_*``
+inputs, the test writes the model's capture of the Galileo trial of the
+given seed, starts a search of the held snapshot and compares every result
+register with the model.
 
 Whole-search tests
 ~~~~~~~~~~~~~~~~~~

@@ -85,7 +85,7 @@ fi
   "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }'
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
   "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
-  for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done
+  for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
   echo "fe_tb notch_lobes"

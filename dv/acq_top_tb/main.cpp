@@ -31,6 +31,8 @@ constexpr uint32_t kLength = kBlock + 0x18;
 constexpr uint32_t kCaptureLo = kBlock + 0x1C;
 constexpr uint32_t kCaptureHi = kBlock + 0x20;
 constexpr uint32_t kStatus = kBlock + 0x24;
+constexpr uint32_t kSnapLo = kBlock + 0x28;
+constexpr uint32_t kSnapHi = kBlock + 0x2C;
 constexpr uint32_t kSnapLength = kBlock + 0x30;
 constexpr uint32_t kExponent = kBlock + 0x34;
 constexpr uint32_t kNoiseLo = kBlock + 0x38;
@@ -77,6 +79,8 @@ class Bench {
     top_->reg_valid = 0;
     top_->tap_valid = 0;
     top_->record_ready = 0;
+    top_->preload_valid = 0;
+    top_->hold_valid = 0;
     for (int c = 0; c < 4; ++c) tick();
     top_->rst_n = 1;
     next_index_ = 0;
@@ -124,6 +128,23 @@ class Bench {
     uint32_t data = 0;
     access(false, addr, 0, data);
     return data;
+  }
+
+  // Write the snapshot rows through the preload hook and mark it held
+  void preload(const acq::Snapshot &snapshot) {
+    const int rows = static_cast<int>(snapshot.samples.size() + 3) / 4;
+    for (int row = 0; row < rows; ++row) {
+      top_->preload_valid = 1;
+      top_->preload_row = static_cast<uint32_t>(row);
+      top_->preload_word = acq::snapshot_row(snapshot, row >> 11, row & 2047);
+      tick();
+    }
+    top_->preload_valid = 0;
+    top_->hold_valid = 1;
+    top_->hold_date = snapshot.date;
+    top_->hold_length = static_cast<uint32_t>(snapshot.samples.size());
+    tick();
+    top_->hold_valid = 0;
   }
 
   // Run until the done interrupt or a time-out, returning the cycles taken
@@ -345,6 +366,36 @@ void compare_result(Bench &bench, const acq::ResultWords &words, int length) {
   }
 }
 
+// Search a snapshot preloaded through the test hook, with no capture
+void test_preload(Bench &bench, uint64_t seed) {
+  Scenario scenario;
+  scenario.seed = static_cast<int>(seed);
+  const auto &settings = scenario.settings;
+  const Stimulus stimulus = make_stimulus(scenario);
+  const auto snapshot = acq::capture(stimulus.input, stimulus.start, stimulus.length, 128);
+  const auto code = acq::code_samples(stimulus.pilot, settings.period_ms);
+  const auto words = acq::result_words(acq::search(snapshot, code, settings));
+  std::printf("  preload seed %d: %d samples dated %llu\n", scenario.seed, stimulus.length,
+              static_cast<unsigned long long>(snapshot.date));
+
+  bench.reset();
+  bench.set_input(nullptr);
+  bench.set_pilot(stimulus.pilot);
+  bench.preload(snapshot);
+  const uint32_t status = bench.read(kStatus);
+  check(status == 0x8, "held and idle after the preload");
+  check(bench.read(kSnapLo) == static_cast<uint32_t>(snapshot.date), "ACQ_SNAP_LO");
+  check(bench.read(kSnapHi) == static_cast<uint32_t>(snapshot.date >> 32), "ACQ_SNAP_HI");
+  check(!bench.write(kSearch, search_word(settings)), "ACQ_SEARCH write");
+  check(!bench.write(kCtrl, 0), "ACQ_CTRL write");
+  check(!bench.write(kStart, 1), "ACQ_START of the preloaded snapshot accepted");
+  const int64_t taken = bench.wait_done(8'184'000);
+  check(taken >= 0, "ACQ_DONE raised");
+  if (taken < 0) return;
+  std::printf("    ACQ_DONE %lld cycles after the start response\n", static_cast<long long>(taken));
+  compare_result(bench, words, stimulus.length);
+}
+
 // Start checks against the model's rules, with no capture running
 void test_refusals(Bench &bench, uint64_t seed) {
   std::printf("  refusals\n");
@@ -463,6 +514,8 @@ int main(int argc, char **argv) {
     std::printf("test %s, seed %llu\n", name.c_str(), static_cast<unsigned long long>(seed));
     if (name == "refusals") {
       test_refusals(bench, seed);
+    } else if (name == "preload") {
+      test_preload(bench, seed);
     } else if (name == "reset") {
       test_reset(bench, argc, argv);
     } else if (name == "galileo" || name == "l1c" || name == "galileo_m1" || name == "l1c_n2" ||

@@ -1,32 +1,38 @@
 // Acquisition engine testbench top
 
 module tb_acq_top (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             reg_valid,
-    input  logic                             reg_write,
-    input  logic [cg_pkg::HostAddrWidth-1:0] reg_addr,
-    input  logic [                     31:0] reg_wdata,
-    output logic                             reg_ready,
-    output logic                             reg_error,
-    output logic [                     31:0] reg_rdata,
-    input  logic                             tap_valid,
-    input  logic [                     63:0] tap_index,
-    input  logic [                     11:0] tap_i,
-    input  logic [                     11:0] tap_q,
-    output logic                             code_rd_valid,
-    output logic [    cg_pkg::SlotWidth-1:0] code_rd_slot,
-    output logic [cg_pkg::CodeWordWidth-1:0] code_rd_word,
-    output logic [  cg_pkg::EngineWidth-1:0] code_rd_engine,
-    input  logic                             code_rd_ready,
-    input  logic                             code_rsp_valid,
-    input  logic [                     31:0] code_rsp_data,
-    output logic                             done_evt,
-    output logic                             capturing,
-    output logic                             record_valid,
-    input  logic                             record_ready,
-    output logic [                     31:0] record_noise_lo,
-    output logic [                      7:0] record_channel
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 reg_valid,
+    input  logic                                 reg_write,
+    input  logic [    cg_pkg::HostAddrWidth-1:0] reg_addr,
+    input  logic [                         31:0] reg_wdata,
+    output logic                                 reg_ready,
+    output logic                                 reg_error,
+    output logic [                         31:0] reg_rdata,
+    input  logic                                 tap_valid,
+    input  logic [                         63:0] tap_index,
+    input  logic [                         11:0] tap_i,
+    input  logic [                         11:0] tap_q,
+    output logic                                 code_rd_valid,
+    output logic [        cg_pkg::SlotWidth-1:0] code_rd_slot,
+    output logic [    cg_pkg::CodeWordWidth-1:0] code_rd_word,
+    output logic [      cg_pkg::EngineWidth-1:0] code_rd_engine,
+    input  logic                                 code_rd_ready,
+    input  logic                                 code_rsp_valid,
+    input  logic [                         31:0] code_rsp_data,
+    output logic                                 done_evt,
+    output logic                                 capturing,
+    output logic                                 record_valid,
+    input  logic                                 record_ready,
+    output logic [                         31:0] record_noise_lo,
+    output logic [                          7:0] record_channel,
+    input  logic                                 preload_valid,
+    input  logic [ cg_acq_pkg::SnapRowWidth-1:0] preload_row,
+    input  logic [cg_acq_pkg::SnapWordWidth-1:0] preload_word,
+    input  logic                                 hold_valid,
+    input  logic [                         63:0] hold_date,
+    input  logic [                         17:0] hold_length
 );
 
   cg_pkg::cg_reg_req_t    reg_req;
@@ -60,6 +66,12 @@ module tb_acq_top (
   assign code_rd_word    = rd_req.word;
   assign record_noise_lo = record.result.noise[31:0];
   assign record_channel  = 8'(record.channel);
+
+  // Preload the snapshot between clock edges
+  always @(negedge clk) begin
+    if (preload_valid) u_dut.preload_snapshot_row(preload_row, preload_word);
+    if (hold_valid) u_dut.hold_preloaded_snapshot(hold_date, hold_length);
+  end
 
   cg_acq u_dut (
       .clk           (clk),

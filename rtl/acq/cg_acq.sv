@@ -317,6 +317,26 @@ module cg_acq #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Take a preloaded snapshot on the next edge
+  // The hold task only counts requests, so the status flops keep a single driver.
+  int unsigned                   preload_requests;
+  int unsigned                   preload_taken_q;
+  logic        [SampleWidth-1:0] preload_date;
+  logic        [LengthWidth-1:0] preload_length;
+  logic                          preload_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_taken_q <= preload_requests;
+    end else begin
+      preload_taken_q <= preload_requests;
+    end
+  end
+
+  assign preload_hold = preload_requests != preload_taken_q;
+`endif
+
   // Run the accepted operation and keep its result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +400,14 @@ module cg_acq #(
         record_valid_q <= 1'b0;
         busy_q         <= 1'b0;
       end
+
+`ifndef SYNTHESIS
+      if (preload_hold && !busy_q) begin
+        held_q        <= 1'b1;
+        snap_date_q   <= preload_date;
+        snap_length_q <= preload_length;
+      end
+`endif
     end
   end
 
@@ -459,6 +487,19 @@ module cg_acq #(
       };
 
 `ifndef SYNTHESIS
+  // Testbench preload of the snapshot
+  task automatic preload_snapshot_row(input logic [SnapRowWidth-1:0] row,
+                                      input logic [SnapWordWidth-1:0] word);
+    u_snap.preload_row(row, word);
+  endtask
+
+  task automatic hold_preloaded_snapshot(input logic [SampleWidth-1:0] snapshot_date,
+                                         input logic [LengthWidth-1:0] snapshot_length);
+    preload_date   = snapshot_date;
+    preload_length = snapshot_length;
+    preload_requests++;
+  endtask
+
   // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 

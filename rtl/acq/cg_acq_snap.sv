@@ -69,6 +69,35 @@ module cg_acq_snap #(
   );
 
 `ifndef SYNTHESIS
+  // Write one row straight into its macro, for testbenches that preload a snapshot
+  if (Depth != 16 * 2048) begin : gen_preload_check
+    $error("cg_acq_snap: preload_row expects 16 macros of 2048 rows");
+  end
+
+  task automatic preload_row(input logic [RowWidth-1:0] row, input logic [WordWidth-1:0] word);
+    logic [10:0] address;
+    address = row[10:0];
+    case (row[RowWidth-1:11])
+      4'd0: u_ram.gen_row[0].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd1: u_ram.gen_row[1].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd2: u_ram.gen_row[2].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd3: u_ram.gen_row[3].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd4: u_ram.gen_row[4].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd5: u_ram.gen_row[5].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd6: u_ram.gen_row[6].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd7: u_ram.gen_row[7].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd8: u_ram.gen_row[8].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd9: u_ram.gen_row[9].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd10: u_ram.gen_row[10].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd11: u_ram.gen_row[11].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd12: u_ram.gen_row[12].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd13: u_ram.gen_row[13].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd14: u_ram.gen_row[14].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      4'd15: u_ram.gen_row[15].gen_col[0].gen_deep.u_macro.mem[address] = 39'(word);
+      default: ;
+    endcase
+  endtask
+
   // Waive the synchronous use of the reset by the assertion disables.
   // verilator lint_off SYNCASYNCNET
 
