@@ -1765,10 +1765,6 @@ best peaks in registers and in an acquisition record. Every number and rule
 below is needed to reproduce a search bit for bit, and the reference model
 (``dv/model/cg_acq_*``) follows it.
 
-Note that the record writer does not take the acquisition record yet. The
-engine offers it and it is lost, so ``ACQ_CTRL.record`` only delays the
-clearing of ``busy`` by one cycle.
-
 FFT
 ~~~
 

@@ -252,6 +252,11 @@ Tests
    * - ``tb/records_irq_quiet``
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
+   * - ``tb/records_acq``
+     - two searches of a preloaded snapshot with ``ACQ_CTRL.record`` set:
+       the first record lands in ring 0 byte for byte as the model's
+       acquisition record, the second is dropped by the disabled ring and
+       counted in ``RING0_DROPS``, and ``busy`` clears after each
    * - ``tb/records_tracking_one``
      - measurement records of one Galileo pilot channel with closed loops,
        an epoch every 0.5 ms from the handoff through pull-in until the

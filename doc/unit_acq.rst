@@ -124,12 +124,23 @@ plus one after the cell.
 Engine top
 ----------
 
-A start is checked over a few cycles before it is answered. The checker
-finds ``P = floor(K / M)`` by repeated subtraction and places the last block
-by counting, so no divider is needed, and the answer comes about
-``K / M + N + 4`` cycles after the write. The index of the last strobe is
+A start is checked in a fixed number of cycles before it is answered, and
+the register port is held meanwhile. The checker finds ``P = floor(K / M)``
+by comparing ``K`` with every multiple of ``M`` up to ten, and the period
+of the last block by comparing ``N - 1`` with every multiple of ``P`` up to
+30, so no divider is needed. The answer comes seven cycles after the write
+for every setting. The lead ``S - m`` is counted from the last strobe of the
+timebase (``strobe_i``), not from the acquisition tap, because the tap of a
+sample leaves the front end a few cycles before its strobe. The index is
 taken in the cycle of the write, so strobes that arrive during the check do
 not change the lead.
+
+Every setting of a search is copied when the start is accepted.
+``ACQ_CTRL.record`` is copied with the others, so a write during a search
+decides only whether the next search gives a record. When a search with
+``record`` ends, the record is offered to the record writer
+(``record_valid_o``) and ``busy`` stays set until the writer takes it
+(``record_ready_i``), which happens when ring 0 reserves or drops it.
 
 The planner walks the search order of the specification and emits items
 into four queues: the FFT frames in the order the FFT takes them, the product
@@ -384,7 +395,9 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
        peaks and the largest factor
      - the detection formula
 
-Every test above passes.
+Every test above passes. The planted faults M45 to M48 fall on these
+units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
+waived because a delay line keeps its delay from either pair phase.
 
 The engine testbench (``dv/acq_top_tb``) drives ``cg_acq`` through its
 register port and its tap, captures a synthesized signal and searches it.
@@ -396,9 +409,41 @@ applies to. You build it
 with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
 its name and a seed. ``make test`` runs ``refusals``, ``reset``,
 ``preload``, ``galileo`` and ``l1c`` with seed 1.
-Every test above passes. The planted faults M45 to M48 fall on these
-units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
-waived because a delay line keeps its delay from either pair phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - ``refusals``
+     - 200 starts with random settings, lengths and leads around 64, each
+       accepted capture stopped by a core reset, and a search of the held
+       snapshot after a reset
+     - model start check
+   * - ``reset``
+     - a core reset during a search, then a start in the first cycle after
+       it
+     - refusal, cleared status and snapshot length, no ``ACQ_DONE``
+   * - ``preload``
+     - the capture of the Galileo trial written through the preload hook,
+       a search of it with ``ACQ_CTRL.record`` set 100,000 cycles after
+       the start
+     - model result registers, bit for bit, and no record
+   * - ``galileo``, ``l1c``
+     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
+     - model result registers, bit for bit, and the 20 ms target
+   * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
+     - other coherent lengths and block counts
+     - model result registers, bit for bit
+
+The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
+10, ``galileo`` and ``l1c`` with the seed as argument), and every result
+word of both searches in each trial is bit-exact with the model. The
+Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
+the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
+L1C target of 9 of 10 is not met. The trials of the review findings and the
+top-level trial from the ADC port are not run on the RTL yet.
 
 Snapshot preload
 ~~~~~~~~~~~~~~~~
@@ -502,32 +547,6 @@ specification with the model's search and takes no time.
 
    * - Test
      - Stimulus
-     - Checked against
-   * - ``refusals``
-     - 200 starts with random settings, lengths and leads around 64, each
-       accepted capture stopped by a core reset, and a search of the held
-       snapshot after a reset
-     - model start check
-   * - ``reset``
-     - a core reset during a search, then a start in the first cycle after
-       it
-     - refusal, cleared status and snapshot length, no ``ACQ_DONE``
-   * - ``galileo``, ``l1c``
-     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
-     - model result registers, bit for bit, and the 20 ms target
-   * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
-     - other coherent lengths and block counts
-     - model result registers, bit for bit
-
-The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
-10, ``galileo`` and ``l1c`` with the seed as argument), and every result
-word of both searches in each trial is bit-exact with the model. The
-Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
-the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
-L1C target of 9 of 10 is not met. The trials of the review findings and the
-top-level trial from the ADC port are not run on the RTL yet. The planted faults M45 to M48 fall on these units. M45 to M47 are
-killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
-line keeps its delay from either pair phase.
      - Pass condition
    * - ``search_strong``
      - Galileo pilot at 55 dB-Hz on a bin centre, at 0 Hz and at +2 kHz
@@ -698,17 +717,22 @@ mixer, scaler and detection test have not been synthesized.
    * - detection test
      - 3 cycles
      - ``detection``
+   * - ``ACQ_START`` write to its response, every setting
+     - 7 cycles
+     - ``acq_top_tb preload``
    * - Galileo search of the held snapshot, ``M`` = 4, ``N`` = 1, seed 1,
        ``ACQ_START`` response to ``ACQ_DONE``
-     - 3,080,970 cycles (7.53 ms)
+     - 3,072,779 cycles (7.51 ms)
      - ``acq_top_tb galileo``
    * - L1C search of the held snapshot, ``M`` = 4, ``N`` = 1, seed 1,
        ``ACQ_START`` response to ``ACQ_DONE``
      - 7,242,826 cycles (17.70 ms)
      - ``acq_top_tb l1c``
-   * - Galileo search of the held snapshot, seeds 1 to 10
+   * - Galileo search of the held snapshot, seeds 1 to 10, before the
+       start check took a fixed seven cycles
      - 3,064,586 to 3,080,970 cycles (7.49 to 7.53 ms)
      - ``acq_top_tb galileo``
-   * - L1C search of the held snapshot, seeds 1 to 10
+   * - L1C search of the held snapshot, seeds 1 to 10, before the start
+       check took a fixed seven cycles
      - 7,242,824 to 7,259,211 cycles (17.70 to 17.74 ms)
      - ``acq_top_tb l1c``

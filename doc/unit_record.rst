@@ -1,8 +1,8 @@
 Record writer
 =============
 
-``cg_rec_writer`` turns measurement epochs, event marks and copied dumps
-into records and writes them to the two memory rings through the AXI4
+``cg_rec_writer`` turns measurement epochs, event marks, copied dumps and
+the results of the acquisition engine into records and writes them to the two memory rings through the AXI4
 write master. It takes one record at a time. A record is first offered to
 its ring, which either reserves its units or drops it, and its beats are
 then assembled one per cycle while the burst engine splits the reserved
@@ -54,6 +54,11 @@ Ports
      - in
      - 2, 2 x ``cg_mark_t``
      - time-stamped event marks from the timebase
+   * - ``acq_valid_i``, ``acq_i``, ``acq_taken_o``
+     - in, in, out
+     - 1, ``acq_record_t``, 1
+     - the acquisition record that ``cg_acq`` offers, and a one-cycle
+       pulse when the writer has taken it (reserved or dropped)
    * - ``written_evt_o``, ``threshold_evt_o``, ``error_evt_o``,
        ``drop_evt_o``
      - out
@@ -92,9 +97,10 @@ Pipeline
 --------
 
 When no record is being assembled, ``cg_rec_build`` picks a source. Ring 1
-has the dump FIFO and ring 0 has the two waiting marks and the measurement
-bank. The rings alternate when both have a record waiting, and in ring 0
-marks go before the epoch. In the same cycle it compares the record's
+has the dump FIFO and ring 0 has the two waiting marks, the acquisition
+record and the measurement bank. The rings alternate when both have a
+record waiting. In ring 0 marks go first, then the acquisition record, then
+the epoch. In the same cycle it compares the record's
 length with the ring's registered free space. A record that fits is
 reserved (``cg_rec_regs`` advances the reservation pointer) and handed to
 ``cg_rec_axi`` with its first unit, and a record that does not fit is
@@ -112,6 +118,15 @@ to capture) and then pushes its three beats, so it takes about 200 cycles.
 The bank is freed when the last latch has been captured. A dump record is
 taken from the head of the dump FIFO and an event record from the mark that
 was copied at the offer.
+
+The acquisition record is also copied at the offer, into 358 flops, and
+``acq_taken_o`` is raised in the same cycle. The engine clears
+``ACQ_STATUS.busy`` on that pulse and may start its next search at once,
+so its own result registers can change while the record's eight beats are
+still being assembled. A dropped acquisition record is counted in
+``RING0_DROPS`` and raises ``RECORD_DROP`` like any other record. The
+engine holds its record until the writer takes it and refuses a start
+meanwhile, so no acquisition record is lost before the ring.
 
 ``cg_rec_axi`` splits the record into one-unit and two-unit bursts with the
 rule of the specification. A burst's start address is the ring base plus
@@ -264,3 +279,10 @@ the repository was used during design to check record layouts, wrap at the
 ring end, a full-ring drop, dump FIFO overflow and an error response, and
 it is not a substitute for those tests. The protocol models were written
 after the RTL, not before it.
+
+The top-level test ``records_acq`` covers the acquisition input. It
+preloads a snapshot, runs two searches of the shortest kind (``K``, ``M``
+and ``N`` of 1) with ``ACQ_CTRL.record`` set, and compares the record in
+ring 0 byte for byte with the reference model's acquisition record. The
+second search runs with ring 0 disabled and checks that the record is
+dropped and counted and that ``busy`` clears.

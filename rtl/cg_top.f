@@ -9,8 +9,8 @@ rtl/common/cg_ram_sp.sv
 -f rtl/host/host.f
 -f rtl/tlp/tlp.f
 -f rtl/loop/loop.f
--f rtl/record/record.f
 -f rtl/acq/acq.f
+-f rtl/record/record.f
 rtl/top/cg_dump_arb.sv
 rtl/top/cg_dump_fifo.sv
 rtl/top/cg_top.sv

@@ -56,6 +56,7 @@ module tb_acq_search (
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
   cg_pkg::cg_fe_tap_t tap;
+  cg_pkg::cg_strobe_t strobe;
   acq_req_t code_req;
   acq_rsp_t code_rsp;
   cg_acq_pkg::record_t record;
@@ -72,6 +73,9 @@ module tb_acq_search (
     tap.index      = tap_index;
     tap.i          = tap_i;
     tap.q          = tap_q;
+    strobe         = '0;
+    strobe.valid   = tap_valid;
+    strobe.index   = tap_index;
     code_rsp       = '0;
     code_rsp.ready = code_rd_ready;
     code_rsp.valid = code_rsp_valid;
@@ -116,6 +120,7 @@ module tb_acq_search (
       .reg_req_i     (reg_req),
       .reg_rsp_o     (reg_rsp),
       .tap_i         (tap),
+      .strobe_i      (strobe),
       .rd_req_o      (code_req),
       .rd_engine_o   (code_rd_engine),
       .rd_rsp_i      (code_rsp),

@@ -108,6 +108,7 @@ class Bench {
     for (int c = 0; c < 1000; ++c) {
       tick();
       if (top_->reg_ready) {
+        latency_ = c + 1;
         const bool error = top_->reg_error;
         rdata = top_->reg_rdata;
         top_->reg_valid = 0;
@@ -172,6 +173,7 @@ class Bench {
   int code_errors() const { return code_errors_; }
   int timeouts() const { return timeouts_; }
   int records() const { return records_; }
+  int latency() const { return latency_; }
 
  private:
   void tick() {
@@ -226,6 +228,7 @@ class Bench {
   int code_errors_ = 0;
   int timeouts_ = 0;
   int records_ = 0;
+  int latency_ = 0;
   bool record_ready_ = true;
 };
 
@@ -389,11 +392,19 @@ void test_preload(Bench &bench, uint64_t seed) {
   check(!bench.write(kSearch, search_word(settings)), "ACQ_SEARCH write");
   check(!bench.write(kCtrl, 0), "ACQ_CTRL write");
   check(!bench.write(kStart, 1), "ACQ_START of the preloaded snapshot accepted");
+  std::printf("    start answered %d cycles after the write\n", bench.latency());
+
+  // Set ACQ_CTRL.record during the search, which must act on the next search only
+  bench.run(100'000);
+  const int records = bench.records();
+  check(!bench.write(kCtrl, 2), "ACQ_CTRL write during the search");
   const int64_t taken = bench.wait_done(8'184'000);
   check(taken >= 0, "ACQ_DONE raised");
   if (taken < 0) return;
-  std::printf("    ACQ_DONE %lld cycles after the start response\n", static_cast<long long>(taken));
+  std::printf("    ACQ_DONE %lld cycles after the ACQ_CTRL write\n", static_cast<long long>(taken));
   compare_result(bench, words, stimulus.length);
+  bench.run(100);
+  check(bench.records() == records, "no record for a search started without ACQ_CTRL.record");
 }
 
 // Start checks against the model's rules, with no capture running

@@ -38,6 +38,7 @@ module tb_acq_top (
   cg_pkg::cg_reg_req_t    reg_req;
   cg_pkg::cg_reg_rsp_t    reg_rsp;
   cg_pkg::cg_fe_tap_t     tap;
+  cg_pkg::cg_strobe_t     strobe;
   cg_pkg::cg_acq_rd_req_t rd_req;
   cg_pkg::cg_acq_rd_rsp_t rd_rsp;
   cg_acq_pkg::record_t    record;
@@ -52,6 +53,9 @@ module tb_acq_top (
     tap.index     = tap_index;
     tap.i         = tap_i;
     tap.q         = tap_q;
+    strobe        = '0;
+    strobe.valid  = tap_valid;
+    strobe.index  = tap_index;
     rd_rsp.ready  = code_rd_ready;
     rd_rsp.valid  = code_rsp_valid;
     rd_rsp.data   = code_rsp_data;
@@ -79,6 +83,7 @@ module tb_acq_top (
       .reg_req_i     (reg_req),
       .reg_rsp_o     (reg_rsp),
       .tap_i         (tap),
+      .strobe_i      (strobe),
       .rd_req_o      (rd_req),
       .rd_engine_o   (code_rd_engine),
       .rd_rsp_i      (rd_rsp),

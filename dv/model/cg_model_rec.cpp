@@ -148,6 +148,15 @@ uint32_t RecModel::fill(int n) const {
   return (r.write + r.size - r.read) % r.size;
 }
 
+void RecModel::acq_record(std::vector<uint8_t> bytes, uint64_t snapshot_date, uint8_t channel) {
+  RingRecord record;
+  record.kind = kKindAcq;
+  record.sample = snapshot_date;
+  record.source = channel;
+  record.bytes = std::move(bytes);
+  offer(0, std::move(record), kAcqUnits);
+}
+
 // Rings
 
 void RecModel::offer(int n, RingRecord record, uint32_t units) {

@@ -26,6 +26,7 @@ enum RecordKind : uint8_t {
 constexpr uint32_t kMeasUnits = 16;
 constexpr uint32_t kDumpUnits = 2;
 constexpr uint32_t kEventUnits = 1;
+constexpr uint32_t kAcqUnits = 1;
 
 // Sticky bits of the record path and timebase, in IRQ_STATUS order
 enum RecIrqBit : uint32_t {
@@ -117,6 +118,10 @@ class RecModel {
   // reports, and DUMP_REC is read at that moment
   void dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit);
   void dump_passed(int channel, uint64_t sample);
+
+  // The acquisition record of a finished search, offered to ring 0 by the
+  // caller, which models the engine
+  void acq_record(std::vector<uint8_t> bytes, uint64_t snapshot_date, uint8_t channel);
 
   // Outcomes on the memory port
   void record_done(int ring, bool okay);

@@ -138,6 +138,8 @@ Harness::Harness(const Options &options)
   top_->rst_core_n = 1;
   top_->rst_adc_n = 1;
   top_->event_in = 0;
+  top_->acq_preload_valid = 0;
+  top_->acq_hold_valid = 0;
   top_->s_awvalid = 0;
   top_->s_wvalid = 0;
   top_->s_arvalid = 0;
@@ -1345,14 +1347,17 @@ void Harness::apply_access(Event &event) {
   uint32_t data = 0;
   // Bits that depend on memory timing are left to the tests
   bool loose_response = false;
-  const uint32_t loose = model_.unpredictable(access.addr, loose_response);
+  BlockModel *block = block_model_ && block_model_->owns(access.addr) ? block_model_ : nullptr;
+  const uint32_t loose =
+      block ? block->unpredictable(access.addr) : model_.unpredictable(access.addr, loose_response);
   if (access.write) {
     // A write without all four strobes answers SLVERR and changes nothing
-    okay = (access.strb & 0xF) == 0xF && model_.write(access.addr, access.data);
+    okay = (access.strb & 0xF) == 0xF &&
+           (block ? block->write(access.addr, access.data) : model_.write(access.addr, access.data));
     check(loose_response || access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s",
           access.data, access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
   } else {
-    okay = model_.read(access.addr, data);
+    okay = block ? block->read(access.addr, data) : model_.read(access.addr, data);
     access.candidates.emplace_back(okay, data);
     if (cg::FrontEndModel::owns(access.addr) || access.addr == reg::kFeStatus) add_front_end_candidates(access, data);
     bool any = false;
@@ -1426,6 +1431,24 @@ void Harness::post_model_event(std::function<void(cg::Model &)> call) {
   Event event{EventKind::kCall, cycle_};
   event.call = std::move(call);
   events_.push_back(std::move(event));
+}
+
+// Acquisition snapshot preload
+
+void Harness::acq_preload_row(uint32_t row, uint32_t word) {
+  top_->acq_preload_valid = 1;
+  top_->acq_preload_row = row;
+  top_->acq_preload_word = word;
+  step();
+  top_->acq_preload_valid = 0;
+}
+
+void Harness::acq_hold_snapshot(uint64_t date, uint32_t length) {
+  top_->acq_hold_valid = 1;
+  top_->acq_hold_date = date;
+  top_->acq_hold_length = length;
+  step();
+  top_->acq_hold_valid = 0;
 }
 
 // Event marks

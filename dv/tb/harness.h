@@ -74,6 +74,16 @@ struct Access {
 };
 using AccessPtr = std::shared_ptr<Access>;
 
+// Register block that the reference model does not cover, answered by a
+// model of the test's own in order with the other accesses
+struct BlockModel {
+  virtual ~BlockModel() = default;
+  virtual bool owns(uint32_t addr) const = 0;
+  virtual bool write(uint32_t addr, uint32_t data) = 0;
+  virtual bool read(uint32_t addr, uint32_t &data) = 0;
+  virtual uint32_t unpredictable(uint32_t addr) const = 0;
+};
+
 class Harness {
  public:
   explicit Harness(const Options &options);
@@ -109,6 +119,12 @@ class Harness {
 
   // Reference model, a few cycles behind the design
   cg::Model &model() { return model_; }
+  void set_block_model(BlockModel *block) { block_model_ = block; }
+
+  // Acquisition snapshot preload through the engine's simulation-only tasks,
+  // one core cycle each
+  void acq_preload_row(uint32_t row, uint32_t word);
+  void acq_hold_snapshot(uint64_t date, uint32_t length);
   void sync_model();  // apply every event seen so far
 
   // Run a step on the model in order with the strobes and accesses seen so far
@@ -262,6 +278,7 @@ class Harness {
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
+  BlockModel *block_model_ = nullptr;
   cg::Model model_;
   cg::LoopModel loops_;
   Synth synth_;

@@ -148,7 +148,15 @@ module tb_top
     output logic                         update_overlay_wipe,
     output logic [       StateWidth-1:0] update_state,
     output logic [        LockWidth-1:0] update_lock,
-    output logic [         Cn0Width-1:0] update_cn0
+    output logic [         Cn0Width-1:0] update_cn0,
+
+    // Acquisition snapshot preload, written on the falling core edge
+    input logic                                 acq_preload_valid,
+    input logic [ cg_acq_pkg::SnapRowWidth-1:0] acq_preload_row,
+    input logic [cg_acq_pkg::SnapWordWidth-1:0] acq_preload_word,
+    input logic                                 acq_hold_valid,
+    input logic [                         63:0] acq_hold_date,
+    input logic [                         17:0] acq_hold_length
 );
 
   cg_axil_req_t   s_axil_req;
@@ -204,6 +212,12 @@ module tb_top
   assign m_wlast   = m_axi_req.wlast;
   assign m_wvalid  = m_axi_req.wvalid;
   assign m_bready  = m_axi_req.bready;
+
+  // Preload the acquisition snapshot between core edges
+  always @(negedge clk_core) begin
+    if (acq_preload_valid) dut.u_acq.preload_snapshot_row(acq_preload_row, acq_preload_word);
+    if (acq_hold_valid) dut.u_acq.hold_preloaded_snapshot(acq_hold_date, acq_hold_length);
+  end
 
   cg_top dut (
       .clk_adc   (clk_adc),

@@ -29,6 +29,8 @@ const char *kind_name(uint8_t kind) {
       return "dump";
     case cg::kKindEvent:
       return "event";
+    case cg::kKindAcq:
+      return "acquisition";
     default:
       return "unknown";
   }
@@ -342,10 +344,12 @@ void RecordChecker::drain(uint64_t max_cycles) {
 // READ never passes a WRITE the design may not have moved yet
 void RecordChecker::summary() {
   for (int n = 0; n < cg::kNumRings; ++n) {
-    h_.info("ring %d: %llu measurement, %llu dump and %llu event records matched, %llu failed, %llu dropped", n,
-            static_cast<unsigned long long>(kinds_[n][cg::kKindMeas]),
+    h_.info("ring %d: %llu measurement, %llu dump, %llu event and %llu acquisition records matched, %llu failed, "
+            "%llu dropped",
+            n, static_cast<unsigned long long>(kinds_[n][cg::kKindMeas]),
             static_cast<unsigned long long>(kinds_[n][cg::kKindDump]),
-            static_cast<unsigned long long>(kinds_[n][cg::kKindEvent]), static_cast<unsigned long long>(rings_[n].failed),
+            static_cast<unsigned long long>(kinds_[n][cg::kKindEvent]),
+            static_cast<unsigned long long>(kinds_[n][cg::kKindAcq]), static_cast<unsigned long long>(rings_[n].failed),
             static_cast<unsigned long long>(rings_[n].gaps));
   }
   if (watches_judged_ > 0) h_.info("%llu WRITE reads judged during traffic", static_cast<unsigned long long>(watches_judged_));

@@ -47,6 +47,7 @@ const std::vector<TestCase> &test_table() {
       {"records_source_drops_both", test_records_source_drops_both, 2'000'000},
       {"records_aw_after_w", test_records_aw_after_w, 2'000'000},
       {"records_irq_quiet", test_records_irq_quiet, 500'000},
+      {"records_acq", test_records_acq, 6'000'000},
       {"records_tracking_one", test_records_tracking_one, 7'000'000},
       {"records_tracking_all40", test_records_tracking_all40, 4'500'000},
       {"fe_dc_removal", test_fe_dc_removal, 2'500'000},

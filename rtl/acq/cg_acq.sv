@@ -12,6 +12,10 @@ module cg_acq #(
     input  reg_req_t                              reg_req_i,
     output reg_rsp_t                              reg_rsp_o,
     input  cg_pkg::cg_fe_tap_t                    tap_i,
+    // Waive the strobe fields that the lead check does not use.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cg_pkg::cg_strobe_t                    strobe_i,
+    // verilator lint_on UNUSEDSIGNAL
     output acq_req_t                              rd_req_o,
     output logic                [EngineWidth-1:0] rd_engine_o,
     input  acq_rsp_t                              rd_rsp_i,
@@ -34,6 +38,8 @@ module cg_acq #(
   typedef enum logic [2:0] {
     CheckIdle,
     CheckPeriod,
+    CheckPlace,
+    CheckSlot,
     CheckSpan,
     CheckLength,
     CheckAnswer
@@ -42,6 +48,7 @@ module cg_acq #(
   // Settings registers
   logic                               capture_q;
   logic                               record_q;
+  logic                               record_search_q;
   logic         [                5:0] channel_q;
   logic         [                3:0] period_q;
   logic         [                3:0] coherent_q;
@@ -64,7 +71,7 @@ module cg_acq #(
   logic                               record_valid_q;
   logic                               done_evt_q;
 
-  // Last strobe seen on the tap
+  // Last strobe from the timebase
   logic                               strobe_seen_q;
   logic         [    SampleWidth-1:0] strobe_q;
 
@@ -79,11 +86,13 @@ module cg_acq #(
 
   // Start check
   check_state_e                       check_state_q;
-  logic         [                3:0] remainder_q;
+  logic         [                3:0] per_period;
   logic         [                3:0] per_period_q;
-  logic         [                4:0] block_q;
+  logic         [                4:0] last_block;
+  logic         [                4:0] period_index;
   logic         [                4:0] period_index_q;
   logic         [                3:0] slot_q;
+  logic         [                8:0] span_base_q;
   logic         [                8:0] span_q;
   logic                               accept_q;
   logic         [    LengthWidth-1:0] length;
@@ -116,17 +125,38 @@ module cg_acq #(
   assign start_write = access && write && offset == 8'h04 && reg_req_i.wdata[0];
 
   // Track the last strobe for the capture lead
+  // The tap of a sample leaves the front end a few cycles before its strobe, so the lead
+  // is counted from the timebase strobe as the start check defines it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strobe_seen_q <= 1'b0;
       strobe_q      <= '0;
-    end else if (tap_i.valid) begin
+    end else if (strobe_i.valid) begin
       strobe_seen_q <= 1'b1;
-      strobe_q      <= tap_i.index;
+      strobe_q      <= strobe_i.index;
     end
   end
 
-  // Check a start over a few cycles, dividing by repeated subtraction
+  // Divide by comparison with every multiple
+  // K, M and N are small, so floor(K / M) and the period of the last block come from
+  // threshold counts and the check takes the same few cycles for every setting.
+  assign last_block = blocks_q - 5'd1;
+
+  always_comb begin
+    per_period = '0;
+    for (int j = 1; j <= 10; j++) begin
+      if (8'(period_q) >= 8'(j) * 8'(coherent_q)) per_period = per_period + 4'd1;
+    end
+  end
+
+  always_comb begin
+    period_index = '0;
+    for (int i = 1; i <= 30; i++) begin
+      if (9'(last_block) >= 9'(i) * 9'(per_period_q)) period_index = period_index + 5'd1;
+    end
+  end
+
+  // Check a start over a fixed number of cycles
   assign length = capture_q ? {length_q, 2'b00} : snap_length_q;
   assign windows = span_q + 9'(period_q) - 9'd2;
   assign needed = (LengthWidth + 2)'(windows) * (LengthWidth + 2)'(SamplesPerMs) +
@@ -147,11 +177,10 @@ module cg_acq #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_state_q     <= CheckIdle;
-      remainder_q       <= '0;
       per_period_q      <= '0;
-      block_q           <= '0;
       period_index_q    <= '0;
       slot_q            <= '0;
+      span_base_q       <= '0;
       span_q            <= '0;
       accept_q          <= 1'b0;
       strobe_at_start_q <= '0;
@@ -165,40 +194,32 @@ module cg_acq #(
                 coherent_q == '0 || coherent_q > period_q || blocks_q == '0) begin
               check_state_q <= CheckAnswer;
             end else begin
-              remainder_q   <= period_q;
-              per_period_q  <= '0;
               check_state_q <= CheckPeriod;
             end
           end
         end
 
-        // Blocks per code period, floor(K / M)
+        // Blocks per code period
         CheckPeriod: begin
-          if (remainder_q >= coherent_q) begin
-            remainder_q  <= remainder_q - coherent_q;
-            per_period_q <= per_period_q + 4'd1;
-          end else begin
-            block_q        <= '0;
-            period_index_q <= '0;
-            slot_q         <= '0;
-            check_state_q  <= CheckSpan;
-          end
+          per_period_q  <= per_period;
+          check_state_q <= CheckPlace;
         end
 
         // Place the last block
+        CheckPlace: begin
+          period_index_q <= period_index;
+          check_state_q  <= CheckSlot;
+        end
+
+        CheckSlot: begin
+          slot_q        <= 4'(last_block - 5'(period_index_q * per_period_q));
+          span_base_q   <= 9'(period_index_q * period_q);
+          check_state_q <= CheckSpan;
+        end
+
         CheckSpan: begin
-          if (block_q == blocks_q - 5'd1) begin
-            span_q <= 9'(period_index_q * period_q) + 9'(slot_q * coherent_q) + 9'(coherent_q);
-            check_state_q <= CheckLength;
-          end else begin
-            block_q <= block_q + 5'd1;
-            if (slot_q == per_period_q - 4'd1) begin
-              slot_q         <= '0;
-              period_index_q <= period_index_q + 5'd1;
-            end else begin
-              slot_q <= slot_q + 4'd1;
-            end
-          end
+          span_q        <= span_base_q + 9'(slot_q * coherent_q) + 9'(coherent_q);
+          check_state_q <= CheckLength;
         end
 
         CheckLength: begin
@@ -340,23 +361,25 @@ module cg_acq #(
   // Run the accepted operation and keep its result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q         <= 1'b0;
-      capturing_q    <= 1'b0;
-      searching_q    <= 1'b0;
-      done_q         <= 1'b0;
-      held_q         <= 1'b0;
-      snap_date_q    <= '0;
-      snap_length_q  <= '0;
-      result_q       <= '0;
-      record_valid_q <= 1'b0;
-      done_evt_q     <= 1'b0;
-      search_cfg     <= '0;
+      busy_q          <= 1'b0;
+      capturing_q     <= 1'b0;
+      searching_q     <= 1'b0;
+      done_q          <= 1'b0;
+      held_q          <= 1'b0;
+      snap_date_q     <= '0;
+      snap_length_q   <= '0;
+      result_q        <= '0;
+      record_valid_q  <= 1'b0;
+      done_evt_q      <= 1'b0;
+      search_cfg      <= '0;
+      record_search_q <= 1'b0;
     end else begin
       done_evt_q <= 1'b0;
 
       if (check_state_q == CheckAnswer && accept_q) begin
         busy_q <= 1'b1;
         done_q <= 1'b0;
+        record_search_q <= record_q;
         search_cfg <= '{
             channel: channel_q,
             period: period_q,
@@ -389,7 +412,7 @@ module cg_acq #(
         done_q      <= 1'b1;
         done_evt_q  <= 1'b1;
         result_q    <= search_result;
-        if (record_q) begin
+        if (record_search_q) begin
           record_valid_q <= 1'b1;
         end else begin
           busy_q <= 1'b0;
@@ -506,6 +529,13 @@ module cg_acq #(
   // A search is only started when the engine is idle
   assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !search_busy)
   else $error("cg_acq: search started while one runs");
+
+  // Hold the record until the writer takes it
+  assert property (@(posedge clk) disable iff (!rst_n) record_valid_o && !record_ready_i |=>
+                   record_valid_o && $stable(
+      record_o
+  ))
+  else $error("cg_acq: record changed before it was taken");
 
   // verilator lint_on SYNCASYNCNET
 `endif

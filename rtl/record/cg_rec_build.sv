@@ -1,6 +1,7 @@
 // Record selection and beat assembly
 
 module cg_rec_build #(
+    parameter type acq_record_t = cg_acq_pkg::record_t,
     localparam int NumRings = cg_pkg::NumRings,
     localparam int NumEngines = cg_pkg::NumEngines,
     localparam int NumEvents = cg_pkg::NumEvents,
@@ -43,7 +44,10 @@ module cg_rec_build #(
     input  cg_pkg::cg_mark_t     [  NumEvents-1:0]               mark_i,
     input  logic                                                 dump_empty_i,
     input  cg_pkg::cg_rec_dump_t                                 dump_i,
-    output logic                                                 dump_pop_o
+    output logic                                                 dump_pop_o,
+    input  logic                                                 acq_valid_i,
+    input  acq_record_t                                          acq_i,
+    output logic                                                 acq_taken_o
 );
 
   import cg_pkg::*;
@@ -53,13 +57,15 @@ module cg_rec_build #(
   localparam logic [UnitsWidth-1:0] MeasUnits = UnitsWidth'(16);
   localparam logic [UnitsWidth-1:0] DumpUnits = UnitsWidth'(2);
   localparam logic [UnitsWidth-1:0] EventUnits = UnitsWidth'(1);
+  localparam logic [UnitsWidth-1:0] AcqUnits = UnitsWidth'(1);
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(NumSlots - 1);
   localparam logic [EngineWidth-1:0] LastEngine = EngineWidth'(NumEngines - 1);
 
-  typedef enum logic [1:0] {
-    KindMeas  = 2'd1,
-    KindDump  = 2'd2,
-    KindEvent = 2'd3
+  typedef enum logic [2:0] {
+    KindMeas  = 3'd1,
+    KindDump  = 3'd2,
+    KindEvent = 3'd3,
+    KindAcq   = 3'd4
   } kind_e;
 
   typedef enum logic [1:0] {
@@ -86,6 +92,9 @@ module cg_rec_build #(
   logic mark_input_q;
   logic [NumEvents-1:0] mark_take;
   logic [NumEvents-1:0] mark_arrive;
+
+  // Acquisition record
+  acq_record_t acq_q;
 
   // Measurement bank
   logic meas_busy_q;
@@ -118,8 +127,9 @@ module cg_rec_build #(
   logic beat_empty;
 
   // Pick the next record
-  // Rings alternate when both have a record waiting, and in ring 0 marks go before the epoch.
-  assign ring0_ready = |pending_q || (meas_enable_i && meas_full_i && !meas_busy_q);
+  // Rings alternate when both have a record waiting. In ring 0 marks go first, then the
+  // acquisition record, then the epoch.
+  assign ring0_ready = |pending_q || acq_valid_i || (meas_enable_i && meas_full_i && !meas_busy_q);
   assign ring1_ready = !dump_empty_i;
   assign choose_ring = ring1_ready && (!ring0_ready || !last_ring_q);
 
@@ -132,6 +142,9 @@ module cg_rec_build #(
       choose_kind  = KindEvent;
       choose_units = EventUnits;
       choose_input = !pending_q[0];
+    end else if (acq_valid_i) begin
+      choose_kind  = KindAcq;
+      choose_units = AcqUnits;
     end else begin
       choose_kind  = KindMeas;
       choose_units = MeasUnits;
@@ -155,6 +168,7 @@ module cg_rec_build #(
   assign rec_units_o = choose_units;
   assign dump_pop_o      = (drop && choose_kind == KindDump) ||
       (push && last_beat && kind_q == KindDump);
+  assign acq_taken_o = (take || drop) && choose_kind == KindAcq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +196,14 @@ module cg_rec_build #(
       if (push && last_beat) begin
         streaming_q <= 1'b0;
       end
+    end
+  end
+
+  // Keep the acquisition record while its beats go out
+  // The engine may start its next search as soon as the record is taken.
+  always_ff @(posedge clk) begin
+    if (take && choose_kind == KindAcq) begin
+      acq_q <= acq_i;
     end
   end
 
@@ -316,6 +338,48 @@ module cg_rec_build #(
     endcase
   endfunction
 
+  function automatic beat_t acq_beat(input acq_record_t acq, input logic [BeatIndexWidth-1:0] index,
+                                     input logic [SeqWidth-1:0] seq);
+    beat_t beat;
+    beat = '0;
+    unique case (index)
+      7'd0: begin
+        beat = header(
+            8'(KindAcq),
+            AcqUnits,
+            seq,
+            {
+              3'b0, acq.blocks, 4'b0, acq.coherent, 4'b0, acq.period, 2'b0, acq.channel
+            }
+        );
+      end
+      7'd1: beat = acq.date;
+      7'd2: beat = 64'(acq.result.noise);
+      7'd3: begin
+        beat = {
+          1'b0,
+          acq.result.detected,
+          1'b0,
+          acq.result.valid,
+          4'b0,
+          acq.result.exponent,
+          acq.cfar,
+          acq.doppler
+        };
+      end
+      7'd4, 7'd5, 7'd6: begin
+        beat = {
+          8'b0,
+          8'(acq.result.peak[index-7'd4].bin),
+          acq.result.peak[index-7'd4].phase,
+          acq.result.peak[index-7'd4].value
+        };
+      end
+      default: beat = '0;
+    endcase
+    return beat;
+  endfunction
+
   function automatic beat_t dump_beat(input cg_rec_dump_t dump,
                                       input logic [BeatIndexWidth-1:0] index,
                                       input logic [SeqWidth-1:0] seq);
@@ -380,6 +444,7 @@ module cg_rec_build #(
         end
       end
       KindDump: beat_data = dump_beat(dump_i, beat_q, seq_cur_q);
+      KindAcq:  beat_data = acq_beat(acq_q, beat_q, seq_cur_q);
       default: begin
         if (beat_q == 7'd0) begin
           beat_data = header(
@@ -441,6 +506,10 @@ module cg_rec_build #(
   // Keep the beat count of the record
   assert property (@(posedge clk) disable iff (!rst_n) streaming_q |-> beat_q <= beat_last_q)
   else $error("record ran past its length");
+
+  // Take the acquisition record only while it is offered
+  assert property (@(posedge clk) disable iff (!rst_n) acq_taken_o |-> acq_valid_i)
+  else $error("acquisition record taken without an offer");
 
   // Never hand over a dump record from an empty FIFO
   assert property (@(posedge clk) disable iff (!rst_n)

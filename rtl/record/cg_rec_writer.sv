@@ -6,6 +6,7 @@ module cg_rec_writer #(
     parameter type axi_req_t = cg_pkg::cg_axi_wr_req_t,
     parameter type axi_rsp_t = cg_pkg::cg_axi_wr_rsp_t,
     parameter type dump_t = cg_pkg::cg_dump_t,
+    parameter type acq_record_t = cg_acq_pkg::record_t,
     parameter int unsigned DumpDepth = 4,
     parameter int unsigned MaxBursts = 8,
     localparam int NumRings = cg_pkg::NumRings,
@@ -35,6 +36,9 @@ module cg_rec_writer #(
     input  cg_pkg::cg_meas_t [ NumEngines-1:0] meas_rd_data_i,
     input  logic             [  NumEvents-1:0] mark_valid_i,
     input  cg_pkg::cg_mark_t [  NumEvents-1:0] mark_i,
+    input  logic                               acq_valid_i,
+    input  acq_record_t                        acq_i,
+    output logic                               acq_taken_o,
     output logic             [   NumRings-1:0] written_evt_o,
     output logic             [   NumRings-1:0] threshold_evt_o,
     output logic                               error_evt_o,
@@ -171,7 +175,9 @@ module cg_rec_writer #(
       .full_o (dump_full)
   );
 
-  cg_rec_build u_build (
+  cg_rec_build #(
+      .acq_record_t(acq_record_t)
+  ) u_build (
       .clk               (clk),
       .rst_n             (rst_n),
       .enable_i          (enable),
@@ -205,7 +211,10 @@ module cg_rec_writer #(
       .mark_i            (mark_i),
       .dump_empty_i      (dump_empty),
       .dump_i            (dump_head),
-      .dump_pop_o        (dump_pop)
+      .dump_pop_o        (dump_pop),
+      .acq_valid_i       (acq_valid_i),
+      .acq_i             (acq_i),
+      .acq_taken_o       (acq_taken_o)
   );
 
   cg_rec_axi #(

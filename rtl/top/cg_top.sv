@@ -121,11 +121,9 @@ module cg_top #(
   acq_req_t acq_rd_req;
   logic [cg_pkg::EngineWidth-1:0] acq_rd_engine;
   logic acq_done_evt;
-  // Waive the acquisition record, which the record writer does not take yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic acq_record_valid;
+  logic acq_record_taken;
   cg_acq_pkg::record_t acq_record;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Loop chain
   tlp_result_t tlp_result;
@@ -474,6 +472,9 @@ module cg_top #(
       .meas_rd_data_i    (meas_rd_data),
       .mark_valid_i      (mark_valid),
       .mark_i            (mark),
+      .acq_valid_i       (acq_record_valid),
+      .acq_i             (acq_record),
+      .acq_taken_o       (acq_record_taken),
       .written_evt_o     (ring_written),
       .threshold_evt_o   (ring_threshold),
       .error_evt_o       (ring_error),
@@ -481,8 +482,6 @@ module cg_top #(
   );
 
   // Acquisition engine
-  // The record writer has no acquisition input yet, so the record is taken
-  // at once and lost, which lets ACQ_STATUS.busy clear with ACQ_CTRL.record set.
   cg_acq #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t),
@@ -494,12 +493,13 @@ module cg_top #(
       .reg_req_i     (acq_req),
       .reg_rsp_o     (acq_rsp_bus),
       .tap_i         (fe_tap),
+      .strobe_i      (strobe),
       .rd_req_o      (acq_rd_req),
       .rd_engine_o   (acq_rd_engine),
       .rd_rsp_i      (acq_rsp[acq_rd_engine]),
       .done_evt_o    (acq_done_evt),
       .record_valid_o(acq_record_valid),
-      .record_ready_i(1'b1),
+      .record_ready_i(acq_record_taken),
       .record_o      (acq_record)
   );
 
