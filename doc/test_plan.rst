@@ -1584,10 +1584,13 @@ document. The checks below are required of them and of the top level.
        channel pulls in from
 
 The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
-the search time, the start checks, a reset during a search and single
-trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
-``M`` = 1 and with ``N`` = 2, L1C with ``M`` = 10 and with ``N`` = 2), each
-bit-exact with the model. The ten seeded trials per signal were run by
+the search time, the start checks, a reset during a search, a search of a
+snapshot written through the preload hook with ``ACQ_CTRL.record`` set
+during it (``preload``), and single trials at seed 1 (Galileo and L1C with
+``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
+``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
+acquisition record in ring 0 is covered at the top level by
+``tb/records_acq``. The ten seeded trials per signal were run by
 hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
 and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
 silent snapshot and the top-level trial are not run on the RTL yet, and a

@@ -233,14 +233,18 @@ Synthesis
      - Value
      - Measured by
    * - Cells of ``cg_rec_writer``
-     - 26,270 (3,597 um2)
+     - 28,154 (3,878.9 um2)
      - ``make synth-cg_rec_writer``
    * - Worst setup slack at 409.2 MHz, WC corner, before placement
-     - +199 ps (input to register), +972 ps (register to register)
+     - +169.8 ps (``acq_valid_i`` to ``acq_taken_o``), +1,119.0 ps
+       (register to register)
      - ``make synth-cg_rec_writer``
 
-The worst register paths end in the burst address of ``cg_rec_axi`` and in
-the write pointer, whose addition and wrap at the ring end take one cycle.
+The worst path runs from ``acq_valid_i`` through the offer and the free
+space test to ``acq_taken_o`` and keeps only what the port budgets leave.
+In ``cg_top`` both ends are flops of ``cg_acq``. The worst register paths
+end in the burst address of ``cg_rec_axi`` and in the write pointer, whose
+addition and wrap at the ring end take one cycle.
 
 Protocol models
 ---------------
@@ -285,4 +289,6 @@ preloads a snapshot, runs two searches of the shortest kind (``K``, ``M``
 and ``N`` of 1) with ``ACQ_CTRL.record`` set, and compares the record in
 ring 0 byte for byte with the reference model's acquisition record. The
 second search runs with ring 0 disabled and checks that the record is
-dropped and counted and that ``busy`` clears.
+dropped and counted and that ``busy`` clears. A copy of the RTL with the peak bin
+zero-extended instead of sign-extended fails it on byte 38 of the record,
+which was tried once by hand and is not part of ``make mutants``.
