@@ -645,6 +645,12 @@ On the stand-in every test passes except ``search_trials_l1c_42`` (8 of
 10, as in the model) and ``search_time``, which fails because the stand-in
 takes no time.
 
+With the record taken by the writer, ``ACQ_CTRL.record`` copied at the
+start and the strobe input, ``search_record_hold``, ``search_start_checks``,
+``search_strong``, ``search_reset_mid_search`` and ``search_silent`` pass
+against this tree (``make -f dv/acq_tb/build.mk acq_search_run``, one test
+at a time). The other whole-search tests were not run on it.
+
 Results
 -------
 
