@@ -251,6 +251,11 @@ Tests
    * - ``tb/records_irq_quiet``
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
+   * - ``tb/records_acq``
+     - two searches of a preloaded snapshot with ``ACQ_CTRL.record`` set:
+       the first record lands in ring 0 byte for byte as the model's
+       acquisition record, the second is dropped by the disabled ring and
+       counted in ``RING0_DROPS``, and ``busy`` clears after each
    * - ``tb/records_tracking_one``
      - measurement records of one Galileo pilot channel with closed loops,
        an epoch every 0.5 ms from the handoff through pull-in until the
@@ -1579,10 +1584,13 @@ document. The checks below are required of them and of the top level.
        channel pulls in from
 
 The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
-the search time, the start checks, a reset during a search and single
-trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
-``M`` = 1 and with ``N`` = 2, L1C with ``M`` = 10 and with ``N`` = 2), each
-bit-exact with the model. The ten seeded trials per signal were run by
+the search time, the start checks, a reset during a search, a search of a
+snapshot written through the preload hook with ``ACQ_CTRL.record`` set
+during it (``preload``), and single trials at seed 1 (Galileo and L1C with
+``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
+``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
+acquisition record in ring 0 is covered at the top level by
+``tb/records_acq``. The ten seeded trials per signal were run by
 hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
 and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
 silent snapshot and the top-level trial are not run on the RTL yet, and a

@@ -68,7 +68,7 @@ list_suite() {
       "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }' ;;
     engine_tb) "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }' ;;
     acq_tb) "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }' ;;
-    acq_top_tb) for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done ;;
+    acq_top_tb) for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done ;;
     tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
     tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
