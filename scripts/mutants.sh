@@ -50,6 +50,13 @@ build_bench() {
     acq_tb)
       make -s -f dv/acq_tb/build.mk ACQ_TB_RTL_ROOT="$dir" ACQ_TB_BUILD="$dir/obj" ACQ_TB_JOBS="$jobs" acq_tb
       ;;
+    acq_top_tb)
+      make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_RTL_ROOT="$dir" ACQ_TOP_TB_BUILD="$dir/obj" \
+        ACQ_TOP_TB_JOBS="$jobs" acq_top_tb
+      ;;
+    lock_tb)
+      make -s -f dv/lock_tb/build.mk LOCK_TB_RTL_ROOT="$dir" LOCK_TB_BUILD="$dir/obj" LOCK_TB_JOBS="$jobs" lock_tb
+      ;;
     fe_tb)
       make -s -f dv/fe_tb/build.mk FE_TB_RTL_ROOT="$dir" FE_TB_BUILD="$dir/obj" FE_TB_JOBS="$jobs" fe_tb
       ;;
@@ -68,6 +75,8 @@ bench_command() {
     tlp_tb) echo "$dir/obj/Vtb_tlp +verilator+rand+reset+2 $name" ;;
     ctrl_tb) echo "$dir/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+quiet" ;;
     acq_tb) echo "$dir/obj/Vtb_acq +verilator+rand+reset+2 $name" ;;
+    acq_top_tb) echo "$dir/obj/Vtb_acq_top +verilator+rand+reset+2 $name 1" ;;
+    lock_tb) echo "$dir/obj/Vtb_lock +verilator+rand+reset+2 $name 1" ;;
     fe_tb) echo "$dir/obj/Vtb_fe_notch +verilator+rand+reset+2 +vectors=$dir/obj/$name.txt" ;;
   esac
 }
@@ -178,7 +187,7 @@ fi
 # Each fault sits behind its own select, so one build serves them all and a
 # run with +mutant=N sees the original RTL except for fault N.
 : > "$out/plan.tsv"
-for suite in tb engine_tb tlp_tb ctrl_tb acq_tb fe_tb; do
+for suite in tb engine_tb tlp_tb ctrl_tb lock_tb acq_tb acq_top_tb fe_tb; do
   awk -F'\t' -v suite="$suite" '$6 ~ "^" suite "/"' "$out/rows.tsv" | cut -f1-5 > "$out/$suite.rows"
   [ -s "$out/$suite.rows" ] || continue
   copy_rtl "$out/shared_$suite"
@@ -194,12 +203,12 @@ done
 # Build the shared copies and the lone faults side by side, largest first
 build_start=$(date +%s)
 build_list() {
-  for suite in tb engine_tb tlp_tb ctrl_tb acq_tb fe_tb; do
+  for suite in tb engine_tb tlp_tb ctrl_tb lock_tb acq_tb acq_top_tb fe_tb; do
     [ -d "$out/shared_$suite" ] && printf '%s\n' "shared $suite"
   done
   while IFS=$'\t' read -r id file line old new test; do
     case $test in
-      tb/* | engine_tb/* | tlp_tb/* | ctrl_tb/* | acq_tb/* | fe_tb/*)
+      tb/* | engine_tb/* | tlp_tb/* | ctrl_tb/* | lock_tb/* | acq_tb/* | acq_top_tb/* | fe_tb/*)
         suite=${test%%/*}
         grep -q "^planted $id " "$out/$suite.planted" || printf '%s\n' "alone $id"
         ;;
@@ -230,7 +239,7 @@ echo "mutants: builds done in $(($(date +%s) - build_start)) s"
 # Run each test once on its shared copy with no fault selected
 # A shared copy that fails here would make every fault in it look killed.
 : > "$out/control_failed"
-for suite in tb engine_tb tlp_tb acq_tb fe_tb; do
+for suite in tb engine_tb tlp_tb lock_tb acq_tb acq_top_tb fe_tb; do
   [ "$(cat "$out/shared_$suite/state" 2>/dev/null)" = built ] || continue
   while read -r verdict id rest; do
     [ "$verdict" = planted ] && awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$out/rows.tsv"
@@ -255,7 +264,7 @@ while IFS=$'\t' read -r id file line old new test; do
   dir="$out/$id"
   select=""
   case $suite in
-    tb | engine_tb | tlp_tb | ctrl_tb | acq_tb | fe_tb)
+    tb | engine_tb | tlp_tb | ctrl_tb | lock_tb | acq_tb | acq_top_tb | fe_tb)
       if grep -q "^planted $id " "$out/$suite.planted"; then
         dir="$out/shared_$suite"
         select="+mutant=$((10#${id#M}))"

@@ -38,11 +38,12 @@ start_build tb make -s -f dv/tb/Makefile BUILD="$root/$build/tb" BUILD_JOBS=$tb_
 start_build tlp_tb make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$root/$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
   "$root/$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$root/$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
+start_build lock_tb make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$root/$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
 start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" FE_TB_JOBS=1 fe_tb
 start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$root/$build/acq_top_tb" ACQ_TOP_TB_JOBS=1 \
   acq_top_tb
-suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
+suites="model engine_tb tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -88,6 +89,7 @@ fi
   for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
+  "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }'
   echo "fe_tb notch_lobes"
   echo "fe_tb notch_same"
 } | awk -v weights="$weights_file" '
@@ -159,6 +161,7 @@ run_one() {
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
+    lock_tb) timeout "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \

@@ -8,6 +8,7 @@
 
 ACQ_TOP_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ACQ_TOP_TB_ROOT := $(abspath $(ACQ_TOP_TB_DIR)/../..)
+ACQ_TOP_TB_RTL_ROOT ?= $(ACQ_TOP_TB_ROOT)
 ACQ_TOP_TB_BUILD ?= $(ACQ_TOP_TB_ROOT)/build/acq_top_tb
 ACQ_TOP_TB_JOBS ?= 2
 ACQ_TOP_TB_TESTS ?= refusals reset
@@ -48,7 +49,7 @@ acq_top_tb: $(ACQ_TOP_TB_BIN)
 $(ACQ_TOP_TB_BIN):
 	@echo "acq_top_tb: building in $(ACQ_TOP_TB_BUILD)"
 	@mkdir -p $(ACQ_TOP_TB_BUILD)
-	cd $(ACQ_TOP_TB_ROOT) && $(VERILATOR) $(ACQ_TOP_TB_FLAGS) $(ACQ_TOP_TB_RTL) $(ACQ_TOP_TB_CPP)
+	cd $(ACQ_TOP_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_TOP_TB_FLAGS) $(ACQ_TOP_TB_RTL) $(ACQ_TOP_TB_CPP)
 
 acq_top_tb_run: $(ACQ_TOP_TB_BIN)
 	$(ACQ_TOP_TB_BIN) +verilator+rand+reset+2 $(ACQ_TOP_TB_TESTS)
