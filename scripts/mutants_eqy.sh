@@ -28,6 +28,9 @@ expand "$root" "$root/$filelist" > "$work/gold.f"
 expand "$dir" "$dir/$filelist" > "$work/gate.f"
 
 # Compare the module of the checkout with the module of the copy
+# The copy is read with out-of-range constant indices as warnings. A fault on
+# a generate bound can add a stage that writes one element past an array,
+# which slang refuses by default while Verilator builds it and drops the write.
 cat > "$work/proof.eqy" <<CONFIG
 [gold]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
@@ -38,7 +41,7 @@ prep -top $module
 [gate]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
 read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
-read_slang -DSYNTHESIS --top $module -f $work/gate.f
+read_slang -DSYNTHESIS -Wno-error=index-oob --top $module -f $work/gate.f
 prep -top $module
 
 [strategy sat]

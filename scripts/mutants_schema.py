@@ -25,6 +25,7 @@ endpackage
 
 ASSIGN = re.compile(r"^assign\s+(.+?)\s*=\s*(.+);$")
 IF = re.compile(r"^((?:end\s+else\s+)?if\s*)\((.+)\)(\s*begin)?$")
+IF_STATEMENT = re.compile(r"^((?:end\s+else\s+)?if\s*)\((.+)\)(\s+[\w.\[\]]+\s*<?=\s*[^;]+;)$")
 STATEMENT = re.compile(r"^(default\s*:\s*)?((?:return\s+|[\w.\[\]:+\-' ]+?\s*<?=\s*).+;)$")
 
 
@@ -38,6 +39,10 @@ def guard(old, new, select):
     if old_if and new_if and old_if.group(1) == new_if.group(1) and old_if.group(3) == new_if.group(3):
         tail = old_if.group(3) or ""
         return f"{old_if.group(1)}(({select}) ? ({new_if.group(2)}) : ({old_if.group(2)})){tail}"
+
+    old_if, new_if = IF_STATEMENT.match(old), IF_STATEMENT.match(new)
+    if old_if and new_if and old_if.group(1) == new_if.group(1) and old_if.group(3) == new_if.group(3):
+        return f"{old_if.group(1)}(({select}) ? ({new_if.group(2)}) : ({old_if.group(2)})){old_if.group(3)}"
 
     old_statement, new_statement = STATEMENT.match(old), STATEMENT.match(new)
     if old_statement and new_statement and old_statement.group(1) == new_statement.group(1):
