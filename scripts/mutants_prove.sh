@@ -22,6 +22,7 @@ top=""
 reduce=""
 blacklist=""
 defines=""
+method=induction
 case $proof in
   regs_commit)
     top=cg_engine_regs
@@ -40,6 +41,14 @@ case $proof in
     top=cg_tlp
     files="rtl/pkg/cg_pkg.sv $(grep -v '^ *$' rtl/tlp/tlp.f | tr '\n' ' ') rtl/common/cg_ram_sp.sv"
     reduce="ram"
+    ;;
+  acq_search)
+    # Prove the whole sequencer signal by signal with Yosys, because eqy
+    # did not finish partitioning it in 13 minutes.
+    top=cg_acq_search
+    files="rtl/pkg/cg_pkg.sv rtl/common/cg_ram_sp.sv $(grep -v '^ *$' rtl/acq/acq.f | tr '\n' ' ')"
+    reduce="none"
+    method=equiv
     ;;
   *)
     echo "prove: unknown proof $proof"
@@ -102,6 +111,23 @@ SCRIPT
   echo "write_rtlil $work/matched.il"
 } > "$work/prepare.ys"
 echo "prove: $proof on $top, reduced by $reduce"
+if [ "$method" = equiv ]; then
+  {
+    read_side gold
+    read_side gate
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "equiv_make gold gate matched"
+    echo "hierarchy -top matched"
+    echo "equiv_simple"
+    echo "equiv_struct"
+    echo "equiv_simple"
+    echo "equiv_induct"
+    echo "equiv_status -assert"
+  } > "$work/equiv.ys"
+  timeout "${PROVE_TIMEOUT:-1200}" yosys -q -l "$work/equiv.log" "$work/equiv.ys"
+  exit
+fi
 yosys -q -l "$work/prepare.log" "$work/prepare.ys"
 
 # Prove by induction: equal state stays equal and the outputs agree
