@@ -251,7 +251,8 @@ front-end design added F1 to F5.
      - model test ``acq_selftest`` (span 20 accepted, 21 refused, a
        snapshot one row short refused) and engine test
        ``acq_top_tb/refusals`` (the same three cases and 200 random starts
-       against the model)
+       against the model), which also kills the planted faults M57 and M58
+       in the start check and its decode
    * - A5
      - The macro count of the acquisition memories was short.
      - medium

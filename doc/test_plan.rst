@@ -45,6 +45,12 @@ Suites
      - the channel controller, which is not connected in the top yet
      - hand-worked lock estimator results, register bus, update sink with
        random backpressure
+   * - ``lock_tb``
+     - the lock estimators (``cg_lock_est``) alone
+     - TLP results of 40 channels with pilots in Gaussian noise, random dump
+       and code periods, exponents 0 to 10 and random gaps, lock result sink
+       with random backpressure. Every lock result is compared with the lock
+       estimator model (``cg::LockModel``)
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
      - one word every ten cycles from ``dv/fe_tb/notch_ref.py``, an integer
@@ -298,6 +304,23 @@ Tests
        controller and of the lock estimators, and a reset during a pass. Its expected
        values are worked by hand, and the controller's model tests are
        written separately.
+   * - ``lock_tb/random``
+     - 19,200 dumps over 40 channels in eight rounds of random settings
+       (``cn0_dumps`` 2 to 41, PLI shift 0 to 6, random thresholds), with
+       pilots from -10 to 30 dB above the noise of one dump, restarts, dump
+       period and exponent changes, offers on half or all of the cycles and
+       the sink ready on 60 % or all of them. Every lock field and the TLP
+       fields carried through must match the model
+   * - ``lock_tb/edges``
+     - windows at the ends of the C/N0 ratio: constant prompts (a full
+       ratio, C/N0 255), zero prompts (no value), prompts of alternating sign
+       (``acc_n`` below zero), full-scale prompts with exponent 10, one-dump
+       blocks, small noisy prompts, and a restart and a dump period change
+       inside an open window
+   * - ``lock_tb/reset``
+     - three core resets with results in flight. No result may be taken in
+       the first cycle after a reset, nothing from before it may come out,
+       and every result after it must match a model cleared at the reset
 
    * - ``model/loop_selftest``
      - the model's closed loops (TLP, lock estimators, controller) from a
@@ -1163,11 +1186,11 @@ the envelope is only roughly resolved.
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs, one-line
+The table ``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, one-line
 faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
-lines), and rows M31 to M56 over the units added later. The front-end
+lines), and rows M31 to M64 over the units added later. The front-end
 register lines of M02 and M04 were replaced when the cleaning chain moved the
 registers to ``cg_fe_regs``, so both rows now carry the same fault (an AND of
 the write decode made an OR) on the matching lines of ``cg_fe_regs``, and
@@ -1182,18 +1205,23 @@ recorded line, and the run prints the new line number. A row whose text is
 no longer in the file is reported as gone and fails the target.
 
 The faults of one testbench share one build. Every fault that sits on an
-assignment, a statement or an ``if`` condition is planted in one copy of
+assignment, a statement or an ``if`` condition (also one followed by its
+statement on the same line) is planted in one copy of
 the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
 once from the plusarg ``+mutant=N``. A run with ``+mutant=N`` therefore sees
 the original RTL except for fault N, and a run without the plusarg sees the
 original RTL. Before the faults run, every test of a shared copy is run once
 with no fault selected, and a row whose control run fails is reported as
 broken rather than killed. A fault on another kind of line (M12 on a continued
-expression, M18 on a list of case labels) is built alone in its own copy.
+expression, M18 on a list of case labels, M60 on a function argument) is
+built alone in its own copy.
 
 A row whose test column starts with ``eqy`` or ``prove`` is proved
 equivalent to the original instead. ``eqy`` rows are proved by eqy on the
-whole module. ``prove`` rows are proved by SymbiYosys on a reduced copy of
+whole module with its default parameters. The faulty copy is read with
+slang's out-of-range index error lowered to a warning, because a fault on a
+generate bound (M31) adds a stage that writes one element past its arrays.
+Verilator builds such a copy with a warning and drops the write. ``prove`` rows are proved by SymbiYosys on a reduced copy of
 both the original and the faulty module. The two are matched signal by
 signal into one module with an assertion per matched signal (Yosys
 ``equiv_make``), and the assertions are proved by k-induction, so the proof
@@ -1221,9 +1249,20 @@ that the fault may change are left unmatched.
      - The tracking-loop processor with its RAM macros cut away. Their
        outputs become inputs shared by both sides and their inputs are
        compared.
+   * - M60
+     - ``prove/acq_search``
+     - The sequencer ``cg_acq_search`` whole, with its RAM macros as black
+       boxes and no signal unmatched. Yosys proves each of the 49,598
+       matched signals from the matched signals before it
+       (``equiv_simple``, ``equiv_struct``, then ``equiv_induct``) in
+       about four minutes of processor time. eqy did not finish
+       partitioning this module in 13 minutes, and a single SymbiYosys
+       induction was not tried.
 
 As a check of the method, the same proofs fail on M18 (register block) and
-M23 (tracking-loop processor), which tests kill.
+M23 (tracking-loop processor), which tests kill. The ``acq_search`` proof
+fails on M61 (planner), which a test kills, with 8 matched signals left
+unproven.
 
 .. list-table::
    :header-rows: 1
@@ -1270,24 +1309,24 @@ are not in CI give their reason in the table's last column.
      - In CI
    * - M31
      - lock estimators, divider stage condition ``<`` to ``<=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``eqy/cg_lock_div``
+     - proved equivalent, survived ``lock_tb/random``
+     - yes
    * - M32
      - lock estimators, full-ratio flag ``==`` to ``!=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M33
      - lock estimators, no-value flag ``==`` to ``!=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M34
      - lock estimators, divider difference sign bit ``1'b0`` to ``1'b1``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M35
      - controller, processed state range ``&&`` to ``||``
      - ``ctrl_tb/smoke``
@@ -1347,12 +1386,15 @@ M38 holds the controller's ready low, so it is killed by the bench's cycle
 watchdog rather than by a compare. M41 is also killed by
 ``tb/records_irq_quiet``. These ten rows join CI.
 
-The four lock estimator rows were not run. Their test,
-``tb/loops_large_doppler``, has now passed once without the fault (22.9 M
-core cycles, 908 s of processor time), but a build and a run of each row did
-not fit on the loaded machine, so they stay out of CI until they are run. M31 changes a
-generate condition and builds with Verilator's range warnings, so it cannot
-carry a run-time select and is built on its own.
+The four lock estimator rows were first given ``tb/loops_large_doppler``,
+which takes about 15 minutes of processor time and did not fit in CI. They
+now run on the lock estimator testbench (``lock_tb``), which compares every
+lock result with the model and runs its random test in about one second.
+M32, M33 and M34 are killed by ``lock_tb/random`` with wrong C/N0 values,
+C/N0 flags and PLI values. M31 builds with Verilator's range warnings and
+survived ``lock_tb/random``. It makes the last divider stage also drive a
+stage past the end of the divider's arrays, a write that every tool drops,
+and eqy proves ``cg_lock_div`` equivalent with it. All four rows join CI.
 
 Rows of the front end and the acquisition units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1387,6 +1429,92 @@ Faults in the notch filter run on the notch bench (``fe_tb``).
        which never reaches the notch registers
 
 Every one of these rows runs in CI.
+
+Rows of the engine top
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M57 to M64 were drawn when the engine top (``cg_acq``) joined the top
+level, with one call of the draw script for each of its parts: the register
+and start block (``cg_acq``), the sequencer (``cg_acq_search`` and
+``cg_acq_queue``), the planner (``cg_acq_plan``) and the product sums
+(``cg_acq_sum``). Each call drew one control line and one datapath line. The
+draw found no line of the record path, which is part of ``cg_acq``. The rows
+run on the engine testbench (``acq_top_tb``), whose ``galileo`` test captures
+a Galileo pilot, searches it twice and compares every result register with
+the model, and whose ``refusals`` test checks 205 starts against the
+model's rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and fault
+     - Test
+     - Outcome
+   * - M57
+     - start check, capture lead test ``&&`` to ``||``
+     - ``acq_top_tb/refusals``
+     - killed, starts refused that the model accepts
+   * - M58
+     - start write decode ``==`` to ``!=``
+     - ``acq_top_tb/refusals``
+     - killed, start checks differ and register accesses go unanswered
+   * - M59
+     - sequencer, code frame ready ``==`` to ``!=``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+   * - M60
+     - sequencer, bank row function argument width ``-1`` to ``+1``
+     - ``prove/acq_search``
+     - proved equivalent, survived ``galileo``, ``galileo_m1``, ``l1c``,
+       ``refusals`` and ``reset``
+   * - M61
+     - planner, offset step condition ``!=`` to ``==``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+   * - M62
+     - planner, forward count step ``1'b1`` to ``1'b0``
+     - ``acq_top_tb/galileo``
+     - killed by the assertion on a signal bank read and written at once
+   * - M63
+     - product sums, stage 1 valid reset value ``1'b0`` to ``1'b1``
+     - ``acq_top_tb/galileo``
+     - killed by the assertion on a pop from an empty tag queue
+   * - M64
+     - product sums, pass active reset value ``1'b0`` to ``1'b1``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+
+Under load the ``galileo`` test killed its rows in 3 to 55 s and
+``refusals`` in a few seconds. ``acq_top_tb/reset`` also kills M62 and M63,
+but not M59, M61 or M64. It took longer than ``galileo`` on M62, and on M63
+it would save 3 s against a control run of its own of about 18 s, so every
+row keeps the test above. Every fault that was killed was stopped by a hang or an assertion,
+none by a wrong result word.
+
+M60 widens the argument of the function that maps a bin to its bank row by
+two bits. It survived every test of the engine testbench, and Yosys proves
+``cg_acq_search`` equivalent with it (``prove/acq_search``), so the callers
+never pass a value that the original argument would cut.
+
+Run time of the table
+~~~~~~~~~~~~~~~~~~~~~
+
+The whole table except M60 was last run with ``make mutants JOBS=3`` on a
+machine shared with other jobs at a load average of 20 to 30. All 63 rows
+passed (52 killed, 9 proved equivalent, 2 waived) in 2,577 s of wall time
+and 2,655 s of processor time. With three jobs each shared copy is compiled
+with one job, and the build of the top-level copy alone took 1,405 s of
+that. M60 was proved on its own with the same script in 225 s of processor
+time. The stage was not timed on eight idle cores, so the 12-minute aim of
+CI is not confirmed.
+
+Against the earlier table, the rows M31 to M34 and M57 to M64 add two shared
+builds (``lock_tb`` and ``acq_top_tb``, 180 s and 276 s with one compile job
+under that load), seven ``acq_top_tb`` runs of 0 to 66 s, and two proofs
+(M31 in 43 s and M60 in about four minutes of one core). The proofs now
+start beside the builds, because they need no testbench, so they no longer
+wait for the last build.
 
 Record checks
 -------------
