@@ -200,6 +200,17 @@ for suite in tb engine_tb tlp_tb ctrl_tb lock_tb acq_tb acq_top_tb fe_tb; do
   done < "$out/$suite.planted"
 done
 
+# Start the proofs beside the builds, because they need no testbench
+# The longest proof takes minutes of one core, which would otherwise come
+# after the last build and lengthen the stage.
+awk -F'\t' '$6 ~ /^(eqy|prove|waived)\//' "$out/rows.tsv" > "$out/proof_rows.tsv"
+while IFS=$'\t' read -r id file line old new test; do
+  case $test in waived/*) ;; *) plant_alone "$id" "$file" "$line" "$old" "$new" >&2 ;; esac
+  printf '%s\0%s\0%s\0%s\0' "$id" "$test" "$out/$id" ""
+done < "$out/proof_rows.tsv" | xargs -0 -n 4 -P "${PROOF_JOBS:-$jobs}" bash -c 'run_mutant "$@"' _ \
+  > "$out/proof_results.txt" &
+proof_pid=$!
+
 # Build the shared copies and the lone faults side by side, largest first
 build_start=$(date +%s)
 build_list() {
@@ -270,12 +281,16 @@ while IFS=$'\t' read -r id file line old new test; do
         select="+mutant=$((10#${id#M}))"
       fi
       ;;
-    prove | eqy)
-      plant_alone "$id" "$file" "$line" "$old" "$new" >&2
+    prove | eqy | waived)
+      continue
       ;;
   esac
   printf '%s\0%s\0%s\0%s\0' "$id" "$test" "$dir" "$select"
 done < "$out/rows.tsv" | xargs -0 -n 4 -P "$jobs" bash -c 'run_mutant "$@"' _ | tee "$out/results.txt"
+
+# Collect the proofs
+wait "$proof_pid"
+tee -a "$out/results.txt" < "$out/proof_results.txt"
 
 # Summarize
 killed=$(grep -c '^KILLED' "$out/results.txt" || true)
