@@ -1480,7 +1480,7 @@ model's rules.
      - ``acq_top_tb/galileo``
      - killed by the assertion on a pop from an empty tag queue
    * - M64
-     - product sums, pass active reset value ``1'b0`` to ``1'b1``
+     - product sums, pass cleared after its last bin ``1'b0`` to ``1'b1``
      - ``acq_top_tb/galileo``
      - killed, ``ACQ_DONE`` never raised
 
