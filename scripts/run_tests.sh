@@ -49,11 +49,12 @@ start_build engine_tb 1 make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$build
 start_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
   "$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
+start_build lock_tb 1 make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
 start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
 start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
   ACQ_TOP_TB_JOBS=1 acq_top_tb
-pending="tb_fast tb model engine_tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
+pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb"
 
 # List the tests of one built suite, one "suite name [watchdog]" a line
 list_suite() {
@@ -72,6 +73,7 @@ list_suite() {
     tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
     tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
+    lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
     fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same ;;
   esac
 }
@@ -136,6 +138,7 @@ run_one() {
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
+    lock_tb) timeout "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
