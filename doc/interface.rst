@@ -305,6 +305,40 @@ falls, which raises ``NOTCH_LOCK``). You should set the two ``NOTCHn_INIT``
 values near the two interferers you expect, for example the upper and lower
 BOC(6,1) lobes.
 
+Notch 1 sees the interferer of notch 2 as well, which would pull its LMS
+minimum off its own interferer. It therefore adapts on the error at the
+output of notch 2 (the cascade error) whenever notch 2 has removed the other
+interferer from it. For this notch 1 keeps three more values, each cleared
+when notch 1 starts: its resonator value ``f3`` from three samples back and
+two cascade errors ``c1`` and ``c2`` with their flags ``v1`` and ``v2``
+(each error a pair of 16-bit words). Its gradient takes ``c2`` and ``f3`` in
+place of ``e1`` and ``f2`` while ``v2`` is set:
+
+.. code-block:: text
+
+   if v2:  gr = c2r*f3r + c2i*f3i
+           gi = c2i*f3r - c2r*f3i
+   else:   gr = e1r*f2r + e1i*f2i
+           gi = e1i*f2r - e1r*f2i
+
+The end of its sample also does ``f3 = f2``, ``c2 = c1`` and ``v2 = v1``,
+before ``f2 = f1``.
+
+Once notch 2 has taken the same sample, ``c1`` takes the ``er`` and ``ei``
+of notch 2 for it (16 bits, before the 12-bit saturation), and ``v1`` is set
+when notch 1 was applied to that sample and notch 2 was adapting (mode 1, 2
+or 3). The value of ``c1`` is not used while ``v1`` is clear. The LMS step of
+notch 1 on sample ``n`` so uses the cascade error of sample ``n - 2``, one
+sample later than its own error, because the error of notch 2 on ``n - 1``
+is formed only after notch 1 has issued the gradient of ``n``. Notch 1 adapts
+on its own error while it is not applied (auto mode before it locks, or
+watch mode) and while notch 2 is off, and notch 2 always adapts on its own
+error. Like the rest of its state, these values hold while notch 1 is off.
+
+The regressor ``f3`` is not filtered by notch 2, so the cascade step is
+right only while notch 2 lies well away from the interferer of notch 1. The
+start values and the separation rule keep it there.
+
 ``NOTCHn_Z`` reads ``zs``, and the tracked frequency is
 ``atan2(zsi, zsr) / (2 pi) * 40.92 MHz``. ``NOTCHn_POWER`` reads ``pow`` and
 ``NOTCHn_STATUS`` the locked and applied flags.
@@ -331,9 +365,9 @@ measured over the samples 20,000 to 40,000 after the notch starts.
    * - frequency sweep that is tracked with 40 dB suppression
      - 1 MHz/ms
 
-The figures assume one CW in the input of each notch. Notch 1 also sees the
-CW that notch 2 removes, and a second CW of similar power pulls it off its
-own CW (31.6 kHz and 22 dB of suppression for CWs at +6.02 and -6.17 MHz).
+The figures also hold for two such CWs, one near each BOC(6,1) lobe, with
+both notches in auto mode from start values near their own CWs. Each notch
+is then measured on its own CW.
 
 The step shift must follow the interferer level because the LMS update is
 not normalized. A change of the CW amplitude by a factor of two needs a
@@ -347,7 +381,8 @@ AGC statistics and gain loop
 The statistics look at the requantizer input after its scale, so their
 thresholds and the AGC target are in requantizer steps and the loop sets the
 loading of the 4-bit requantizer whatever the scale. For the rail values
-``u = x * s`` (``s`` the scale of ``FE_CTRL``, see below) one sample has the
+``u = x * s`` (``s`` the scale of ``FE_CTRL``, or 16 while the requantizer is
+bypassed, see below) one sample has the
 level ``l = max(|ui|, |qi|) >>> 8`` in sixteenths of a requantizer step.
 A sample is high when ``l > AGC_CTRL.high`` and low when
 ``l < AGC_CTRL.low``.
@@ -402,6 +437,18 @@ range onto -7 to 7. A sample is clipped when ``v`` of either rail is outside
 -7 to 7, and ``REQ_CLIPS`` counts clipped samples (saturating at
 ``2^32 - 1``, cleared by any write).
 
+With ``FE_STAGE.req_bypass`` set the requantizer ignores ``FE_CTRL`` and
+``round_sym`` and works at the unit scale 16 with symmetric rounding, which
+maps the full ADC range onto -7 to 7:
+
+.. code-block:: text
+
+   y = clamp(sign(x) * ((|x| + 128) >> 8), -7, 7)
+
+The AGC statistics of a bypassed sample use ``s = 16`` as well, and
+``REQ_CLIPS`` holds its value. Because the engines need 4-bit samples, the
+bypass keeps a fixed mapping rather than passing the 12-bit word through.
+
 Resets of the front end
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -444,6 +491,13 @@ The state registers (``DC_*``, ``BLANK_COUNT``, ``BLANK_THRESH``,
 counts) change only when a sample passes their stage. When no samples
 arrive, for example while the ADC domain is in reset, they hold the values
 after the last sample.
+
+A read of a state register returns the values that one sample left in it,
+and every field of the register belongs to that sample (both words of
+``NOTCHn_Z``, for example). The stages run ahead of the strobes, so this
+sample lies between one sample before and three samples after the last
+strobe issued before the read's response. Registers of different stages,
+and the notch bits of ``FE_STATUS``, can belong to different samples.
 
 Channel slot arithmetic
 -----------------------
@@ -2855,7 +2909,8 @@ offset in the second table.
      - ``FE_STAGE``
      - RW, S
      - [0] ``dc``, [1] ``blank``, [2] ``blank_auto``, [3] ``agc``,
-       [4] ``agc_freeze``, [5] ``round_sym``, [9:8] notch 1 mode,
+       [4] ``agc_freeze``, [5] ``round_sym``, [6] ``req_bypass``,
+       [9:8] notch 1 mode,
        [11:10] notch 2 mode, reset 0
    * - ``0x210``
      - ``FE_COMMIT``

@@ -134,6 +134,7 @@
 #define CG_FE_STAGE_AGC (1u << 3)
 #define CG_FE_STAGE_AGC_FREEZE (1u << 4)
 #define CG_FE_STAGE_ROUND_SYM (1u << 5)
+#define CG_FE_STAGE_REQ_BYPASS (1u << 6)
 #define CG_FE_STAGE_NOTCH_SHIFT(n) (8u + 2u * (uint32_t)(n))
 #define CG_NOTCH_MODE_OFF 0u
 #define CG_NOTCH_MODE_ON 1u

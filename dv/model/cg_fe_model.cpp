@@ -47,7 +47,7 @@ enum NotchReg : uint32_t {
 };
 
 // Bits each staged register keeps
-constexpr uint32_t kStageMask = 0x00000F3F;
+constexpr uint32_t kStageMask = 0x00000F7F;
 constexpr uint32_t kDcCtrlMask = 0x0000000F;
 constexpr uint32_t kBlankCtrlMask = 0x00FF0FFF;
 constexpr uint32_t kBlankAutoMask = 0xFFFF00FF;

@@ -35,6 +35,7 @@ enum FeStageBit : uint32_t {
   kStageAgc = 1u << 3,
   kStageAgcFreeze = 1u << 4,
   kStageRoundSym = 1u << 5,
+  kStageReqBypass = 1u << 6,
 };
 
 // One complex notch, in the words of the specification
