@@ -10,7 +10,7 @@ specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
-front-end design added F1 to F5.
+front-end design added F1 to F6.
 
 .. list-table::
    :header-rows: 1
@@ -307,10 +307,21 @@ front-end design added F1 to F5.
        off its CW with 22 dB of suppression, short of the stated 5 kHz and
        40 dB, because the second CW in its own error biases its gradient.
      - medium
-     - Not fixed. A double-precision run in which notch 1 adapts on the
-       error of notch 2 settles on its CW without bias, but it needs notch
-       2 to filter the error of notch 1 whether or not notch 1 is applied,
-       a longer LMS delay and a new model, which this release does not
-       have.
+     - While notch 1 is applied and notch 2 adapts, notch 1 steps on the
+       error at the output of notch 2 with its own resonator value as the
+       regressor. Notch 2 hands that error back in the last cycle of the
+       next sample in notch 1, so the step uses the error of two samples
+       back and the loop still closes within ten cycles.
      - top-level test ``fe_notch_two_cw`` of the front-end verification,
-       listed as a known failure
+       and the lobes case of the notch bench, whose samples arrive ten to
+       22 cycles apart
+   * - F6
+     - ``NOTCHn_Z`` read in the cycle between the updates of ``zr`` and
+       ``zi`` returns the two halves of different samples. With two CWs the
+       zero moves by about 40 units of ``2^-14`` per sample, so the read
+       matches no sample.
+     - low
+     - Both halves of the zero are updated in the same cycle, and the
+       specification states that every field of a state register belongs
+       to one sample.
+     - ``NOTCH1_Z`` reads of the top-level test ``fe_notch_two_cw``

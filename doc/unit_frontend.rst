@@ -113,22 +113,33 @@ sample over six cycles:
    * - 8
      -
      -
-     - ``gi``, ``ei``, ``zr``, locked flag
+     - ``gi``, ``ei``, locked flag
    * - 9
      -
      -
-     - ``zi``, ``f1``, ``f2``, ``e1``, output word
+     - ``z``, ``f1``, ``f2``, ``f3``, ``e1``, output word
    * - 10
      -
      -
-     - restart of notch 2 by the separation rule
+     - restart of notch 2 by the separation rule, cascade error ``c2``
+       of notch 1
 
 The input of the next sample can arrive in step 10, which only registers it,
 so the restart and a new sample never compete. The LMS step and the band
 power use the values of earlier samples, because the gradient of the
 current sample would only be ready after step 10. Notch 1 hands its ``zs``,
 locked flag and mode with every output word to notch 2, which keeps them with
-that sample for the separation rule.
+that sample for the separation rule. Both halves of ``z`` are written in
+step 9, so a ``NOTCHn_Z`` read never mixes two samples.
+
+Notch 2 hands its error registers and its mode back to notch 1
+(``cg_fe_cascade_t``). Because notch 2 runs exactly ten cycles behind
+notch 1 and samples are at least ten cycles apart, notch 2 holds its error of
+the previous sample in step 10 of notch 1, whatever the spacing. Notch 1
+registers it there as ``c2``, with the flag set when notch 1 was applied to
+that sample and notch 2 was adapting. While the flag is set, the gradient
+products of steps 4 to 6 take ``c2`` and ``f3`` in place of ``e1`` and
+``f2``, which costs two operand multiplexers and no multiplier cycle.
 
 AGC and requantizer
 ~~~~~~~~~~~~~~~~~~~
@@ -139,6 +150,11 @@ the scale of the sample's own requantization. A ``FE_CTRL`` write is held
 until no sample lies between the multiply and ``sample_o``, which takes at
 most three cycles. A window end steps the gain word two cycles after the
 last sample, and a ``FE_GAIN`` write in the same cycle wins.
+
+The requantizer takes ``round_sym`` and ``req_bypass`` with the committed
+sample. While bypassed, the multiplier gets the unit scale 16 in place of
+``FE_CTRL`` and the rounding is symmetric, so the AGC statistics see the
+same products as the rounding, and the clip counter holds.
 
 Gaps and status
 ~~~~~~~~~~~~~~~

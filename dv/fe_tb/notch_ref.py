@@ -23,8 +23,9 @@ def rnd(value, shift):
 
 
 class Notch:
-    def __init__(self, mode, radius, mu, power_shift, init, threshold):
+    def __init__(self, mode, radius, mu, power_shift, init, threshold, cascade=False):
         self.mode = mode
+        self.cascade = cascade
         self.a = radius
         self.mu = mu
         self.ps = power_shift
@@ -38,6 +39,10 @@ class Notch:
         self.f1 = (0, 0)
         self.f2 = (0, 0)
         self.e1 = (0, 0)
+        self.f3 = (0, 0)
+        self.c1 = None
+        self.c2 = None
+        self.applied = False
         self.power = 0
         self.locked = False
 
@@ -46,6 +51,7 @@ class Notch:
 
     def step(self, x):
         applied = self.mode == 1 or (self.mode == 2 and self.locked)
+        self.applied = applied
         if self.mode == 0:
             return x
         zsr, zsi = self.zs()
@@ -56,8 +62,9 @@ class Notch:
         fi = sat(x[1] + ((self.a * pi + 128) >> 8), 16)
         er = sat(fr - pr, 16)
         ei = sat(fi - pi, 16)
-        e1r, e1i = self.e1
-        f2r, f2i = self.f2
+        # Step on the cascade error of two samples back once it is there
+        e1r, e1i = self.e1 if self.c2 is None else self.c2
+        f2r, f2i = self.f2 if self.c2 is None else self.f3
         gr = e1r * f2r + e1i * f2i
         gi = e1i * f2r - e1r * f2i
         self.zr = sat(self.zr + (gr >> self.mu), 26)
@@ -68,9 +75,12 @@ class Notch:
             self.locked = True
         elif self.locked and self.power < (self.threshold >> 1):
             self.locked = False
+        self.f3 = self.f2
         self.f2 = self.f1
         self.f1 = (fr, fi)
         self.e1 = (er, ei)
+        self.c2 = self.c1
+        self.error = (er, ei)
         return (sat(er, 12), sat(ei, 12)) if applied else x
 
 
@@ -88,12 +98,12 @@ def main():
     noise = 10.0
     if args.case == "lobes":
         # Two CW interferers near the BOC(6,1) lobes, 40 dB above the noise
-        first = Notch(2, 230, 8, 8, (9717, 13191), 0x01000000)
+        first = Notch(2, 230, 8, 8, (9717, 13191), 0x01000000, cascade=True)
         second = Notch(2, 230, 8, 8, (9717, -13191), 0x01000000)
         tones = [(6.05e6, 1000.0, 0.3), (-6.2e6, 700.0, 1.1)]
     else:
         # One interferer that both notches start on, notch 1 only watching
-        first = Notch(3, 230, 8, 8, (9717, 13191), 0x01000000)
+        first = Notch(3, 230, 8, 8, (9717, 13191), 0x01000000, cascade=True)
         second = Notch(2, 230, 8, 8, (9800, 13100), 0x01000000)
         tones = [(6.1e6, 1000.0, 0.7)]
 
@@ -108,6 +118,11 @@ def main():
             x = (sat(round(value.real), 12), sat(round(value.imag), 12))
             y1 = first.step(x)
             y2 = second.step(y1)
+
+            # Hand the error of notch 2 back to notch 1
+            if first.cascade and first.mode:
+                cascading = first.applied and second.mode != 0
+                first.c1 = second.error if cascading else None
 
             # Keep notch 2 off the interferer of notch 1
             z1 = first.zs()

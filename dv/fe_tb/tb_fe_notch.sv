@@ -10,6 +10,7 @@ module tb_fe_notch;
   cg_pkg::cg_fe_word_t                           word_in;
   cg_pkg::cg_fe_word_t      [               1:0] word_out;
   cg_pkg::cg_fe_peer_t                           peer;
+  cg_pkg::cg_fe_cascade_t                        cascade;
   cg_pkg::cg_fe_notch_cfg_t [               1:0] cfg;
   logic signed              [1:0][15:0]          z_re;
   logic signed              [1:0][15:0]          z_im;
@@ -28,17 +29,21 @@ module tb_fe_notch;
     if (rst_n) lock_changes <= lock_changes + 32'(lock_evt[0]) + 32'(lock_evt[1]);
   end
 
+  // verilator lint_off PINCONNECTEMPTY
   cg_fe_notch #(
-      .Exclude(1'b0)
+      .Exclude(1'b0),
+      .Cascade(1'b1)
   ) u_first (
       .clk         (clk),
       .rst_n       (rst_n),
       .word_i      (word_in),
       .peer_i      ('0),
+      .cascade_i   (cascade),
       .cfg_i       (cfg[0]),
       .separation_i(16'd1638),
       .word_o      (word_out[0]),
       .peer_o      (peer),
+      .cascade_o   (),
       .z_re_o      (z_re[0]),
       .z_im_o      (z_im[0]),
       .power_o     (power[0]),
@@ -47,18 +52,20 @@ module tb_fe_notch;
       .lock_evt_o  (lock_evt[0])
   );
 
-  // verilator lint_off PINCONNECTEMPTY
   cg_fe_notch #(
-      .Exclude(1'b1)
+      .Exclude(1'b1),
+      .Cascade(1'b0)
   ) u_second (
       .clk         (clk),
       .rst_n       (rst_n),
       .word_i      (word_out[0]),
       .peer_i      (peer),
+      .cascade_i   ('0),
       .cfg_i       (cfg[1]),
       .separation_i(16'd1638),
       .word_o      (word_out[1]),
       .peer_o      (),
+      .cascade_o   (cascade),
       .z_re_o      (z_re[1]),
       .z_im_o      (z_im[1]),
       .power_o     (power[1]),
@@ -154,7 +161,9 @@ module tb_fe_notch;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
-    // Feed one sample every ten cycles, the first one committing the settings
+    // Feed one sample every ten cycles or more, the first one committing the settings
+    // A quarter of the gaps are stretched at random, so the error handed back from notch 2 is
+    // checked at more than the tightest spacing.
     for (int n = 0; n < expect_q.size(); n++) begin
       @(negedge clk);
       word_in.valid  = 1'b1;
@@ -164,6 +173,7 @@ module tb_fe_notch;
       @(negedge clk);
       word_in = '0;
       repeat (Spacing - 2) @(negedge clk);
+      if ($urandom_range(3) == 0) repeat ($urandom_range(12, 1)) @(negedge clk);
       if (n % 1000 == 999) $display("notch bench: %0d samples fed, %0d errors", n + 1, errors);
     end
     repeat (40) @(negedge clk);

@@ -1,16 +1,19 @@
 // Adaptive complex notch
 
 module cg_fe_notch #(
-    parameter bit Exclude = 1'b0
+    parameter bit Exclude = 1'b0,
+    parameter bit Cascade = 1'b0
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  cg_pkg::cg_fe_word_t             word_i,
     input  cg_pkg::cg_fe_peer_t             peer_i,
+    input  cg_pkg::cg_fe_cascade_t          cascade_i,
     input  cg_pkg::cg_fe_notch_cfg_t        cfg_i,
     input  logic                     [15:0] separation_i,
     output cg_pkg::cg_fe_word_t             word_o,
     output cg_pkg::cg_fe_peer_t             peer_o,
+    output cg_pkg::cg_fe_cascade_t          cascade_o,
     output logic signed              [15:0] z_re_o,
     output logic signed              [15:0] z_im_o,
     output logic                     [31:0] power_o,
@@ -51,6 +54,7 @@ module cg_fe_notch #(
   logic signed              [WordBits-1:0] x_im_q;
   logic                                    commit_q;
   logic                                    applied_q;
+  logic                                    applied_prev_q;
   step_t                                   step_q;
 
   // Filter state
@@ -62,6 +66,11 @@ module cg_fe_notch #(
   res_t                                    f2_im_q;
   res_t                                    e1_re_q;
   res_t                                    e1_im_q;
+  res_t                                    f3_re_q;
+  res_t                                    f3_im_q;
+  res_t                                    c2_re_q;
+  res_t                                    c2_im_q;
+  logic                                    c2_valid_q;
   power_t                                  power_q;
   logic                                    locked_q;
 
@@ -94,6 +103,10 @@ module cg_fe_notch #(
   z_t                                      init_im;
   logic signed              [        15:0] z_re_short;
   logic signed              [        15:0] z_im_short;
+  res_t                                    grad_err_re;
+  res_t                                    grad_err_im;
+  res_t                                    grad_reg_re;
+  res_t                                    grad_reg_im;
 
   function automatic pred_t round_pred(logic signed [ProdBits:0] sum);
     logic signed [ProdBits:0] shifted;
@@ -150,6 +163,14 @@ module cg_fe_notch #(
   assign start = word_i.valid;
   assign restart_commit = start & word_i.commit & (cfg_q.mode == ModeOff) & (cfg_i.mode != ModeOff);
   assign adapting = cfg_q.mode != ModeOff;
+
+  // Pick the error and regressor of the LMS step
+  // The first notch steps on the cascade error of two samples back, because the error of the
+  // last notch on the previous sample is formed only after this notch has issued its gradient.
+  assign grad_err_re = c2_valid_q ? c2_re_q : e1_re_q;
+  assign grad_err_im = c2_valid_q ? c2_im_q : e1_im_q;
+  assign grad_reg_re = c2_valid_q ? f3_re_q : f2_re_q;
+  assign grad_reg_im = c2_valid_q ? f3_im_q : f2_im_q;
 
   // Restart notch 2 when it sits on the interferer of notch 1
   assign close = (distance(
@@ -229,20 +250,20 @@ module cg_fe_notch #(
         step_t'(4): begin
           op_a_q[0] <= op_t'({1'b0, cfg_q.radius});
           op_b_q[0] <= op_t'(p_re_q);
-          op_a_q[1] <= op_t'(e1_re_q);
-          op_b_q[1] <= op_t'(f2_re_q);
+          op_a_q[1] <= op_t'(grad_err_re);
+          op_b_q[1] <= op_t'(grad_reg_re);
         end
         step_t'(5): begin
           op_a_q[0] <= op_t'({1'b0, cfg_q.radius});
           op_b_q[0] <= op_t'(p_im_q);
-          op_a_q[1] <= op_t'(e1_im_q);
-          op_b_q[1] <= op_t'(f2_im_q);
+          op_a_q[1] <= op_t'(grad_err_im);
+          op_b_q[1] <= op_t'(grad_reg_im);
         end
         step_t'(6): begin
-          op_a_q[0] <= op_t'(e1_im_q);
-          op_b_q[0] <= op_t'(f2_re_q);
-          op_a_q[1] <= op_t'(e1_re_q);
-          op_b_q[1] <= op_t'(f2_im_q);
+          op_a_q[0] <= op_t'(grad_err_im);
+          op_b_q[0] <= op_t'(grad_reg_re);
+          op_a_q[1] <= op_t'(grad_err_re);
+          op_b_q[1] <= op_t'(grad_reg_im);
         end
         default: ;
       endcase
@@ -328,10 +349,10 @@ module cg_fe_notch #(
           power_q <= power_t'($signed({1'b0, power_q}) + (power_diff_q >>> cfg_q.power_shift));
         end
         step_t'(8): begin
-          z_re_q   <= step_z(z_re_q, g_re_q, cfg_q.mu);
           locked_q <= lock_next;
         end
         step_t'(9): begin
+          z_re_q  <= step_z(z_re_q, g_re_q, cfg_q.mu);
           z_im_q  <= step_z(z_im_q, g_im_q, cfg_q.mu);
           f2_re_q <= f1_re_q;
           f2_im_q <= f1_im_q;
@@ -342,6 +363,40 @@ module cg_fe_notch #(
         end
         default: ;
       endcase
+    end
+  end
+
+  // Keep the cascade error and the older resonator value
+  // In step 10 the last notch still holds its error of the previous sample, whatever the spacing
+  // of the samples, so the hand-off always belongs to one known sample.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_prev_q <= 1'b0;
+      f3_re_q        <= '0;
+      f3_im_q        <= '0;
+      c2_re_q        <= '0;
+      c2_im_q        <= '0;
+      c2_valid_q     <= 1'b0;
+    end else if (restart_commit || restart_exclude) begin
+      applied_prev_q <= 1'b0;
+      f3_re_q        <= '0;
+      f3_im_q        <= '0;
+      c2_re_q        <= '0;
+      c2_im_q        <= '0;
+      c2_valid_q     <= 1'b0;
+    end else if (adapting) begin
+      if (step_q == step_t'(1)) begin
+        applied_prev_q <= applied_q;
+      end
+      if (step_q == step_t'(9)) begin
+        f3_re_q <= f2_re_q;
+        f3_im_q <= f2_im_q;
+      end
+      if (step_q == step_t'(NumSteps)) begin
+        c2_re_q    <= cascade_i.e_re;
+        c2_im_q    <= cascade_i.e_im;
+        c2_valid_q <= Cascade & applied_prev_q & cascade_i.adapting;
+      end
     end
   end
 
@@ -365,17 +420,20 @@ module cg_fe_notch #(
     end
   end
 
-  assign word_o          = word_q;
-  assign peer_o.adapting = adapting;
-  assign peer_o.locked   = locked_q;
-  assign peer_o.z_re     = z_re_short;
-  assign peer_o.z_im     = z_im_short;
-  assign z_re_o          = z_re_short;
-  assign z_im_o          = z_im_short;
-  assign power_o         = power_q;
-  assign locked_o        = locked_q;
-  assign applied_o       = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_q);
-  assign lock_evt_o      = lock_evt_q;
+  assign word_o             = word_q;
+  assign peer_o.adapting    = adapting;
+  assign peer_o.locked      = locked_q;
+  assign peer_o.z_re        = z_re_short;
+  assign peer_o.z_im        = z_im_short;
+  assign cascade_o.adapting = adapting;
+  assign cascade_o.e_re     = e_re_q;
+  assign cascade_o.e_im     = e_im_q;
+  assign z_re_o             = z_re_short;
+  assign z_im_o             = z_im_short;
+  assign power_o            = power_q;
+  assign locked_o           = locked_q;
+  assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_q);
+  assign lock_evt_o         = lock_evt_q;
 
 `ifndef SYNTHESIS
   // Waive the synchronous use of the reset by the assertion disables.

@@ -20,6 +20,7 @@ module cg_fe_regs #(
     output cg_pkg::cg_fe_blank_cfg_t                              blank_cfg_o,
     output cg_pkg::cg_fe_agc_cfg_t                                agc_cfg_o,
     output logic                                                  round_sym_o,
+    output logic                                                  req_bypass_o,
     output cg_pkg::cg_fe_notch_cfg_t [                 1:0]       notch_cfg_o,
     output logic                     [                15:0]       separation_o,
     output logic                                                  gain_write_o,
@@ -83,6 +84,9 @@ module cg_fe_regs #(
   localparam offset_t NotchZ = 8'h0C;
   localparam offset_t NotchPower = 8'h10;
   localparam offset_t NotchStatus = 8'h14;
+
+  // Defined FE_STAGE bits
+  localparam logic [11:0] StageMask = 12'hF7F;
 
   // Reset values
   localparam logic [7:0] ScaleReset = 8'd16;
@@ -236,7 +240,7 @@ module cg_fe_regs #(
       if (accept && write && known && !refused) begin
         unique case (offset)
           OffsetCtrl:      scale_q <= reg_req_i.wdata[7:0];
-          OffsetStage:     stage_q <= reg_req_i.wdata[11:0];
+          OffsetStage:     stage_q <= reg_req_i.wdata[11:0] & StageMask;
           OffsetApply:     apply_q <= reg_req_i.wdata;
           OffsetDcCtrl:    dc_ctrl_q <= reg_req_i.wdata[3:0];
           OffsetBlankCtrl: blank_ctrl_q <= reg_req_i.wdata & 32'h00FF_0FFF;
@@ -301,6 +305,7 @@ module cg_fe_regs #(
   assign scale_o = scale_q;
   assign dc_enable_o = stage_q[0];
   assign round_sym_o = stage_q[5];
+  assign req_bypass_o = stage_q[6];
   assign dc_shift_o = dc_ctrl_q;
   assign separation_o = separation_q;
   assign gain_write_o = accept & write & (offset == OffsetGain);

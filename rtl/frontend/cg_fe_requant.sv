@@ -7,6 +7,7 @@ module cg_fe_requant #(
     input  logic                       rst_n,
     input  cg_pkg::cg_fe_word_t        word_i,
     input  logic                       round_sym_i,
+    input  logic                       bypass_i,
     input  logic                [ 7:0] scale_i,
     input  logic                       clip_clear_i,
     output sample_t                    sample_o,
@@ -32,17 +33,21 @@ module cg_fe_requant #(
   typedef logic signed [SampleBits-1:0] out_t;
 
   localparam product_t Half = product_t'(1 << (StepShift - 1));
+  localparam logic [ScaleBits-1:0] UnitScale = 8'd16;
 
-  logic            round_sym_q;
-  product_t        prod_i_q;
-  product_t        prod_q_q;
-  logic            prod_valid_q;
-  logic            prod_commit_q;
-  sample_t         sample_q;
-  logic            commit_q;
-  logic            clip_i;
-  logic            clip_q;
-  logic     [31:0] clips_q;
+  logic                     round_sym_q;
+  logic                     bypass_q;
+  logic                     bypass_now;
+  logic     [ScaleBits-1:0] scale_now;
+  product_t                 prod_i_q;
+  product_t                 prod_q_q;
+  logic                     prod_valid_q;
+  logic                     prod_commit_q;
+  sample_t                  sample_q;
+  logic                     commit_q;
+  logic                     clip_i;
+  logic                     clip_q;
+  logic     [         31:0] clips_q;
 
   // Round half up, or half away from zero
   function automatic level_t to_level(product_t product, logic symmetric);
@@ -68,14 +73,20 @@ module cg_fe_requant #(
     return (level > level_t'(MaxLevel)) || (level < -level_t'(MaxLevel));
   endfunction
 
-  // Take the rounding with a committed sample
+  // Take the rounding and the bypass with a committed sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_sym_q <= 1'b0;
+      bypass_q    <= 1'b0;
     end else if (word_i.valid && word_i.commit) begin
       round_sym_q <= round_sym_i;
+      bypass_q    <= bypass_i;
     end
   end
+
+  // Fall back to the unit scale while bypassed
+  assign bypass_now = word_i.commit ? bypass_i : bypass_q;
+  assign scale_now  = bypass_now ? UnitScale : scale_i;
 
   // Multiply by the scale
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,15 +99,15 @@ module cg_fe_requant #(
       prod_valid_q <= word_i.valid;
       if (word_i.valid) begin
         prod_commit_q <= word_i.commit;
-        prod_i_q      <= product_t'(word_i.i) * product_t'({1'b0, scale_i});
-        prod_q_q      <= product_t'(word_i.q) * product_t'({1'b0, scale_i});
+        prod_i_q      <= product_t'(word_i.i) * product_t'({1'b0, scale_now});
+        prod_q_q      <= product_t'(word_i.q) * product_t'({1'b0, scale_now});
       end
     end
   end
 
   // Round, shift and clamp
-  assign clip_i = clipped(to_level(prod_i_q, round_sym_q));
-  assign clip_q = clipped(to_level(prod_q_q, round_sym_q));
+  assign clip_i = clipped(to_level(prod_i_q, round_sym_q | bypass_q));
+  assign clip_q = clipped(to_level(prod_q_q, round_sym_q | bypass_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,12 +118,12 @@ module cg_fe_requant #(
       sample_q.valid <= prod_valid_q;
       commit_q       <= prod_valid_q & prod_commit_q;
       if (prod_valid_q) begin
-        sample_q.i <= clamp_level(to_level(prod_i_q, round_sym_q));
-        sample_q.q <= clamp_level(to_level(prod_q_q, round_sym_q));
+        sample_q.i <= clamp_level(to_level(prod_i_q, round_sym_q | bypass_q));
+        sample_q.q <= clamp_level(to_level(prod_q_q, round_sym_q | bypass_q));
       end
       if (clip_clear_i) begin
         clips_q <= '0;
-      end else if (prod_valid_q && (clip_i || clip_q) && clips_q != '1) begin
+      end else if (prod_valid_q && !bypass_q && (clip_i || clip_q) && clips_q != '1) begin
         clips_q <= clips_q + 32'd1;
       end
     end

@@ -51,6 +51,7 @@ module cg_frontend #(
   cg_pkg::cg_fe_word_t                           blank_word;
   cg_pkg::cg_fe_word_t      [         1:0]       notch_word;
   cg_pkg::cg_fe_peer_t                           notch_peer;
+  cg_pkg::cg_fe_cascade_t                        notch_cascade;
   cg_pkg::cg_fe_tap_t                            tap_q;
   logic                     [HalfBits-1:0]       tap_low_q;
   logic                     [HalfBits-1:0]       tap_high_q;
@@ -69,6 +70,7 @@ module cg_frontend #(
   cg_pkg::cg_fe_blank_cfg_t                      blank_cfg;
   cg_pkg::cg_fe_agc_cfg_t                        agc_cfg;
   logic                                          round_sym;
+  logic                                          req_bypass;
   cg_pkg::cg_fe_notch_cfg_t [         1:0]       notch_cfg;
   logic                     [        15:0]       separation;
   logic                                          gain_write;
@@ -191,17 +193,22 @@ module cg_frontend #(
   );
 
   // Notch two interferers
+  // Waive the cascade output of the first notch, which only the last one drives back.
+  // verilator lint_off PINCONNECTEMPTY
   cg_fe_notch #(
-      .Exclude(1'b0)
+      .Exclude(1'b0),
+      .Cascade(1'b1)
   ) u_notch1 (
       .clk         (clk_core),
       .rst_n       (rst_core_n),
       .word_i      (blank_word),
       .peer_i      ('0),
+      .cascade_i   (notch_cascade),
       .cfg_i       (notch_cfg[0]),
       .separation_i(separation),
       .word_o      (notch_word[0]),
       .peer_o      (notch_peer),
+      .cascade_o   (),
       .z_re_o      (notch_z_re[0]),
       .z_im_o      (notch_z_im[0]),
       .power_o     (notch_power[0]),
@@ -211,18 +218,20 @@ module cg_frontend #(
   );
 
   // Waive the peer output of the last notch, which has no successor.
-  // verilator lint_off PINCONNECTEMPTY
   cg_fe_notch #(
-      .Exclude(1'b1)
+      .Exclude(1'b1),
+      .Cascade(1'b0)
   ) u_notch2 (
       .clk         (clk_core),
       .rst_n       (rst_core_n),
       .word_i      (notch_word[0]),
       .peer_i      (notch_peer),
+      .cascade_i   ('0),
       .cfg_i       (notch_cfg[1]),
       .separation_i(separation),
       .word_o      (notch_word[1]),
       .peer_o      (),
+      .cascade_o   (notch_cascade),
       .z_re_o      (notch_z_re[1]),
       .z_im_o      (notch_z_im[1]),
       .power_o     (notch_power[1]),
@@ -265,6 +274,7 @@ module cg_frontend #(
       .rst_n          (rst_core_n),
       .word_i         (notch_word[1]),
       .round_sym_i    (round_sym),
+      .bypass_i       (req_bypass),
       .scale_i        (scale),
       .clip_clear_i   (clip_clear),
       .sample_o       (sample_o),
@@ -314,6 +324,7 @@ module cg_frontend #(
       .blank_cfg_o      (blank_cfg),
       .agc_cfg_o        (agc_cfg),
       .round_sym_o      (round_sym),
+      .req_bypass_o     (req_bypass),
       .notch_cfg_o      (notch_cfg),
       .separation_o     (separation),
       .gain_write_o     (gain_write),

@@ -526,6 +526,13 @@ package cg_pkg;
     logic signed [15:0] z_im;
   } cg_fe_peer_t;
 
+  // Error of the last notch, handed back to the first one
+  typedef struct packed {
+    logic adapting;
+    logic signed [15:0] e_re;
+    logic signed [15:0] e_im;
+  } cg_fe_cascade_t;
+
   // Blanker settings
   typedef struct packed {
     logic enable;
