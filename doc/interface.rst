@@ -192,11 +192,12 @@ acts as 1) one sample does:
 
 .. code-block:: text
 
-   y = sat(x - (d >>> 8), 12)
-   d = sat(d + (((x << 8) - d) >>> k), 20)
+   y = sat(x - rnd(d, 8), 12)
+   d = sat(d + rnd((x << 8) - d, k), 20)
 
-The output uses the estimate from before the sample. ``DC_I`` and ``DC_Q``
-read ``d``.
+The output uses the estimate from before the sample. Both steps round, so
+that the estimate settles on the mean of the input and not a fraction of an
+ADC LSB below it. ``DC_I`` and ``DC_Q`` read ``d``.
 
 Pulse blanker
 ^^^^^^^^^^^^^

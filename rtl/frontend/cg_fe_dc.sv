@@ -16,7 +16,7 @@ module cg_fe_dc (
   localparam int FracBits = 8;
 
   typedef logic signed [DcBits-1:0] dc_t;
-  typedef logic signed [DcBits:0] diff_t;
+  typedef logic signed [DcBits+1:0] diff_t;
   typedef logic signed [WordBits-1:0] word_t;
 
   logic                      enable_q;
@@ -28,10 +28,13 @@ module cg_fe_dc (
   diff_t                     diff_q_q;
   cg_pkg::cg_fe_word_t       word_q;
   logic                [3:0] shift;
+  logic                [3:0] shift_now;
+  diff_t                     half_step;
 
   function automatic word_t remove(word_t x, dc_t dc);
     logic signed [DcBits-FracBits:0] value;
-    value = (DcBits - FracBits + 1)'(x) - (DcBits - FracBits + 1)'(dc >>> FracBits);
+    value = (DcBits - FracBits + 1)'(x) - (DcBits - FracBits + 1)'(dc >>> FracBits) -
+        (DcBits - FracBits + 1)'(dc[FracBits-1]);
     if (value > (DcBits - FracBits + 1)'(2 ** (WordBits - 1) - 1)) begin
       return word_t'(2 ** (WordBits - 1) - 1);
     end else if (value < -(DcBits - FracBits + 1)'(2 ** (WordBits - 1))) begin
@@ -62,6 +65,12 @@ module cg_fe_dc (
     end
   end
 
+  // Round the estimate step to nearest
+  // The half step goes into the error one cycle before the shift, so that the estimate update keeps
+  // a single adder. It uses the shift of the sample, which may arrive with it.
+  assign shift_now = word_i.commit ? shift_i : shift_q;
+  assign half_step = diff_t'(1) <<< ((shift_now == 4'd0) ? 4'd0 : shift_now - 4'd1);
+
   // Subtract the estimate and form its error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +85,8 @@ module cg_fe_dc (
         word_q.commit <= word_i.commit;
         word_q.i      <= word_i.i;
         word_q.q      <= word_i.q;
-        diff_i_q      <= (diff_t'(word_i.i) <<< FracBits) - diff_t'(dc_i_q);
-        diff_q_q      <= (diff_t'(word_i.q) <<< FracBits) - diff_t'(dc_q_q);
+        diff_i_q      <= (diff_t'(word_i.i) <<< FracBits) - diff_t'(dc_i_q) + half_step;
+        diff_q_q      <= (diff_t'(word_i.q) <<< FracBits) - diff_t'(dc_q_q) + half_step;
       end
     end
   end
