@@ -64,9 +64,10 @@ The DC stage subtracts the estimate in the cycle after the input and updates
 the estimate in the next cycle, so the output always uses the estimate from
 before the sample. The half step that rounds the update is added to the
 error in the first cycle, so the update itself keeps one adder, and the
-output takes bit 7 of the estimate as a carry to round it. The blanker takes the magnitude in its first cycle and
-decides in its second. It also counts its own AGC window, because the
-automatic threshold has to be ready for the first sample of the next window.
+output takes bit 7 of the estimate as a carry to round it. The blanker
+takes the magnitude in its first cycle and decides in its second. It also
+counts its own AGC window, because the automatic threshold has to be ready
+for the first sample of the next window.
 The mean, the product with the factor and the clamp take three cycles after
 the window closes.
 
