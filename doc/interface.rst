@@ -329,9 +329,9 @@ Once notch 2 has taken the same sample, ``c1`` takes the ``er`` and ``ei``
 of notch 2 for it (16 bits, before the 12-bit saturation), and ``v1`` is set
 when notch 1 was applied to that sample and notch 2 was adapting (mode 1, 2
 or 3). The value of ``c1`` is not used while ``v1`` is clear. The LMS step of
-notch 1 on sample ``n`` so uses the cascade error of sample ``n - 2``, one
-sample later than its own error, because the error of notch 2 on ``n - 1``
-is formed only after notch 1 has issued the gradient of ``n``. Notch 1 adapts
+notch 1 on sample ``n`` therefore uses the cascade error of sample ``n - 2``,
+one sample older than its own error would be, because the error of notch 2
+on ``n - 1`` is formed only after notch 1 has issued the gradient of ``n``. Notch 1 adapts
 on its own error while it is not applied (auto mode before it locks, or
 watch mode) and while notch 2 is off, and notch 2 always adapts on its own
 error. Like the rest of its state, these values hold while notch 1 is off.
