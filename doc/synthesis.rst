@@ -302,11 +302,11 @@ column gives the worst path between registers.
      - Worst register path slack (ps)
      - Measured by
    * - ``cg_frontend``
-     - 31,900
+     - 31,951
      - 0
-     - 4,164.4
-     - 759.4
-     - 763.6
+     - 4,206.9
+     - 702.1
+     - 702.1
      - ``make synth-cg_frontend``
    * - ``cg_timebase``
      - 2,864
