@@ -56,6 +56,8 @@ constexpr uint32_t kAgcTargetMask = 0x0000FFFF;
 constexpr uint32_t kNotchSepMask = 0x0000FFFF;
 constexpr uint32_t kNotchCtrlMask = 0x0F1FFF03;
 
+constexpr int64_t kUnitScale = 16;
+
 constexpr double kTwoPi = 6.283185307179586476925286766559;
 constexpr double kSampleRateHz = 40.92e6;
 
@@ -198,7 +200,7 @@ bool FrontEndModel::read(uint32_t addr, uint32_t &data) const {
   data = 0;
   if (addr >= kRegNotchBase && addr < kRegNotchEnd) {
     const int n = static_cast<int>((addr - kRegNotchBase) / 0x20);
-    const NotchState &notch = notch_[n];
+    const NotchState &notch = notches_.notch(n);
     const int mode = notch_mode(active_, n);
     switch (addr & 0x1F) {
       case kNotchCtrl:
@@ -297,7 +299,8 @@ bool FrontEndModel::read(uint32_t addr, uint32_t &data) const {
 }
 
 uint32_t FrontEndModel::status_bits() const {
-  return (static_cast<uint32_t>(notch_[0].locked) << 1) | (static_cast<uint32_t>(notch_[1].locked) << 2) |
+  return (static_cast<uint32_t>(notches_.notch(0).locked) << 1) |
+         (static_cast<uint32_t>(notches_.notch(1).locked) << 2) |
          (static_cast<uint32_t>(pending_) << 3);
 }
 
@@ -328,36 +331,28 @@ void FrontEndModel::take_commit() {
   if (!(old.stage & kStageBlankAuto) && (active_.stage & kStageBlankAuto)) auto_valid_ = false;
 
   for (int n = 0; n < 2; ++n) {
-    if (notch_mode(old, n) == 0 && notch_mode(active_, n) != 0) start_notch(n);
+    if (notch_mode(old, n) == 0 && notch_mode(active_, n) != 0) notches_.start(n, active_.notch_init[n], irq_);
   }
 }
 
-void FrontEndModel::start_notch(int n) {
+// Notches
+
+void NotchPair::start(int n, uint32_t init, uint32_t &irq) {
   NotchState &notch = notch_[n];
-  const uint32_t init = active_.notch_init[n];
-  if (notch.locked) irq_ |= kIrqNotchLock;
+  if (notch.locked) irq |= kIrqNotchLock;
   notch = NotchState();
   notch.zr = sign16(init) * 1024;
   notch.zi = sign16(init >> 16) * 1024;
 }
 
-// Stages
-
-int32_t FrontEndModel::dc_stage(int rail, int32_t x) {
-  const int k = std::max(1, static_cast<int>(active_.dc_ctrl & 0xF));
-  int32_t &d = dc_[rail];
-  const int64_t y = sat(int64_t(x) - (int64_t(d) >> 8), 12);
-  d = static_cast<int32_t>(sat(int64_t(d) + (((int64_t(x) << 8) - d) >> k), 20));
-  return static_cast<int32_t>(y);
-}
-
-void FrontEndModel::notch_stage(int n, int32_t &xr, int32_t &xi) {
+void NotchPair::stage(const FeSettings &settings, int n, int32_t &xr, int32_t &xi, int32_t &er_out, int32_t &ei_out,
+                      uint32_t &irq) {
   NotchState &s = notch_[n];
-  const int mode = notch_mode(active_, n);
-  taps_.applied[n] = false;
+  const int mode = notch_mode(settings, n);
+  applied_[n] = false;
   if (mode == 0) return;
 
-  const uint32_t ctrl = active_.notch_ctrl[n];
+  const uint32_t ctrl = settings.notch_ctrl[n];
   const int64_t a = (ctrl >> 8) & 0xFF;
   const int mu = static_cast<int>((ctrl >> 16) & 0x1F);
   const int ps = static_cast<int>((ctrl >> 24) & 0xF);
@@ -371,12 +366,26 @@ void FrontEndModel::notch_stage(int n, int32_t &xr, int32_t &xi) {
   const int64_t fi = sat(xi + ((a * pi + 128) >> 8), 16);
   const int64_t er = sat(fr - pr, 16);
   const int64_t ei = sat(fi - pi, 16);
-  const int64_t gr = int64_t(s.e1r) * s.f2r + int64_t(s.e1i) * s.f2i;
-  const int64_t gi = int64_t(s.e1i) * s.f2r - int64_t(s.e1r) * s.f2i;
+
+  // Notch 1 steps on the cascade error while notch 2 has cleaned it
+  int64_t gr = 0;
+  int64_t gi = 0;
+  if (s.v2) {
+    gr = int64_t(s.c2r) * s.f3r + int64_t(s.c2i) * s.f3i;
+    gi = int64_t(s.c2i) * s.f3r - int64_t(s.c2r) * s.f3i;
+  } else {
+    gr = int64_t(s.e1r) * s.f2r + int64_t(s.e1i) * s.f2i;
+    gi = int64_t(s.e1i) * s.f2r - int64_t(s.e1r) * s.f2i;
+  }
   s.zr = static_cast<int32_t>(sat(s.zr + (gr >> mu), 26));
   s.zi = static_cast<int32_t>(sat(s.zi + (gi >> mu), 26));
   const int64_t q = int64_t(s.f1r) * s.f1r + int64_t(s.f1i) * s.f1i;
   s.pow = static_cast<uint32_t>(int64_t(s.pow) + ((q - int64_t(s.pow)) >> ps));
+  s.f3r = s.f2r;
+  s.f3i = s.f2i;
+  s.c2r = s.c1r;
+  s.c2i = s.c1i;
+  s.v2 = s.v1;
   s.f2r = s.f1r;
   s.f2i = s.f1i;
   s.f1r = static_cast<int32_t>(fr);
@@ -385,26 +394,68 @@ void FrontEndModel::notch_stage(int n, int32_t &xr, int32_t &xi) {
   s.e1i = static_cast<int32_t>(ei);
 
   // Lock with a factor of two of hysteresis
-  const uint32_t threshold = active_.notch_det[n];
+  const uint32_t threshold = settings.notch_det[n];
   const bool was = s.locked;
   if (s.pow > threshold) {
     s.locked = true;
   } else if (s.pow < (threshold >> 1)) {
     s.locked = false;
   }
-  if (s.locked != was) irq_ |= kIrqNotchLock;
+  if (s.locked != was) irq |= kIrqNotchLock;
 
-  taps_.applied[n] = applied;
+  applied_[n] = applied;
+  er_out = static_cast<int32_t>(er);
+  ei_out = static_cast<int32_t>(ei);
   if (applied) {
     xr = static_cast<int32_t>(sat(er, 12));
     xi = static_cast<int32_t>(sat(ei, 12));
   }
 }
 
+void NotchPair::step(const FeSettings &settings, int32_t &i, int32_t &q, uint32_t &irq) {
+  int32_t er = 0;
+  int32_t ei = 0;
+  stage(settings, 0, i, q, er, ei, irq);
+  first_i_ = i;
+  first_q_ = q;
+  stage(settings, 1, i, q, er, ei, irq);
+
+  // Hand the error of notch 2 back to notch 1; both hold while notch 1 is off
+  const bool first_on = notch_mode(settings, 0) != 0;
+  const bool second_on = notch_mode(settings, 1) != 0;
+  NotchState &one = notch_[0];
+  if (first_on) {
+    one.v1 = applied_[0] && second_on;
+    if (second_on) {
+      one.c1r = er;
+      one.c1i = ei;
+    }
+  }
+
+  // Keep notch 2 off the interferer of notch 1
+  const NotchState &two = notch_[1];
+  const int64_t sep = settings.notch_sep & 0xFFFF;
+  if (first_on && second_on && one.locked && two.locked && std::llabs(int64_t(one.zsr()) - two.zsr()) < sep &&
+      std::llabs(int64_t(one.zsi()) - two.zsi()) < sep) {
+    start(1, settings.notch_init[1], irq);
+  }
+}
+
+// Stages
+
+int32_t FrontEndModel::dc_stage(int rail, int32_t x) {
+  const int k = std::max(1, static_cast<int>(active_.dc_ctrl & 0xF));
+  int32_t &d = dc_[rail];
+  const int64_t y = sat(int64_t(x) - (int64_t(d) >> 8), 12);
+  d = static_cast<int32_t>(sat(int64_t(d) + (((int64_t(x) << 8) - d) >> k), 20));
+  return static_cast<int32_t>(y);
+}
+
 int8_t FrontEndModel::requantize_rail(int32_t x, bool &clipped) const {
-  const int64_t u = int64_t(x) * scale_;
+  const bool bypass = active_.stage & kStageReqBypass;
+  const int64_t u = int64_t(x) * (bypass ? kUnitScale : scale_);
   int64_t v = 0;
-  if (active_.stage & kStageRoundSym) {
+  if (bypass || (active_.stage & kStageRoundSym)) {
     const int64_t magnitude = (std::llabs(u) + 2048) >> 12;
     v = u < 0 ? -magnitude : magnitude;
   } else {
@@ -488,24 +539,17 @@ void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
   window_magnitude_ += static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
 
   // Notch 1, then notch 2 on its output
-  notch_stage(0, i, q);
-  t.n1_i = i;
-  t.n1_q = q;
-  notch_stage(1, i, q);
+  notches_.step(active_, i, q, irq_);
+  t.n1_i = notches_.first_i();
+  t.n1_q = notches_.first_q();
   t.n2_i = i;
   t.n2_q = q;
-
-  // Keep notch 2 off the interferer of notch 1
-  const NotchState &one = notch_[0];
-  const NotchState &two = notch_[1];
-  const int64_t sep = active_.notch_sep & 0xFFFF;
-  if (notch_mode(active_, 0) != 0 && notch_mode(active_, 1) != 0 && one.locked && two.locked &&
-      std::llabs(int64_t(one.zsr()) - two.zsr()) < sep && std::llabs(int64_t(one.zsi()) - two.zsi()) < sep) {
-    start_notch(1);
-  }
+  t.applied = {notches_.applied(0), notches_.applied(1)};
 
   // Gather the AGC statistics on the scaled requantizer input
-  const int64_t level = std::max(std::llabs(int64_t(i) * scale_), std::llabs(int64_t(q) * scale_)) >> 8;
+  const bool bypass = stage & kStageReqBypass;
+  const int64_t scale = bypass ? kUnitScale : scale_;
+  const int64_t level = std::max(std::llabs(int64_t(i) * scale), std::llabs(int64_t(q) * scale)) >> 8;
   const int64_t low = (active_.agc_ctrl >> 8) & 0xFF;
   const int64_t high = (active_.agc_ctrl >> 16) & 0xFF;
   if (level > high) ++window_high_;
@@ -515,7 +559,7 @@ void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
   t.clipped = false;
   out_i_ = requantize_rail(i, t.clipped);
   out_q_ = requantize_rail(q, t.clipped);
-  if (t.clipped) clips_ = saturating_increment(clips_);
+  if (t.clipped && !bypass) clips_ = saturating_increment(clips_);
 
   if (++window_samples_ == (uint64_t(1) << window_exponent())) end_window();
   ++index_;
@@ -536,16 +580,24 @@ void FrontEndTwin::configure(const FeSettings &s) {
     notch.step = std::ldexp(1.0, -static_cast<int>((ctrl >> 16) & 0x1F) - 24);
     if (notch.on && !was_on) {
       notch.z = {std::ldexp(sign16(s.notch_init[n]), -14), std::ldexp(sign16(s.notch_init[n] >> 16), -14)};
-      notch.f1 = notch.f2 = notch.e1 = {};
+      notch.f1 = notch.f2 = notch.e1 = notch.f3 = notch.c1 = notch.c2 = {};
+      notch.v1 = notch.v2 = false;
     }
   }
 }
 
-std::complex<double> FrontEndTwin::notch_step(Notch &notch, std::complex<double> x) {
+std::complex<double> FrontEndTwin::notch_step(Notch &notch, std::complex<double> x, bool cascade) {
   const std::complex<double> p = notch.z * notch.f1;
   const std::complex<double> f = x + notch.a * p;
   const std::complex<double> e = f - p;
-  notch.z += notch.step * notch.e1 * std::conj(notch.f2);
+  if (cascade && notch.v2) {
+    notch.z += notch.step * notch.c2 * std::conj(notch.f3);
+  } else {
+    notch.z += notch.step * notch.e1 * std::conj(notch.f2);
+  }
+  notch.f3 = notch.f2;
+  notch.c2 = notch.c1;
+  notch.v2 = notch.v1;
   notch.f2 = notch.f1;
   notch.f1 = f;
   notch.e1 = e;
@@ -558,9 +610,16 @@ std::complex<double> FrontEndTwin::step(std::complex<double> x) {
     dc_ += dc_gain_ * (x - dc_);
     x = y;
   }
-  for (Notch &notch : notch_) {
-    if (notch.on) x = notch_step(notch, x);
+  // The twin applies a notch from its start, so notch 1 takes the cascade
+  // error whenever notch 2 runs
+  Notch &one = notch_[0];
+  Notch &two = notch_[1];
+  if (one.on) x = notch_step(one, x, true);
+  if (two.on) {
+    x = notch_step(two, x, false);
+    if (one.on) one.c1 = x;
   }
+  if (one.on) one.v1 = two.on;
   return x;
 }
 

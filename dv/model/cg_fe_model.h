@@ -44,10 +44,41 @@ struct NotchState {
   int32_t f1r = 0, f1i = 0, f2r = 0, f2i = 0, e1r = 0, e1i = 0;
   uint32_t pow = 0;
   bool locked = false;
+
+  // Cascade error of notch 1: resonator three samples back and the errors
+  // of notch 2 one and two samples back, with their valid flags
+  int32_t f3r = 0, f3i = 0, c1r = 0, c1i = 0, c2r = 0, c2i = 0;
+  bool v1 = false, v2 = false;
   bool operator==(const NotchState &) const = default;
 
   int32_t zsr() const { return zr >> 10; }
   int32_t zsi() const { return zi >> 10; }
+};
+
+// Notch 1, notch 2 and the separation rule on 12-bit words, shared by the
+// chain model and the notch bench's vector writer
+class NotchPair {
+ public:
+  // Load z from NOTCHn_INIT and clear the rest, on a mode change from 0
+  void start(int n, uint32_t init, uint32_t &irq);
+
+  // One sample through both notches with the settings in force; the words
+  // are replaced by the output of notch 2
+  void step(const FeSettings &settings, int32_t &i, int32_t &q, uint32_t &irq);
+
+  const NotchState &notch(int n) const { return notch_[n]; }
+  bool applied(int n) const { return applied_[n]; }
+  int32_t first_i() const { return first_i_; }
+  int32_t first_q() const { return first_q_; }
+
+ private:
+  void stage(const FeSettings &settings, int n, int32_t &xr, int32_t &xi, int32_t &er_out, int32_t &ei_out,
+             uint32_t &irq);
+
+  std::array<NotchState, 2> notch_{};
+  std::array<bool, 2> applied_{};
+  int32_t first_i_ = 0;
+  int32_t first_q_ = 0;
 };
 
 // Bit-exact core-side front end, from the FIFO register to the requantized
@@ -101,7 +132,7 @@ class FrontEndModel {
   };
   const Taps &taps() const { return taps_; }
 
-  const NotchState &notch(int n) const { return notch_[n]; }
+  const NotchState &notch(int n) const { return notches_.notch(n); }
   const FeSettings &active() const { return active_; }
   uint8_t scale() const { return scale_; }
   uint8_t gain() const { return gain_; }
@@ -112,9 +143,7 @@ class FrontEndModel {
 
  private:
   void take_commit();
-  void start_notch(int n);
   int32_t dc_stage(int rail, int32_t x);
-  void notch_stage(int n, int32_t &xr, int32_t &xi);
   int8_t requantize_rail(int32_t x, bool &clipped) const;
   void end_window();
   int window_exponent() const;
@@ -141,7 +170,7 @@ class FrontEndModel {
   uint32_t blank_count_ = 0;
   uint32_t auto_threshold_ = 0;
   bool auto_valid_ = false;
-  std::array<NotchState, 2> notch_{};
+  NotchPair notches_;
   uint32_t clips_ = 0;
 
   // AGC window
@@ -171,6 +200,8 @@ class FrontEndTwin {
     double step = std::ldexp(1.0, -8 - 24);  // 2^-mu in units of z
     std::complex<double> z{0.0, 0.0};
     std::complex<double> f1{}, f2{}, e1{};
+    std::complex<double> f3{}, c1{}, c2{};
+    bool v1 = false, v2 = false;
   };
 
   // Settings as the registers hold them
@@ -179,7 +210,7 @@ class FrontEndTwin {
   const Notch &notch(int n) const { return notch_[n]; }
 
  private:
-  std::complex<double> notch_step(Notch &notch, std::complex<double> x);
+  std::complex<double> notch_step(Notch &notch, std::complex<double> x, bool cascade);
 
   bool dc_on_ = false;
   double dc_gain_ = 1.0 / 1024.0;

@@ -1,6 +1,7 @@
 // Front-end model against its twin and the notch figures
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -35,6 +36,7 @@ constexpr uint32_t kNotchCtrl = 0x280;
 constexpr uint32_t kNotchInit = 0x284;
 constexpr uint32_t kNotchDet = 0x288;
 constexpr uint32_t kModeOn = 1;
+constexpr uint32_t kModeAuto = 2;
 
 int failures = 0;
 int passes = 0;
@@ -194,12 +196,132 @@ void test_notch_figures() {
   check(sweep.exact.suppression_db >= kMinSuppressionDb, "sweep: suppression %.1f dB", sweep.exact.suppression_db);
 }
 
+// Residual power and tone amplitudes of a joint least-squares fit of two
+// tones, from the projections p = sum x conj(b), the power sum x^2 and the
+// cross term g = sum conj(b1) b2. Projecting each tone on its own leaks
+// the other one into the residual, which is 40 dB below the tones here.
+struct TwoToneFit {
+  std::array<Complex, 2> amplitude;
+  double residual = 0.0;
+};
+
+TwoToneFit fit_two_tones(const std::array<Complex, 2> &p, double power, Complex g, double count) {
+  const double det = count * count - std::norm(g);
+  TwoToneFit fit;
+  fit.amplitude[0] = (count * p[0] - g * p[1]) / det;
+  fit.amplitude[1] = (count * p[1] - std::conj(g) * p[0]) / det;
+  fit.residual = power - std::real(std::conj(fit.amplitude[0]) * p[0] + std::conj(fit.amplitude[1]) * p[1]);
+  return fit;
+}
+
+// Both notches in auto mode on two CWs near the BOC(6,1) lobes, each 40 dB
+// above the noise, as tb/fe_notch_two_cw runs them
+struct TwoCwRun {
+  std::array<Figures, 2> exact;
+  std::array<Figures, 2> twin;
+  double exact_noise_db = 0.0;
+  double twin_noise_db = 0.0;
+};
+
+TwoCwRun run_two_cw(uint64_t seed) {
+  const std::array<double, 2> freqs{6.02e6, -6.17e6};
+  tb::Synth synth(seed);
+  for (double freq : freqs) {
+    tb::Interferer cw;
+    cw.freq_hz = freq;
+    cw.amplitude = kCwAmplitudeAdc;
+    cw.phase_cycles = freq > 0 ? 0.1 : 0.6;
+    synth.add_interferer(cw);
+  }
+  synth.set_noise_sigma(kCwAmplitudeAdc / std::sqrt(2.0 * 1e4));
+
+  cg::FeSettings settings;
+  settings.stage = (kModeAuto << 8) | (kModeAuto << 10);
+  cg::FrontEndModel model;
+  model.write(kFeStage, settings.stage);
+  model.write(kFeCommit, 0);
+  cg::FrontEndTwin twin;
+  twin.configure(settings);
+
+  // Project input and outputs on both CWs over the window
+  std::array<Complex, 2> in_tone{}, exact_tone{}, twin_tone{};
+  double in_power = 0.0, exact_power = 0.0, twin_power = 0.0;
+  std::array<double, 2> exact_freq{}, twin_freq{};
+  Complex cross;
+  uint64_t count = 0;
+  for (uint64_t n = 0; n <= kLast; ++n) {
+    int8_t i = 0, q = 0;
+    synth.next(i, q);
+    model.step(i, q);
+    const Complex x(16.0 * i, 16.0 * q);
+    const Complex y = twin.step(x);
+    if (n < kFirst) continue;
+    const cg::FrontEndModel::Taps &taps = model.taps();
+    const Complex out(taps.n2_i, taps.n2_q);
+    in_power += std::norm(x);
+    exact_power += std::norm(out);
+    twin_power += std::norm(y);
+    cross += std::polar(1.0, kTwoPi * (cw_phase(freqs[1], 0.0, n) - cw_phase(freqs[0], 0.0, n)));
+    for (int c = 0; c < 2; ++c) {
+      const Complex w = std::polar(1.0, -kTwoPi * cw_phase(freqs[c], 0.0, n));
+      in_tone[c] += x * w;
+      exact_tone[c] += out * w;
+      twin_tone[c] += y * w;
+      const cg::NotchState &state = model.notch(c);
+      exact_freq[c] = std::max(exact_freq[c], std::abs(cg::notch_frequency(state.zsr(), state.zsi()) - freqs[c]));
+      twin_freq[c] = std::max(twin_freq[c], std::abs(std::arg(twin.notch(c).z) / kTwoPi * kSampleRate - freqs[c]));
+    }
+    ++count;
+  }
+
+  TwoCwRun run;
+  const double samples = static_cast<double>(count);
+  const TwoToneFit in = fit_two_tones(in_tone, in_power, cross, samples);
+  const TwoToneFit exact = fit_two_tones(exact_tone, exact_power, cross, samples);
+  const TwoToneFit twinned = fit_two_tones(twin_tone, twin_power, cross, samples);
+  for (int c = 0; c < 2; ++c) {
+    run.exact[c].freq_error_hz = exact_freq[c];
+    run.twin[c].freq_error_hz = twin_freq[c];
+    run.exact[c].suppression_db = db(std::norm(in.amplitude[c]) / std::max(std::norm(exact.amplitude[c]), 1e-30));
+    run.twin[c].suppression_db = db(std::norm(in.amplitude[c]) / std::max(std::norm(twinned.amplitude[c]), 1e-30));
+  }
+  run.exact_noise_db = db(exact.residual / in.residual);
+  run.twin_noise_db = db(twinned.residual / in.residual);
+  for (int c = 0; c < 2; ++c) {
+    run.exact[c].noise_rise_db = run.exact_noise_db;
+    run.twin[c].noise_rise_db = run.twin_noise_db;
+  }
+  return run;
+}
+
+void test_two_cw() {
+  for (uint64_t seed : {1, 2, 3}) {
+    const TwoCwRun run = run_two_cw(seed);
+    for (int c = 0; c < 2; ++c) {
+      char what[64];
+      std::snprintf(what, sizeof what, "two CWs, seed %llu, notch %d", static_cast<unsigned long long>(seed), c + 1);
+      report(what, NotchRun{run.exact[c], run.twin[c]});
+      for (const Figures &f : {run.exact[c], run.twin[c]}) {
+        check(f.freq_error_hz <= kMaxFreqErrorHz, "two CWs: frequency error %.0f Hz above %.0f Hz", f.freq_error_hz,
+              kMaxFreqErrorHz);
+        check(f.suppression_db >= kMinSuppressionDb, "two CWs: suppression %.1f dB below %.0f dB", f.suppression_db,
+              kMinSuppressionDb);
+      }
+    }
+    check(run.exact_noise_db <= kMaxNoiseRiseDb, "two CWs: noise rise %.2f dB above %.1f dB", run.exact_noise_db,
+          kMaxNoiseRiseDb);
+    check(run.twin_noise_db <= kMaxNoiseRiseDb, "two CWs: twin noise rise %.2f dB above %.1f dB", run.twin_noise_db,
+          kMaxNoiseRiseDb);
+  }
+}
+
 }  // namespace
 
 int main() {
   std::printf("fe_selftest: start\n");
   test_reset_passthrough();
   test_notch_figures();
+  test_two_cw();
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }
