@@ -88,8 +88,7 @@ fi
   for name in refusals reset galileo l1c; do echo "acq_top_tb $name"; done
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
-  echo "fe_tb notch_lobes"
-  echo "fe_tb notch_same"
+  for name in notch_lobes notch_same notch_watch notch_alone; do echo "fe_tb $name"; done
 } | awk -v weights="$weights_file" '
   BEGIN {
     while ((getline line < weights) > 0) {
