@@ -280,9 +280,9 @@ front-end design added F1 to F5.
      - high
      - The gradient and the band power use the error and resonator values
        of the previous sample, so the loop closes in nine cycles.
-     - notch bench ``tb_fe_notch`` against the integer reference
-       ``notch_ref.py`` (two CW at the BOC(6,1) lobes, and one CW that both
-       notches start on)
+     - notch bench ``tb_fe_notch`` against the notch pair of the
+       front-end model (two CW at the BOC(6,1) lobes, one CW that both
+       notches start on, notch 2 watching and notch 2 off)
    * - F3
      - With a 26-cycle chain, a stage setting written between two strobes
        reaches the early stages one sample before the late ones, so one

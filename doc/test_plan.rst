@@ -47,9 +47,10 @@ Suites
        random backpressure
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
-     - one word every ten cycles from ``dv/fe_tb/notch_ref.py``, an integer
-       implementation of the notch rules of the specification, which also
-       gives every output word, ``zs``, band power and locked flag
+     - one word every ten cycles from ``dv/fe_tb/notch_vectors.cpp``, which
+       runs the notch pair of the front-end model, so the bench and the top
+       level check the same arithmetic. It also gives every output word,
+       ``zs``, band power and locked flag
 
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
@@ -157,13 +158,21 @@ Tests
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
    * - ``fe_tb/notch_lobes``
      - two CW interferers at +6.05 and -6.2 MHz, 40 dB above the noise, each
-       tracked by its own notch in auto mode over 6,000 samples
+       tracked by its own notch in auto mode over 6,000 samples, notch 1 on
+       the cascade error once it is applied
    * - ``fe_tb/notch_same``
      - one CW at +6.1 MHz that both notches start on, notch 1 watching:
        notch 2 restarts by the separation rule each time both lock
+   * - ``fe_tb/notch_watch``
+     - the two CWs of ``notch_lobes`` with notch 1 on and notch 2 watching,
+       so notch 1 takes the error that notch 2 forms but does not apply
+   * - ``fe_tb/notch_alone``
+     - the two CWs with notch 1 on and notch 2 off, so notch 1 steps on its
+       own error
    * - ``model/fe_selftest``
      - the front-end model in its reset state against the plain requantizer,
-       and the notch figures of the specification on the model and its twin
+       the notch figures of the specification on the model and its twin, and
+       the two CWs of ``tb/fe_notch_two_cw`` on three noise seeds
    * - ``tb/fe_dc_removal``
      - DC offsets of 9.3 and -5.6 ADC LSB removed from the stream, with the
        time constant changed and symmetric rounding turned on mid-run
