@@ -1243,6 +1243,7 @@ void Harness::process_events(bool force) {
         if (!event.access->compared) apply_access(event);
         break;
       case EventKind::kCoreReset:
+        front_end_before_valid_ = false;
         model_.reset_core();
         for (int channel = 0; channel < cg::kNumChannels; ++channel) {
           model_results_[channel].clear();
@@ -1293,6 +1294,8 @@ void Harness::apply_strobe(Event &event) {
           static_cast<unsigned long long>(model_.next_sample()), static_cast<unsigned long long>(seen.index));
   }
   model_.observe_epoch(seen.epoch);
+  front_end_before_ = model_.front_end();
+  front_end_before_valid_ = true;
   model_.strobe(event.adc.i, event.adc.q);
   if (model_strobe_tap_) model_strobe_tap_(seen.index, model_.last_i(), model_.last_q());
 
@@ -1349,6 +1352,7 @@ void Harness::apply_access(Event &event) {
   if (access.write) {
     // A write without all four strobes answers SLVERR and changes nothing
     okay = (access.strb & 0xF) == 0xF && model_.write(access.addr, access.data);
+    if (cg::FrontEndModel::owns(access.addr)) front_end_before_valid_ = false;
     check(loose_response || access.slverr == !okay, "write 0x%08x to 0x%05x (wstrb %x): design %s, model %s",
           access.data, access.addr, access.strb, access.slverr ? "SLVERR" : "OKAY", okay ? "OKAY" : "SLVERR");
   } else {
@@ -1394,10 +1398,14 @@ bool Harness::hold_front_end_commit(const Event &event, bool force) {
   return false;
 }
 
-// The chain updates its state registers as a sample passes each stage,
-// before the sample's strobe reaches the probe, so a front-end read may show
-// the state after one or two samples more than the model has taken
+// A front-end state read shows the state that one sample left, from the
+// sample before the last strobe to three samples after it, because the
+// stages run ahead of the strobes. The two notch bits of FE_STATUS may come
+// from different samples.
 void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
+  std::vector<cg::FrontEndModel> states;
+  if (front_end_before_valid_) states.push_back(front_end_before_);
+  states.push_back(model_.front_end());
   std::vector<AdcSample> ahead;
   for (size_t n = 1; n < events_.size() && ahead.size() < kFrontEndLead; ++n) {
     if (events_[n].kind == EventKind::kCoreReset) return;
@@ -1411,14 +1419,19 @@ void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
   cg::FrontEndModel trial = model_.front_end();
   for (const AdcSample &adc : ahead) {
     trial.step(adc.i, adc.q);
+    states.push_back(trial);
+  }
+  for (const cg::FrontEndModel &state : states) {
     uint32_t data = 0;
-    bool okay = true;
-    if (access.addr == reg::kFeStatus) {
-      data = (model_data & 1) | trial.status_bits();
-    } else {
-      okay = trial.read(access.addr, data);
+    const bool okay = state.read(access.addr, data);
+    if (access.addr != reg::kFeStatus) access.candidates.emplace_back(okay, data);
+  }
+  if (access.addr != reg::kFeStatus) return;
+  for (const cg::FrontEndModel &first : states) {
+    for (const cg::FrontEndModel &second : states) {
+      const uint32_t bits = (first.status_bits() & 0xA) | (second.status_bits() & 0x4);
+      access.candidates.emplace_back(true, (model_data & 1) | bits);
     }
-    access.candidates.emplace_back(okay, data);
   }
 }
 

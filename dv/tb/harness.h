@@ -360,6 +360,11 @@ class Harness {
   std::array<uint64_t, 1024> strobe_cycles_{};
   std::function<void(uint64_t, int8_t, int8_t)> model_strobe_tap_;
 
+  // Front end as it was before the last strobe, for state reads that show
+  // the sample before it; cleared by a front-end write or a core reset
+  cg::FrontEndModel front_end_before_;
+  bool front_end_before_valid_ = false;
+
   // Result
   int errors_ = 0;
   uint64_t next_progress_ = 0;
