@@ -446,8 +446,8 @@ void NotchPair::step(const FeSettings &settings, int32_t &i, int32_t &q, uint32_
 int32_t FrontEndModel::dc_stage(int rail, int32_t x) {
   const int k = std::max(1, static_cast<int>(active_.dc_ctrl & 0xF));
   int32_t &d = dc_[rail];
-  const int64_t y = sat(int64_t(x) - (int64_t(d) >> 8), 12);
-  d = static_cast<int32_t>(sat(int64_t(d) + (((int64_t(x) << 8) - d) >> k), 20));
+  const int64_t y = sat(int64_t(x) - rnd(d, 8), 12);
+  d = static_cast<int32_t>(sat(int64_t(d) + rnd((int64_t(x) << 8) - d, k), 20));
   return static_cast<int32_t>(y);
 }
 
