@@ -32,6 +32,9 @@ constexpr uint64_t kLast = 40000;
 
 constexpr uint32_t kFeStage = 0x20C;
 constexpr uint32_t kFeCommit = 0x210;
+constexpr uint32_t kDcCtrl = 0x220;
+constexpr uint32_t kDcI = 0x224;
+constexpr uint32_t kDcQ = 0x228;
 constexpr uint32_t kNotchCtrl = 0x280;
 constexpr uint32_t kNotchInit = 0x284;
 constexpr uint32_t kNotchDet = 0x288;
@@ -315,6 +318,62 @@ void test_two_cw() {
   }
 }
 
+// DC offsets under noise: the rounded update settles on the mean, and the
+// twin, which does not round, agrees
+void test_dc_bias() {
+  constexpr double kOffsetI = 9.3;
+  constexpr double kOffsetQ = -5.6;
+  constexpr uint32_t kShift = 11;
+  constexpr uint64_t kSettle = 100000;
+  constexpr uint64_t kAverage = 200000;
+  // Rounded updates still settle 0.02 to 0.05 ADC LSB below the twin on
+  // these offsets, because every input is a multiple of 4,096 units of d,
+  // so the rounding error of a step depends on d alone. A floor update
+  // would settle 0.25 ADC LSB below.
+  constexpr double kMaxBias = 0.1;
+  tb::Synth synth(23);
+  synth.set_noise_sigma(8.0);
+  synth.set_dc_offset(kOffsetI, kOffsetQ);
+
+  cg::FeSettings settings;
+  settings.stage = 1;
+  settings.dc_ctrl = kShift;
+  cg::FrontEndModel model;
+  model.write(kDcCtrl, kShift);
+  model.write(kFeStage, settings.stage);
+  model.write(kFeCommit, 0);
+  cg::FrontEndTwin twin;
+  twin.configure(settings);
+
+  // Average the estimates after they have settled, in ADC LSB
+  double exact_i = 0.0, exact_q = 0.0, twin_i = 0.0, twin_q = 0.0;
+  for (uint64_t n = 0; n < kSettle + kAverage; ++n) {
+    int8_t i = 0, q = 0;
+    synth.next(i, q);
+    model.step(i, q);
+    const Complex x(16.0 * i, 16.0 * q);
+    const Complex y = twin.step(x);
+    if (n < kSettle) continue;
+    uint32_t dc_i = 0, dc_q = 0;
+    model.read(kDcI, dc_i);
+    model.read(kDcQ, dc_q);
+    exact_i += static_cast<double>(static_cast<int32_t>(dc_i << 12) >> 12) / 4096.0;
+    exact_q += static_cast<double>(static_cast<int32_t>(dc_q << 12) >> 12) / 4096.0;
+    const Complex estimate = (x - y) / 16.0;
+    twin_i += estimate.real();
+    twin_q += estimate.imag();
+  }
+  const double count = static_cast<double>(kAverage);
+  exact_i /= count;
+  exact_q /= count;
+  twin_i /= count;
+  twin_q /= count;
+  std::printf("fe_selftest: DC offsets %.2f, %.2f ADC LSB at shift %u: model %.3f, %.3f, twin %.3f, %.3f\n", kOffsetI,
+              kOffsetQ, kShift, exact_i, exact_q, twin_i, twin_q);
+  check(std::abs(exact_i - twin_i) < kMaxBias && std::abs(exact_q - twin_q) < kMaxBias,
+        "DC estimate %.3f away from the twin on I, %.3f on Q", exact_i - twin_i, exact_q - twin_q);
+}
+
 }  // namespace
 
 int main() {
@@ -322,6 +381,7 @@ int main() {
   test_reset_passthrough();
   test_notch_figures();
   test_two_cw();
+  test_dc_bias();
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }
