@@ -192,8 +192,10 @@ Tests
        requantizer formula, no saturation flag on 1 ms dumps, then the
        notches on from a known sample
    * - ``tb/fe_stage_bypass``
-     - every stage turned on and off on known samples, an immediate commit,
-       and the SLVERR and cancel rules of a pending commit
+     - every stage turned on and off on known samples, the requantizer
+       bypassed and enabled again with each strobe checked against the
+       formulas, an immediate commit, and the SLVERR and cancel rules of a
+       pending commit
    * - ``tb/fe_reset_adc_notch``
      - two ADC resets alone while both notches track: state, lock and
        ``FE_SAMPLE`` carry on, and ``FIFO_OVERFLOW`` stays clear
@@ -669,13 +671,20 @@ is compared bit for bit as before. Its double-precision twin runs DC removal
 and the two notches with the same structure on real numbers. The tests
 measure the notch figures on the model's stage outputs, which the dumps and
 strobes tie to the design, and on the twin. Suppression is the CW power in
-over the CW power out, each taken by correlating with the synthesizer's CW
-over samples 20,000 to 40,000 after the notch starts.
+over the CW power out, and the noise is the power left after the CWs, both
+from one least-squares fit of all the synthesizer's CWs over samples 20,000
+to 40,000 after the notch starts. The CWs are fitted together because each
+one projected on its own leaks the other into a residual 40 dB below it,
+which moved the measured noise by a few dB between runs. The tracked
+frequency error is the largest one over the same samples, taken from the
+model's ``zs``, and the last ``NOTCHn_Z`` read is reported beside it.
 
 The tests commit their settings with ``FE_COMMIT[0]`` on a sample they
-choose, except for the immediate commit of ``tb/fe_stage_bypass``. Reads of
-front-end state registers may show up to three samples more than the model
-has taken, and the harness accepts those values (see the bench guide).
+choose, except for the immediate commit of ``tb/fe_stage_bypass``. A read of
+a front-end state register may show the state that any one sample from the
+one before the last strobe to three samples after it left, and the harness
+accepts each of those values. The two notch bits of ``FE_STATUS`` may come
+from different samples.
 
 The figures below were measured with ``cg_tb TEST 1`` from the
 ``dv/tb/Makefile`` build and with the ``fe-model-selftest`` target of
@@ -696,14 +705,21 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
      - eight runs, model at least 91.6 dB and at most 1,412 Hz
    * - ``fe-model-selftest``, sweep of 1 MHz/ms from +5.6 MHz
      - model and twin 55.7 dB, 2,175 Hz behind the sweep
+   * - ``fe-model-selftest``, CWs at +6.02 and -6.17 MHz, noise seeds 1 to 3
+     - notch 1 at most 1,391 Hz off and at least 91.2 dB (twin 1,305 Hz,
+       100.1 dB), notch 2 at most 1,511 Hz off and at least 94.7 dB (twin
+       1,381 Hz, 99.6 dB), noise +0.55 dB (twin +0.54 dB)
+   * - ``fe-model-selftest``, DC offsets 9.3 and -5.6 ADC LSB, shift 11
+     - model 9.266 and -5.682 against the twin's 9.293 and -5.621 ADC LSB,
+       averaged over 200,000 samples after 100,000
    * - ``tb/fe_notch_two_cw``
-     - fail: notch 1 at +5.9865 MHz for the CW at +6.02 MHz (33.5 kHz off),
-       22.2 dB (twin 22.2 dB); notch 2 at -6.1704 MHz for -6.17 MHz,
-       69.0 dB (twin 68.8 dB); noise +0.82 dB (twin +0.42 dB), and
-       +2.63 dB in a run 30 cycles earlier; both locked; one
-       ``NOTCH1_Z`` read outside the model's three-sample window; channel
-       prompt power 7.33e6 against 2.31e5 on the edge taps over two 1 ms
-       dumps
+     - pass: notch 1 at +6.0198 MHz for the CW at +6.02 MHz, at most
+       1,313 Hz off over the window, 91.1 dB (twin 99.7 dB); notch 2 at
+       -6.1702 MHz for -6.17 MHz, at most 1,420 Hz off, 95.3 dB (twin
+       103.7 dB); noise +0.56 dB (twin +0.54 dB); both locked; channel
+       prompt power 6.26e6 against 2.17e5 on the edge taps over two 1 ms
+       dumps; seed 2 gives at most 1,309 and 1,279 Hz, 91.0 and 93.7 dB,
+       +0.56 dB
    * - ``tb/fe_jammer_saturation``
      - pass: with the notches off ``REQ_CLIPS`` 63,003 against 63,002 from
        the formula, no saturation flag; with the notches on, no clipped
@@ -717,29 +733,33 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
        60 sent; automatic threshold 1,305, ``BLANK_RATE`` raised at 935
        blanked per window; also passes with seed 2
    * - ``tb/fe_dc_removal``
-     - pass: mean rails 0.641 and -0.348 steps before, 0.015 and 0.035
-       after; ``DC_I`` and ``DC_Q`` at 8.38 and -5.16 ADC LSB for offsets
-       of 9.3 and -5.6; also passes with seed 2
+     - pass: mean rails 0.641 and -0.348 steps before, -0.012 and 0.008
+       after; ``DC_I`` and ``DC_Q`` at 8.63 and -4.91 ADC LSB for offsets
+       of 9.3 and -5.6, 8,192 samples after the shift went to 11
    * - ``tb/fe_stage_bypass``
-     - pass: the immediate commit takes sample 31,486, the first one
-       popped after the write's response; also passes with seed 2
+     - pass: with ``FE_CTRL`` at 64 the requantizer is bypassed on samples
+       35,369 to 38,812, every strobe follows the unit-scale formula and
+       ``REQ_CLIPS`` holds at 937, then counts again to 3,199 in 3,000
+       scaled samples; the immediate commit written after sample 41,819
+       takes sample 41,823; also passes with seed 2
    * - ``tb/fe_reset_adc_notch``
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
-       holds in each, notch 1 goes on settling, ``FIFO_OVERFLOW`` stays
-       clear; also passes with seed 2
+       holds in each, notch 1 stays at +6.0196 MHz and notch 2 at
+       -6.1703 MHz, ``FIFO_OVERFLOW`` stays clear
 
-Notch 1 misses the figures in ``tb/fe_notch_two_cw`` because it sees both
-CW interferers, and the LMS minimum of its output power is pulled off its
-own CW by the other one. Its noise rise comes from the residual CW that
-notch 1 spreads while it still moves: a model run of the same case with
-another noise seed gives +4.6 dB over samples 20,000 to 40,000 and -0.85 dB
-over samples 200,000 to 220,000, and +0.5 to +0.6 dB with either CW alone. The model and the twin agree with the design, and
-the figures stay as the specification states them for one CW per notch.
+Before notch 1 adapted on the cascade error, it settled 31.6 kHz off its CW
+with 22 dB of suppression in ``tb/fe_notch_two_cw``, because the other CW
+pulled the LMS minimum of its own output away. The noise figures of that
+time (+0.82 and +2.63 dB) came from fitting each CW on its own, which the
+joint fit above replaced.
 
-The DC estimate settles about 0.25 ADC LSB below the offset at a shift of
-11, because the update shifts with floor rounding (a model run over 380,000
-samples gives 9.04 and -5.92 for offsets of 9.3 and -5.6). This is as
-specified and removes the offset to 1/64 of a requantizer step.
+The rounded DC update still settles slightly below the offset. Against
+double precision on the same samples, ten noise seeds with offsets of 9.3
+and -5.6 ADC LSB, noise of 8 LSB and a shift of 11 settle 0.025 and
+0.051 ADC LSB low on average (floor rounding gave 0.25). Every input is a
+multiple of 4,096 units of the estimate, so the rounding error of each step
+depends on the estimate alone and does not average out. The effect is
+below 1/300 of a requantizer step at the reset scale.
 
 Replica performance
 -------------------

@@ -1,6 +1,7 @@
 // Sample front-end tests
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -31,6 +32,7 @@ constexpr uint32_t kStageBlankAuto = 1u << 2;
 constexpr uint32_t kStageAgc = 1u << 3;
 constexpr uint32_t kStageAgcFreeze = 1u << 4;
 constexpr uint32_t kStageRoundSym = 1u << 5;
+constexpr uint32_t kStageReqBypass = 1u << 6;
 constexpr uint32_t notch_mode(int n, uint32_t mode) { return mode << (8 + 2 * n); }
 constexpr uint32_t kModeOn = 1;
 constexpr uint32_t kModeAuto = 2;
@@ -126,6 +128,7 @@ class NotchMeter {
     in_.resize(freqs_.size());
     exact_.resize(freqs_.size());
     twin_.resize(freqs_.size());
+    gram_.resize(freqs_.size() * freqs_.size());
   }
   ~NotchMeter() { h_.set_model_strobe_tap(nullptr); }
   NotchMeter(const NotchMeter &) = delete;
@@ -138,33 +141,34 @@ class NotchMeter {
     h_.set_model_strobe_tap([this](uint64_t index, int8_t, int8_t) { on_sample(index); });
   }
 
-  void measure_from(uint64_t first) {
+  void measure(uint64_t first, uint64_t last) {
     first_ = first;
+    last_ = last;
     count_ = 0;
     std::fill(in_.begin(), in_.end(), Complex());
     std::fill(exact_.begin(), exact_.end(), Complex());
     std::fill(twin_.begin(), twin_.end(), Complex());
+    std::fill(gram_.begin(), gram_.end(), Complex());
     power_in_ = power_exact_ = power_twin_ = 0.0;
+    worst_hz_ = {0.0, 0.0};
   }
 
   double suppression_db(size_t n, bool twin) const {
-    const Complex out = twin ? twin_[n] : exact_[n];
-    return 10.0 * std::log10(std::norm(in_[n]) / std::max(std::norm(out), 1e-30));
+    const Fit in = fit(in_, power_in_);
+    const Fit out = fit(twin ? twin_ : exact_, twin ? power_twin_ : power_exact_);
+    return 10.0 * std::log10(std::norm(in.amplitude[n]) / std::max(std::norm(out.amplitude[n]), 1e-30));
   }
-  // Power left after the CW projections, out over in
+  // Power left after a joint fit of the CWs, out over in
   double noise_rise_db(bool twin) const {
-    const double count = static_cast<double>(count_);
-    double in = power_in_ / count;
-    double out = (twin ? power_twin_ : power_exact_) / count;
-    for (size_t n = 0; n < freqs_.size(); ++n) {
-      in -= std::norm(in_[n] / count);
-      out -= std::norm((twin ? twin_[n] : exact_[n]) / count);
-    }
-    return 10.0 * std::log10(out / in);
+    const Fit in = fit(in_, power_in_);
+    const Fit out = fit(twin ? twin_ : exact_, twin ? power_twin_ : power_exact_);
+    return 10.0 * std::log10(out.residual / in.residual);
   }
   double twin_hz(int notch) const {
     return std::arg(twin_model_.notch(notch).z) / kTwoPi * kSampleRate;
   }
+  // Largest distance of the model's notch from its CW over the window
+  double worst_hz(int notch) const { return worst_hz_[notch]; }
   uint64_t count() const { return count_; }
 
  private:
@@ -173,18 +177,55 @@ class NotchMeter {
     if (index == commit_) twin_model_.configure(settings_);
     const Complex x(t.in_i, t.in_q);
     const Complex y = twin_model_.step(x);
-    if (index < first_) return;
+    if (index < first_ || index > last_) return;
     const double seconds = static_cast<double>(h_.synth_index_of(index)) / kSampleRate;
     power_in_ += std::norm(x);
     power_exact_ += std::norm(Complex(t.n2_i, t.n2_q));
     power_twin_ += std::norm(y);
+    std::vector<Complex> tones(freqs_.size());
     for (size_t n = 0; n < freqs_.size(); ++n) {
-      const Complex tone = std::polar(1.0, -kTwoPi * std::fmod(freqs_[n] * seconds, 1.0));
-      in_[n] += x * tone;
-      exact_[n] += Complex(t.n2_i, t.n2_q) * tone;
-      twin_[n] += y * tone;
+      tones[n] = std::polar(1.0, -kTwoPi * std::fmod(freqs_[n] * seconds, 1.0));
+      in_[n] += x * tones[n];
+      exact_[n] += Complex(t.n2_i, t.n2_q) * tones[n];
+      twin_[n] += y * tones[n];
+    }
+    for (size_t r = 0; r < freqs_.size(); ++r) {
+      for (size_t c = 0; c < freqs_.size(); ++c) gram_[r * freqs_.size() + c] += tones[r] * std::conj(tones[c]);
+    }
+    for (int n = 0; n < 2 && n < static_cast<int>(freqs_.size()); ++n) {
+      const cg::NotchState &state = h_.model().front_end().notch(n);
+      worst_hz_[n] = std::max(worst_hz_[n], std::abs(cg::notch_frequency(state.zsr(), state.zsi()) - freqs_[n]));
     }
     ++count_;
+  }
+
+  // Least-squares fit of all CWs at once. Each CW projected on its own
+  // leaks the others into the residual, and the residual lies 40 dB below
+  // them, so a single projection misstates the noise by a few dB.
+  struct Fit {
+    std::vector<Complex> amplitude;
+    double residual = 0.0;
+  };
+  Fit fit(const std::vector<Complex> &projection, double power) const {
+    const size_t size = freqs_.size();
+    std::vector<Complex> matrix(gram_);
+    std::vector<Complex> solution(projection);
+    for (size_t pivot = 0; pivot < size; ++pivot) {
+      const Complex scale = matrix[pivot * size + pivot];
+      for (size_t c = 0; c < size; ++c) matrix[pivot * size + c] /= scale;
+      solution[pivot] /= scale;
+      for (size_t r = 0; r < size; ++r) {
+        if (r == pivot) continue;
+        const Complex factor = matrix[r * size + pivot];
+        for (size_t c = 0; c < size; ++c) matrix[r * size + c] -= factor * matrix[pivot * size + c];
+        solution[r] -= factor * solution[pivot];
+      }
+    }
+    Fit result;
+    result.amplitude = solution;
+    result.residual = power;
+    for (size_t n = 0; n < size; ++n) result.residual -= std::real(std::conj(solution[n]) * projection[n]);
+    return result;
   }
 
   Harness &h_;
@@ -193,8 +234,10 @@ class NotchMeter {
   cg::FeSettings settings_;
   uint64_t commit_ = UINT64_MAX;
   uint64_t first_ = UINT64_MAX;
+  uint64_t last_ = UINT64_MAX;
   uint64_t count_ = 0;
-  std::vector<Complex> in_, exact_, twin_;
+  std::vector<Complex> in_, exact_, twin_, gram_;
+  std::array<double, 2> worst_hz_{};
   double power_in_ = 0.0, power_exact_ = 0.0, power_twin_ = 0.0;
 };
 
@@ -219,6 +262,12 @@ int requantized(int32_t x, uint32_t scale, bool symmetric, bool &clipped) {
   if (symmetric) v = u < 0 ? -((-u + 2048) >> 12) : ((u + 2048) >> 12);
   if (v < -7 || v > 7) clipped = true;
   return static_cast<int>(std::clamp<int64_t>(v, -7, 7));
+}
+
+// Requantized value with the requantizer bypassed: unit scale, symmetric
+int bypass_requantized(int32_t x) {
+  const int32_t magnitude = (std::abs(x) + 128) >> 8;
+  return std::clamp(x < 0 ? -magnitude : magnitude, -7, 7);
 }
 
 }  // namespace
@@ -435,7 +484,7 @@ void test_fe_notch_two_cw(Harness &h) {
              {reg::notch_base(1) + reg::kNotchCtrl, notch_ctrl(0)},
              {reg::kFeStage, settings.stage}},
             start);
-  meter.measure_from(start + 20000);
+  meter.measure(start + 20000, start + 40000);
   h.run_until_sample(start + 40000);
   h.sync_model();
 
@@ -446,12 +495,14 @@ void test_fe_notch_two_cw(Harness &h) {
   for (int n = 0; n < 2; ++n) {
     const double tracked = n == 0 ? upper : lower;
     const double cw = n == 0 ? kUpperCwHz : kLowerCwHz;
-    h.info("notch %d at %+.4f MHz for a CW at %+.4f MHz (twin %+.4f), power 0x%08x, suppression %.1f dB (twin %.1f) "
-           "over %llu samples",
-           n + 1, tracked / 1e6, cw / 1e6, meter.twin_hz(n) / 1e6, h.read(reg::notch_base(n) + reg::kNotchPower),
-           meter.suppression_db(n, false), meter.suppression_db(n, true),
+    h.info("notch %d at %+.4f MHz for a CW at %+.4f MHz (twin %+.4f), at most %.0f Hz off over the window, power "
+           "0x%08x, suppression %.1f dB (twin %.1f) over %llu samples",
+           n + 1, tracked / 1e6, cw / 1e6, meter.twin_hz(n) / 1e6, meter.worst_hz(n),
+           h.read(reg::notch_base(n) + reg::kNotchPower), meter.suppression_db(n, false), meter.suppression_db(n, true),
            static_cast<unsigned long long>(meter.count()));
     h.check(std::abs(tracked - cw) <= kMaxFreqErrorHz, "notch %d %.0f Hz from its CW", n + 1, tracked - cw);
+    h.check(meter.worst_hz(n) <= kMaxFreqErrorHz, "notch %d up to %.0f Hz from its CW over the window", n + 1,
+            meter.worst_hz(n));
     h.check(meter.suppression_db(n, false) >= kMinSuppressionDb, "notch %d suppression %.1f dB", n + 1,
             meter.suppression_db(n, false));
     h.read(reg::notch_base(n) + reg::kNotchStatus);
@@ -553,6 +604,7 @@ void test_fe_stage_bypass(Harness &h) {
       {"blanker off", {{reg::kFeStage, notch_mode(0, kModeOn) | notch_mode(1, 3) | kStageRoundSym}}},
       {"notch 1 off", {{reg::kFeStage, notch_mode(1, 3) | kStageRoundSym}}},
       {"notch 1 on again", {{reg::kFeStage, notch_mode(0, kModeOn) | notch_mode(1, 3)}}},
+      {"notch 2 applied", {{reg::kFeStage, notch_mode(0, kModeOn) | notch_mode(1, kModeOn)}}},
   };
   for (const auto &[what, writes] : steps) {
     h.info("stage step: %s", what);
@@ -563,6 +615,56 @@ void test_fe_stage_bypass(Harness &h) {
       h.read(addr);
     }
   }
+
+  // Requantizer bypassed on a known sample with a coarse scale in FE_CTRL,
+  // then enabled again on another one
+  constexpr uint8_t kCoarseScale = 64;
+  uint64_t bypass_from = UINT64_MAX;
+  uint64_t bypass_to = UINT64_MAX;
+  uint64_t bypassed = 0;
+  uint64_t scaled = 0;
+  uint64_t wrong = 0;
+  h.set_model_strobe_tap([&](uint64_t index, int8_t i, int8_t q) {
+    if (index < bypass_from) return;
+    const cg::FrontEndModel::Taps &t = h.model().front_end().taps();
+    bool clipped = false;
+    int expected_i = 0;
+    int expected_q = 0;
+    if (index < bypass_to) {
+      expected_i = bypass_requantized(t.n2_i);
+      expected_q = bypass_requantized(t.n2_q);
+      ++bypassed;
+    } else {
+      expected_i = requantized(t.n2_i, kCoarseScale, false, clipped);
+      expected_q = requantized(t.n2_q, kCoarseScale, false, clipped);
+      ++scaled;
+    }
+    wrong += expected_i != i || expected_q != q;
+  });
+  h.write(reg::kFeCtrl, kCoarseScale);
+  h.info("stage step: requantizer bypassed with FE_CTRL at %u", kCoarseScale);
+  bypass_from = h.sample() + kCommitLead + 40;
+  commit_at(h, {{reg::kFeStage, kStageReqBypass}}, bypass_from);
+  const uint32_t clips_bypassed = h.read(reg::kReqClips);
+  h.run_samples(3000);
+  const uint32_t clips_held = h.read(reg::kReqClips);
+  h.info("stage step: requantizer enabled");
+  bypass_to = h.sample() + kCommitLead + 40;
+  commit_at(h, {{reg::kFeStage, 0}}, bypass_to);
+  h.run_samples(3000);
+  const uint32_t clips_after = h.read(reg::kReqClips);
+  h.set_model_strobe_tap(nullptr);
+  h.write(reg::kFeCtrl, 16);
+  h.info("requantizer bypassed on samples %llu to %llu: REQ_CLIPS %u and %u, then %u with scale %u; %llu bypassed and "
+         "%llu scaled samples, %llu off the requantizer formulas",
+         static_cast<unsigned long long>(bypass_from), static_cast<unsigned long long>(bypass_to - 1), clips_bypassed,
+         clips_held, clips_after, kCoarseScale, static_cast<unsigned long long>(bypassed),
+         static_cast<unsigned long long>(scaled), static_cast<unsigned long long>(wrong));
+  h.check(wrong == 0, "%llu strobes off the requantizer formulas", static_cast<unsigned long long>(wrong));
+  h.check(clips_held == clips_bypassed, "REQ_CLIPS moved from %u to %u with the requantizer bypassed", clips_bypassed,
+          clips_held);
+  h.check(clips_after > clips_held, "REQ_CLIPS %u did not count at scale %u after the bypass", clips_after,
+          kCoarseScale);
 
   // All off with an immediate commit, whose sample FE_APPLIED names
   h.check(h.write(reg::kFeStage, 0), "FE_STAGE write refused");
@@ -622,13 +724,17 @@ void test_fe_reset_adc_notch(Harness &h) {
     h.check((status & reg::kIrqFifoOverflow) == 0, "FIFO_OVERFLOW raised by an ADC reset (IRQ_STATUS 0x%05x)", status);
     h.write(reg::kIrqStatus, reg::kIrqSampleGap);
   }
-  // Notch 1 carries on from where it was. It is still settling towards the
-  // point that the second CW pulls it to (see fe_notch_two_cw), while a
-  // restart would put it back at its start value about 100 kHz away.
+  // Both notches carry on from where they were, while a restart would put
+  // notch 1 back at its start value 80 kHz away
   const double after = notch_hz(h.read(reg::notch_base(0) + reg::kNotchZ));
-  h.info("notch 1 at %+.4f MHz after the resets", after / 1e6);
+  const double lower = notch_hz(h.read(reg::notch_base(1) + reg::kNotchZ));
+  h.info("notch 1 at %+.4f MHz and notch 2 at %+.4f MHz after the resets", after / 1e6, lower / 1e6);
   h.check(std::abs(after - upper) <= kSettlingHz, "notch 1 moved from %.0f Hz to %.0f Hz across the resets", upper,
           after);
+  h.check(std::abs(after - kUpperCwHz) <= kMaxFreqErrorHz, "notch 1 %.0f Hz from its CW after the resets",
+          after - kUpperCwHz);
+  h.check(std::abs(lower - kLowerCwHz) <= kMaxFreqErrorHz, "notch 2 %.0f Hz from its CW after the resets",
+          lower - kLowerCwHz);
   run_dumps(h, kChannel, 2);
 }
 
