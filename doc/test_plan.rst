@@ -716,7 +716,7 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
      - pass: notch 1 at +6.0198 MHz for the CW at +6.02 MHz, at most
        1,313 Hz off over the window, 91.1 dB (twin 99.7 dB); notch 2 at
        -6.1702 MHz for -6.17 MHz, at most 1,420 Hz off, 95.3 dB (twin
-       103.7 dB); noise +0.56 dB (twin +0.54 dB); both locked; channel
+       104.1 dB); noise +0.56 dB (twin +0.54 dB); both locked; channel
        prompt power 6.26e6 against 2.17e5 on the edge taps over two 1 ms
        dumps; seed 2 gives at most 1,309 and 1,279 Hz, 91.0 and 93.7 dB,
        +0.56 dB
