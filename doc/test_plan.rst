@@ -47,7 +47,8 @@ Suites
        random backpressure
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
-     - one word every ten cycles from ``dv/fe_tb/notch_vectors.cpp``, which
+     - one word every ten cycles, a quarter of them up to twelve cycles
+       later, from ``dv/fe_tb/notch_vectors.cpp``, which
        runs the notch pair of the front-end model, so the bench and the top
        level check the same arithmetic. It also gives every output word,
        ``zs``, band power and locked flag

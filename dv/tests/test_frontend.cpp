@@ -605,6 +605,7 @@ void test_fe_stage_bypass(Harness &h) {
       {"notch 1 off", {{reg::kFeStage, notch_mode(1, 3) | kStageRoundSym}}},
       {"notch 1 on again", {{reg::kFeStage, notch_mode(0, kModeOn) | notch_mode(1, 3)}}},
       {"notch 2 applied", {{reg::kFeStage, notch_mode(0, kModeOn) | notch_mode(1, kModeOn)}}},
+      {"notch 2 off under notch 1", {{reg::kFeStage, notch_mode(0, kModeOn)}}},
   };
   for (const auto &[what, writes] : steps) {
     h.info("stage step: %s", what);
