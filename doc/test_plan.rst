@@ -719,6 +719,7 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
        104.1 dB); noise +0.56 dB (twin +0.54 dB); both locked; channel
        prompt power 6.26e6 against 2.17e5 on the edge taps over two 1 ms
        dumps; seed 2 gives at most 1,309 and 1,279 Hz, 91.0 and 93.7 dB,
+       +0.56 dB, and seed 3 at most 1,309 and 1,420 Hz, 91.1 and 94.0 dB,
        +0.56 dB
    * - ``tb/fe_jammer_saturation``
      - pass: with the notches off ``REQ_CLIPS`` 63,003 against 63,002 from
@@ -738,10 +739,9 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
        of 9.3 and -5.6, 8,192 samples after the shift went to 11
    * - ``tb/fe_stage_bypass``
      - pass: with ``FE_CTRL`` at 64 the requantizer is bypassed on samples
-       35,369 to 38,812, every strobe follows the unit-scale formula and
-       ``REQ_CLIPS`` holds at 937, then counts again to 3,199 in 3,000
-       scaled samples; the immediate commit written after sample 41,819
-       takes sample 41,823; also passes with seed 2
+       38,818 to 42,261, every strobe follows the unit-scale formula and
+       ``REQ_CLIPS`` holds at 1,154, then counts again to 3,325 in 3,000
+       scaled samples; also passes with seeds 2 and 3
    * - ``tb/fe_reset_adc_notch``
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
        holds in each, notch 1 stays at +6.0196 MHz and notch 2 at
