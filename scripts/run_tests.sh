@@ -74,7 +74,7 @@ list_suite() {
     tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
-    fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same ;;
+    fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same notch_watch notch_alone ;;
   esac
 }
 
