@@ -61,10 +61,11 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   first-order high-pass per rail, a pulse blanker with hold count, blanked
   count and an automatic threshold, two complex LMS notch filters with
   host or detection enable, lock flags and a rule that keeps them off one
-  interferer, AGC statistics and a gain loop that drives `agc_gain`, and a
-  4-bit requantizer with symmetric rounding and a clipped-sample count.
-  Stage settings are staged and take effect together on one sample, and
-  every stage can be turned off.
+  interferer (notch 1 adapts on the error after notch 2, so two notches hold
+  two CWs near the BOC(6,1) lobes), AGC statistics and a gain loop that
+  drives `agc_gain`, and a 4-bit requantizer with symmetric rounding, a
+  clipped-sample count and a fixed-scale bypass. Stage settings are staged
+  and take effect together on one sample, and every stage can be bypassed.
 - Four correlator engines, each a ten-slot rotating pipeline with 32-bit
   carrier and code NCOs, 3-bit wipeoff and nine 26-bit saturating complex
   accumulators per slot, dumps on millisecond boundaries aligned to the code
@@ -148,12 +149,13 @@ with `read_slang`, eqy and SymbiYosys.
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.012 dB of the model's value (target 0.3 dB), largest standard error 0.035 dB | `make test` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
+| Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1; seeds 2 and 3 with `cg_tb fe_notch_two_cw SEED`) |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second; 41,186 to 46,053 with compiler profile feedback | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
-| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +199 ps, `cg_frontend` +759 ps, `cg_acq_fft` +28 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft` |
-| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 26,270; `cg_frontend` 31,900; `cg_acq_fft` 105,193 (15) | the same targets and `make synth-engine-parts` |
+| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft` |
+| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (56) | 42 killed, 8 proved equivalent, 2 waived, M31 to M34 not run | `make mutants MUTANTS=all` |
 
 ## Known issues
@@ -184,20 +186,20 @@ Acquisition:
 
 Front end:
 
-- With two CW interferers near the BOC(6,1) lobes, notch 1 sees both and
-  settles 31.6 kHz off its CW with 22.2 dB of suppression, against the
-  specification's 5 kHz and 40 dB (`tb/fe_notch_two_cw`, a known failure,
-  which also shows one `NOTCH1_Z` read outside the harness's window). Notch
-  2 meets the figures. Adapting notch 1 on the error of notch 2 removes the
-  bias in a double-precision trial but is not specified or built.
 - The LMS update is not normalized, so the notch step must follow the
-  interferer level. The requantizer has no bypass. Front-end state registers
-  are read live, so a read can show up to three samples more than the one
-  it meets. The DC estimate settles about 0.25 ADC LSB low.
+  interferer level. Notch 1's cascade step uses a regressor that notch 2
+  has not filtered, so it is right only while notch 2 sits well away from
+  notch 1's interferer, which the start values and the separation rule
+  ensure.
+- Each front-end state register belongs to one sample, from one sample
+  before to three after the last strobe before the read's response, and
+  registers of different stages can belong to different samples. The DC
+  estimate settles 0.025 to 0.05 ADC LSB low (0.25 before its update was
+  rounded), and the specification gives no DC accuracy figure.
 - The fix of the false `FIFO_OVERFLOW` after an ADC reset (the crossing's
   event now leaves a flop) cannot be shown by a zero-delay simulation, so
-  `tb/fe_adc_reset_overflow` passed before and after it. The notch bench
-  compares with an integer reference of the notch, not with the model.
+  `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
+  no channel, so it compares strobes only.
 
 Tracking loops:
 
