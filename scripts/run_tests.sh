@@ -42,7 +42,8 @@ start_build fe_tb make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$root/$build/fe_tb" 
 start_build acq_tb make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$root/$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$root/$build/acq_top_tb" ACQ_TOP_TB_JOBS=1 \
   acq_top_tb
-suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb"
+start_build acq_search make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$root/$build/acq_search" ACQ_TB_JOBS=1 acq_search_tb
+suites="model engine_tb tb tlp_tb ctrl_tb fe_tb acq_tb acq_top_tb acq_search"
 wait
 
 # Build the fast top-level bench only when a test asks for it
@@ -66,6 +67,10 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
+acq_search_ci="search_strong search_trials_galileo_42 search_trials_l1c_42 search_review_a1 search_review_a4
+  search_snapshot_length search_record_hold search_start_checks search_silent search_reset_mid_capture
+  search_reset_mid_search search_time"
+
 # List the tests of every suite with their expected run time
 # A test missing from the weights file is estimated from its watchdog at the
 # slowest top-level rate, so a newly added long run still starts early.
@@ -86,6 +91,12 @@ fi
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
   "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
   for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done
+  # The long whole-search trials run only when ACQ_SEARCH_ALL is set
+  if [ -n "${ACQ_SEARCH_ALL:-}" ]; then
+    "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }'
+  else
+    for name in $acq_search_ci; do echo "acq_search $name"; done
+  fi
   "$build/tb/cg_tb" --list | awk '{ print ($3 == "fast" ? "tb_fast" : "tb"), $1, $2 }'
   echo "ctrl_tb smoke"
   echo "fe_tb notch_lobes"
@@ -158,6 +169,7 @@ run_one() {
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_search) timeout "$limit" "$build/acq_search/Vtb_acq_search" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)

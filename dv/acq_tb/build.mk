@@ -8,7 +8,6 @@
 
 ACQ_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ACQ_TB_ROOT := $(abspath $(ACQ_TB_DIR)/../..)
-ACQ_TB_RTL_ROOT ?= $(ACQ_TB_ROOT)
 ACQ_TB_BUILD ?= $(ACQ_TB_ROOT)/build/acq_tb
 ACQ_TB_JOBS ?= 2
 ACQ_TB_TESTS ?=
@@ -49,7 +48,7 @@ acq_tb: $(ACQ_TB_BIN)
 $(ACQ_TB_BIN):
 	@echo "acq_tb: building in $(ACQ_TB_BUILD)"
 	@mkdir -p $(ACQ_TB_BUILD)
-	cd $(ACQ_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_TB_FLAGS) $(ACQ_TB_RTL) $(ACQ_TB_CPP)
+	cd $(ACQ_TB_ROOT) && $(VERILATOR) $(ACQ_TB_FLAGS) $(ACQ_TB_RTL) $(ACQ_TB_CPP)
 
 acq_tb_run: $(ACQ_TB_BIN)
 	$(ACQ_TB_BIN) +verilator+rand+reset+2 $(ACQ_TB_TESTS)
@@ -91,13 +90,10 @@ ACQ_SEARCH_MODEL_BIN := $(ACQ_SEARCH_BUILD)/acq_search_model
 
 acq_search_tb: $(ACQ_SEARCH_BIN)
 
-# Fail plainly while the engine top is missing
 $(ACQ_SEARCH_BIN):
-	@test -f $(ACQ_TB_RTL_ROOT)/rtl/acq/cg_acq.sv || \
-	  { echo "acq_search_tb: rtl/acq/cg_acq.sv does not exist, the search tests cannot run"; exit 1; }
 	@echo "acq_search_tb: building in $(ACQ_SEARCH_BUILD)"
 	@mkdir -p $(ACQ_SEARCH_BUILD)
-	cd $(ACQ_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_SEARCH_FLAGS) \
+	cd $(ACQ_TB_ROOT) && $(VERILATOR) $(ACQ_SEARCH_FLAGS) \
 	  rtl/pkg/cg_pkg.sv rtl/common/cg_ram_sp.sv dv/models/fakeram7_2048x39.sv -f rtl/acq/acq.f \
 	  $(ACQ_TB_ROOT)/dv/acq_tb/tb_acq_search.sv \
 	  $(ACQ_SEARCH_CPP) $(ACQ_TB_ROOT)/dv/acq_tb/search_rtl.cpp

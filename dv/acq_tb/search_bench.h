@@ -59,6 +59,9 @@ class Target {
   // Idle to the cycle after a strobe, so that two accesses see the same last strobe
   virtual void align_to_strobe() = 0;
 
+  // Write the snapshot memory and mark it held, skipping the capture
+  virtual void preload(const cg::acq::Snapshot &snapshot) = 0;
+
   // Pilot words that the code memory returns for a channel
   virtual void set_pilot(int channel, const std::vector<uint32_t> &words) = 0;
 

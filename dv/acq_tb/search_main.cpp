@@ -67,6 +67,7 @@ struct Scenario {
   bool set_phase = false;
   double phase_samples = 0.0;
   bool alternate_overlay = false;
+  bool through_tap = false;
   double cw_offset = 0.0;
   double cw_amplitude = 0.0;
   uint32_t scale = 128;
@@ -207,18 +208,13 @@ struct Outcome {
   int64_t search_cycles = -1;
 };
 
-// Capture, search, compare with the model bit for bit and with the truth
+// Preload or capture, search, compare with the model bit for bit and with the truth
 Outcome run_trial(Target &target, const Scenario &scenario) {
   Outcome outcome;
   auto settings = scenario.settings;
   settings.channel = (scenario.seed * 7) % 40;
   const Signal signal = synthesize(scenario);
   target.set_pilot(settings.channel, signal.pilot);
-  capture(target, signal, scenario.scale);
-  program(target, settings, acq_tb::kCtrlCapture | acq_tb::kCtrlRecord);
-  CHECK(target.write(acq_tb::kAcqStart, 1));
-  CHECK((target.read(acq_tb::kAcqStatus) & (acq_tb::kStatusBusy | acq_tb::kStatusCapturing)) ==
-        (acq_tb::kStatusBusy | acq_tb::kStatusCapturing));
 
   // Model result on the model's own capture of the same stream
   const auto snapshot = acq::capture(signal.input, signal.start, signal.length, scenario.scale);
@@ -226,11 +222,25 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   outcome.expected = acq::search(snapshot, code, settings);
   const auto &result = outcome.expected;
 
-  if (!wait_capture(target, signal)) {
-    target.set_input(nullptr);
-    return outcome;
+  uint64_t started = 0;
+  if (scenario.through_tap) {
+    capture(target, signal, scenario.scale);
+    program(target, settings, acq_tb::kCtrlCapture | acq_tb::kCtrlRecord);
+    CHECK(target.write(acq_tb::kAcqStart, 1));
+    CHECK((target.read(acq_tb::kAcqStatus) & (acq_tb::kStatusBusy | acq_tb::kStatusCapturing)) ==
+          (acq_tb::kStatusBusy | acq_tb::kStatusCapturing));
+    if (!wait_capture(target, signal)) {
+      target.set_input(nullptr);
+      return outcome;
+    }
+    started = target.cycles();
+  } else {
+    target.preload(snapshot);
+    CHECK_EQ(target.read(acq_tb::kAcqStatus) & 0xFu, acq_tb::kStatusHeld);
+    program(target, settings, acq_tb::kCtrlRecord);
+    started = target.cycles();
+    CHECK(target.write(acq_tb::kAcqStart, 1));
   }
-  const uint64_t started = target.cycles();
   const int64_t waited = wait_search(target, settings);
 
   // Stream zeros from here on, because the signal goes out of scope
@@ -265,15 +275,21 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   const double bin_err = bin - signal.truth_bin;
   outcome.found = std::fabs(phase_err) <= 1.0 && std::fabs(bin_err) <= 1.0;
   std::printf("  seed %d: truth phase %8.2f bin %+6.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
-              "detected %d, model peak phase %5d bin %3d, search about %lld cycles after the capture, %s\n",
+              "detected %d, model peak phase %5d bin %3d, search %lld cycles after the %s, %s\n",
               scenario.seed, signal.truth_phase, signal.truth_bin, phase, phase_err, bin, bin_err,
               (bin_word >> 9) & 1, result.peaks[0].phase, result.peaks[0].bin,
-              static_cast<long long>(outcome.search_cycles), outcome.found ? "found" : "MISSED");
+              static_cast<long long>(outcome.search_cycles), scenario.through_tap ? "capture" : "start",
+              outcome.found ? "found" : "MISSED");
   return outcome;
 }
 
-// ACQ_SEARCH_SEEDS cuts a run short for a quick look; the test then fails
+// ACQ_SEARCH_FIRST and ACQ_SEARCH_SEEDS run a slice of the seeds, and the test then fails
 int run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
+  if (const char *from = std::getenv("ACQ_SEARCH_FIRST")) {
+    first = std::max(first, std::atoi(from));
+    std::printf("  seeds from %d only\n", first);
+    ++case_failures;
+  }
   if (const char *limit = std::getenv("ACQ_SEARCH_SEEDS")) {
     last = std::min(last, first - 1 + std::atoi(limit));
     std::printf("  seeds %d to %d only\n", first, last);
@@ -311,6 +327,7 @@ void test_strong() {
     scenario.doppler = doppler;
     scenario.set_phase = true;
     scenario.phase_samples = 1000.5;
+    scenario.through_tap = true;
     auto target = new_target();
     CHECK(run_trial(*target, scenario).found);
   }
@@ -448,7 +465,7 @@ void test_l1c_n2() {
   CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
 }
 
-// A held snapshot one row short is refused, and exactly long enough is accepted
+// A capture or a held snapshot one row short is refused, and exactly long enough is accepted
 void test_snapshot_length() {
   auto target = new_target();
   Scenario scenario;
@@ -460,20 +477,25 @@ void test_snapshot_length() {
 
   // Refuse a capture that is too short
   Signal shorter = signal;
-  shorter.length = needed - 4;
+  shorter.length = signal.length - 4;
   capture(*target, shorter, 128);
   program(*target, settings, acq_tb::kCtrlCapture);
   CHECK(!target->write(acq_tb::kAcqStart, 1));
   CHECK_EQ(target->read(acq_tb::kAcqStatus), 0);
 
   // Hold a short snapshot with a search that fits it, then ask for one that does not
+  const auto full = acq::capture(signal.input, signal.start, signal.length, 128);
+  acq::Snapshot short_snapshot = full;
+  short_snapshot.samples.resize(shorter.length);
   auto small = settings;
   small.coherent = 1;
   CHECK(acq::samples_needed(small) <= static_cast<uint64_t>(shorter.length));
-  program(*target, small, acq_tb::kCtrlCapture);
+  target->preload(short_snapshot);
+  program(*target, small, 0);
   CHECK(target->write(acq_tb::kAcqStart, 1));
-  wait_capture(*target, shorter);
   CHECK(wait_search(*target, small) >= 0);
+  target->idle(64);
+  check_results(*target, acq::search(short_snapshot, acq::code_samples(signal.pilot, 4), small));
   CHECK_EQ(target->read(acq_tb::kAcqSnapLength), shorter.length);
   const uint32_t status = target->read(acq_tb::kAcqStatus);
   const uint32_t value = target->read(acq_tb::kAcqPeakValue);
@@ -483,6 +505,16 @@ void test_snapshot_length() {
   CHECK_EQ(target->read(acq_tb::kAcqPeakValue), value);
   CHECK_EQ(target->done_pulses(), 1);
   std::printf("  %d samples needed, %d held: refused\n", needed, shorter.length);
+
+  // Accept a snapshot of exactly the length needed, then stop it with a core reset
+  acq::Snapshot exact = full;
+  exact.samples.resize(signal.length);
+  target->preload(exact);
+  CHECK_EQ(target->read(acq_tb::kAcqSnapLength), signal.length);
+  CHECK(target->write(acq_tb::kAcqStart, 1));
+  CHECK_EQ(target->read(acq_tb::kAcqStatus) & 0xFu, acq_tb::kStatusBusy | acq_tb::kStatusHeld);
+  target->core_reset();
+  std::printf("  %d samples held: accepted\n", signal.length);
 }
 
 // Record held off after a search, then settings written during the next search
@@ -725,7 +757,7 @@ void test_reset_mid_capture() {
   CHECK(target->take_records().empty());
 }
 
-// Core cycles from the ACQ_START response to ACQ_DONE on a held snapshot
+// Core cycles from the ACQ_START write to ACQ_DONE on a preloaded snapshot
 void test_search_time() {
   if (!new_target()->measures_time()) {
     std::printf("  the model stand-in takes no time, so nothing is measured\n");
@@ -737,19 +769,12 @@ void test_search_time() {
     Scenario scenario;
     scenario.kind = period == 4 ? tb::SignalKind::kGalileoE1 : tb::SignalKind::kGpsL1c;
     scenario.settings.period_ms = period;
-    const Outcome first = run_trial(*target, scenario);
-    auto settings = scenario.settings;
-    settings.channel = (scenario.seed * 7) % 40;
-    program(*target, settings, 0);
-    const uint64_t started = target->cycles();
-    CHECK(target->write(acq_tb::kAcqStart, 1));
-    const int64_t waited = wait_search(*target, settings);
-    const uint64_t cycles = target->cycles() - started;
-    check_results(*target, first.expected);
-    std::printf("  K %d, M 4, N 1: %llu core cycles from start to ACQ_DONE (%.2f ms, target %llu)\n",
-                period, static_cast<unsigned long long>(cycles), cycles / 409200.0,
+    const Outcome outcome = run_trial(*target, scenario);
+    const int64_t cycles = outcome.search_cycles;
+    std::printf("  K %d, M 4, N 1: %lld core cycles from the ACQ_START write to ACQ_DONE (%.2f ms, target %llu)\n",
+                period, static_cast<long long>(cycles), cycles / 409200.0,
                 static_cast<unsigned long long>(kTimeTarget));
-    CHECK(waited >= 0 && cycles <= kTimeTarget);
+    CHECK(cycles >= 0 && static_cast<uint64_t>(cycles) <= kTimeTarget);
   }
 }
 

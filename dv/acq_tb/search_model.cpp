@@ -78,6 +78,14 @@ class ModelTarget : public Target {
   }
   void set_pilot(int channel, const std::vector<uint32_t> &words) override { pilot_[channel] = words; }
 
+  // Take as long as the row writes, and drop the hold while busy as the engine does
+  void preload(const acq::Snapshot &snapshot) override {
+    idle((snapshot.samples.size() + 3) / 4 + 1);
+    if (busy_) return;
+    snapshot_ = snapshot;
+    held_ = true;
+  }
+
   void idle(uint64_t count) override {
     for (uint64_t c = 0; c < count; ++c) step();
   }

@@ -52,6 +52,26 @@ class RtlTarget : public Target {
   }
   void set_pilot(int channel, const std::vector<uint32_t> &words) override { pilot_[channel] = words; }
 
+  // One row per cycle through the engine's simulation-only tasks
+  void preload(const cg::acq::Snapshot &snapshot) override {
+    const int rows = static_cast<int>(snapshot.samples.size() + 3) / 4;
+    for (int row = 0; row < rows; ++row) {
+      top_->preload_valid = 1;
+      top_->preload_row = static_cast<uint32_t>(row);
+      top_->preload_word = cg::acq::snapshot_row(snapshot, row >> 11, row & 2047);
+      tick();
+    }
+    top_->preload_valid = 0;
+    top_->hold_valid = 1;
+    top_->hold_date = snapshot.date;
+    top_->hold_length = static_cast<uint32_t>(snapshot.samples.size());
+    tick();
+    top_->hold_valid = 0;
+
+    // Let the hold take effect at the next rising edge before any register access
+    tick();
+  }
+
   void idle(uint64_t count) override {
     for (uint64_t c = 0; c < count; ++c) tick();
   }
@@ -122,6 +142,12 @@ class RtlTarget : public Target {
     top_->code_rsp_valid = 0;
     top_->code_rsp_data = 0;
     top_->record_ready = 0;
+    top_->preload_valid = 0;
+    top_->preload_row = 0;
+    top_->preload_word = 0;
+    top_->hold_valid = 0;
+    top_->hold_date = 0;
+    top_->hold_length = 0;
   }
 
   bool access(bool is_write, uint32_t address, uint32_t data, uint32_t *rdata) {

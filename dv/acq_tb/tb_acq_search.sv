@@ -45,7 +45,15 @@ module tb_acq_search (
     output logic [cg_acq_pkg::Peaks-1:0][cg_acq_pkg::CellPhaseWidth-1:0] record_peak_phase,
     output logic [cg_acq_pkg::Peaks-1:0][cg_acq_pkg::CellBinWidth-1:0] record_peak_bin,
     output logic [cg_acq_pkg::NoiseWidth-1:0] record_noise,
-    output logic [cg_acq_pkg::ExponentWidth-1:0] record_exponent
+    output logic [cg_acq_pkg::ExponentWidth-1:0] record_exponent,
+
+    // Snapshot preload
+    input logic                                 preload_valid,
+    input logic [ cg_acq_pkg::SnapRowWidth-1:0] preload_row,
+    input logic [cg_acq_pkg::SnapWordWidth-1:0] preload_word,
+    input logic                                 hold_valid,
+    input logic [                         63:0] hold_date,
+    input logic [                         17:0] hold_length
 );
 
   typedef cg_pkg::cg_reg_req_t reg_req_t;
@@ -103,6 +111,12 @@ module tb_acq_search (
       record_peak_phase[p] = record.result.peak[p].phase;
       record_peak_bin[p]   = record.result.peak[p].bin;
     end
+  end
+
+  // Preload the snapshot between clock edges
+  always @(negedge clk) begin
+    if (preload_valid) u_acq.preload_snapshot_row(preload_row, preload_word);
+    if (hold_valid) u_acq.hold_preloaded_snapshot(hold_date, hold_length);
   end
 
   cg_acq #(
