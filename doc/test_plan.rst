@@ -1537,12 +1537,11 @@ reset CFAR factor detects 20 of 33 and 21 of 29 with ``N`` = 1.
 Tests of the RTL
 ~~~~~~~~~~~~~~~~
 
-The whole-search tests of the acquisition testbench (listed in the
-acquisition unit document) capture the snapshot through the acquisition tap
-and compare every result with the model. They are written against the ports
-of ``cg_acq``. Their results against the first version of the engine top,
-which is not yet in ``rtl/acq``, are given in the acquisition unit
-document. The checks below are required of them and of the top level.
+The whole-search tests of the acquisition testbench (``acq_search``, listed
+with their results in the acquisition unit document) preload the snapshot
+through the engine's simulation-only hook, or capture it through the
+acquisition tap where the capture is under test, and compare every result
+with the model. The checks below are required of them and of the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1586,8 +1585,8 @@ trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
 bit-exact with the model. The ten seeded trials per signal were run by
 hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
 and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
-silent snapshot and the top-level trial are not run on the RTL yet, and a
-reset during a capture is only covered by the refusal test.
+silent snapshot and a reset during a capture are run by the whole-search
+tests, and the top-level trial is not run on the RTL yet.
 The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
 ``cg_acq`` replaces the reserved block in ``cg_top``. It runs as follows:
 

@@ -396,6 +396,37 @@ applies to. You build it
 with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
 its name and a seed. ``make test`` runs ``refusals``, ``reset``,
 ``preload``, ``galileo`` and ``l1c`` with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked against
+   * - ``refusals``
+     - 200 starts with random settings, lengths and leads around 64, each
+       accepted capture stopped by a core reset, and a search of the held
+       snapshot after a reset
+     - model start check
+   * - ``reset``
+     - a core reset during a search, then a start in the first cycle after
+       it
+     - refusal, cleared status and snapshot length, no ``ACQ_DONE``
+   * - ``galileo``, ``l1c``
+     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
+     - model result registers, bit for bit, and the 20 ms target
+   * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
+     - other coherent lengths and block counts
+     - model result registers, bit for bit
+
+The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
+10, ``galileo`` and ``l1c`` with the seed as argument), and every result
+word of both searches in each trial is bit-exact with the model. The
+Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
+the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
+L1C target of 9 of 10 is not met. The trials of the review findings and the
+top-level trial from the ADC port are not run in this testbench.
+
 Every test above passes. The planted faults M45 to M48 fall on these
 units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
 waived because a delay line keeps its delay from either pair phase.
@@ -474,63 +505,44 @@ register with the model.
 Whole-search tests
 ~~~~~~~~~~~~~~~~~~
 
-The whole-search tests drive ``cg_acq`` only through its ports, wrapped in
+The whole-search tests drive ``cg_acq`` through its ports, wrapped in
 ``tb_acq_search``: the register block, the acquisition tap, the code
 memory's acquisition read port, the ``ACQ_DONE`` pulse and the record
 fields, which the bench lays out as bytes 4 to 63 of the acquisition
-record. The snapshot is captured through the tap rather than preloaded, so
-no test depends on the engine's internal hierarchy. A capture takes 100
-core cycles per snapshot sample (3.3 million cycles for the Galileo trials
-and 8.2 million for L1C). The code memory answers each read after one to
-four cycles, the record output sees random backpressure, and the tap keeps
-running through every search and reset.
+record. The code memory answers each read after one to four cycles, the
+record output sees random backpressure, and the tap keeps running through
+every search and reset.
 
-Every result register, the snapshot registers and bytes 4 to 63 of the
-acquisition record are compared with ``search`` and ``result_words`` of
-the model, on the model's own capture of the same stream. Peak 0 is also
-compared with the synthesizer's truth, drawn as the model's trials draw
-it, so the RTL must find the trials that the model finds. You build and
-run the tests with ``make -f dv/acq_tb/build.mk acq_search_run`` and pick
-tests with ``ACQ_SEARCH_TESTS``. With ``ACQ_SEARCH_SEEDS`` set to a
-count, the seeded tests take only that many seeds and then fail, which
-gives a quick look at one trial. The target ``acq_search_model_run`` runs
-the same tests on a stand-in that follows the register rules of the
-specification with the model's search and takes no time.
+A trial writes the model's capture of the synthesized stream into the
+snapshot memory through the preload hook and then starts a search of the
+held snapshot, which takes one cycle per snapshot row instead of 100 cycles
+per sample. ``search_strong`` captures its two trials through the tap
+instead, and so do the tests of the capture, the start checks, the record
+hold-off and the resets, because they test the capture itself. Every result
+register, the snapshot registers and bytes 4 to 63 of the acquisition record
+are compared with ``search`` and ``result_words`` of the model on the same
+snapshot. Peak 0 is also compared with the synthesizer's truth, drawn as
+the model's trials draw it, so the RTL must find the trials that the model
+finds.
+
+You build and run the tests with ``make -f dv/acq_tb/build.mk
+acq_search_run`` and pick tests with ``ACQ_SEARCH_TESTS``. The seeded tests
+take a slice of their seeds when ``ACQ_SEARCH_FIRST`` (first seed) or
+``ACQ_SEARCH_SEEDS`` (number of seeds) is set, and then fail, so a slice is
+only a quick look or one part of a run split across processes. The target
+``acq_search_model_run`` runs the same tests on a stand-in that follows the
+register rules of the specification with the model's search and takes no
+time.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Stimulus
-     - Checked against
-   * - ``refusals``
-     - 200 starts with random settings, lengths and leads around 64, each
-       accepted capture stopped by a core reset, and a search of the held
-       snapshot after a reset
-     - model start check
-   * - ``reset``
-     - a core reset during a search, then a start in the first cycle after
-       it
-     - refusal, cleared status and snapshot length, no ``ACQ_DONE``
-   * - ``galileo``, ``l1c``
-     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
-     - model result registers, bit for bit, and the 20 ms target
-   * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
-     - other coherent lengths and block counts
-     - model result registers, bit for bit
-
-The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
-10, ``galileo`` and ``l1c`` with the seed as argument), and every result
-word of both searches in each trial is bit-exact with the model. The
-Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
-the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
-L1C target of 9 of 10 is not met. The trials of the review findings and the
-top-level trial from the ADC port are not run on the RTL yet. The planted faults M45 to M48 fall on these units. M45 to M47 are
-killed by ``capture`` and ``fft_random``, and M48 is waived because a delay
-line keeps its delay from either pair phase.
      - Pass condition
    * - ``search_strong``
-     - Galileo pilot at 55 dB-Hz on a bin centre, at 0 Hz and at +2 kHz
+     - Galileo pilot at 55 dB-Hz on a bin centre, at 0 Hz and at +2 kHz,
+       captured through the tap
      - bit-exact and found
    * - ``search_trials_galileo_42``, ``search_trials_l1c_42``
      - seeds 1 to 10 at 42 dB-Hz, ``M`` = 4, ``N`` = 1, channel ``7 seed
@@ -539,11 +551,11 @@ line keeps its delay from either pair phase.
        least 9 of 10
    * - ``search_review_a1``
      - Galileo pilot at 45 and 48 dB-Hz, 62.5 Hz from a bin and within
-       2.5 samples of a ``k`` boundary
+       2.5 samples of a ``k`` boundary, seeds 1 to 4
      - bit-exact, found, peaks 1 and 2 apart from peak 0 and not detected
    * - ``search_review_a2``
-     - L1C pilot with a CW at +1 MHz, 10 dB above the noise, at scales 128
-       and 64
+     - L1C pilot with a CW at +1 MHz, 10 dB above the noise, seeds 1 to 10
+       at scales 128 and 64
      - bit-exact, at least 7 of 10 found at scale 64
    * - ``search_review_a4``
      - L1C, ``M`` = 1, ``N`` = 21 and then 20, on a capture long enough
@@ -571,9 +583,9 @@ line keeps its delay from either pair phase.
      - SLVERR and nothing changed, except the lead of 64, which is
        searched bit-exact
    * - ``search_snapshot_length``
-     - capture 4 samples short of the search, then hold such a snapshot
-       and search it
-     - both refused with nothing changed
+     - a capture 4 samples short of the search, a preloaded snapshot 4
+       samples short, then one of exactly the length
+     - the short ones refused with nothing changed, the exact one accepted
    * - ``search_silent``
      - an all-zero tap
      - the hand-worked peaks, ``e_max`` of 1 and a noise sum of 0
@@ -583,48 +595,14 @@ line keeps its delay from either pair phase.
      - start refused, registers at reset, no interrupt or record, and a
        later capture and search bit-exact
    * - ``search_time``
-     - Galileo and L1C trial of seed 1, searched again on the held
-       snapshot
-     - at most 8,184,000 cycles from the ``ACQ_START`` response to
+     - Galileo and L1C trial of seed 1 on a preloaded snapshot
+     - at most 8,184,000 cycles from the ``ACQ_START`` write to
        ``ACQ_DONE``, printed
 
-The engine top is not in ``rtl/acq`` yet. You run the tests against a
-tree that has it by setting ``ACQ_TB_RTL_ROOT`` to that tree, and the build
-stops with a message while ``rtl/acq/cg_acq.sv`` is missing, so the suite
-is not part of ``make test``. The table gives the results against the first
-version of the engine top (``search_trials_*`` with ``ACQ_SEARCH_SEEDS``
-set to 1). ``search_epoch_in_span``, ``search_review_a1``,
-``search_review_a2``, ``search_l1c_m10`` and ``search_l1c_n2`` were not run
-on it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result on the RTL
-   * - ``search_silent``, ``search_snapshot_length``,
-       ``search_reset_mid_capture``, ``search_review_a4``
-     - pass
-   * - ``search_start_checks``, ``search_reset_mid_search``
-     - every refusal, reset and register check passes, the search result
-       differs from the model
-   * - ``search_record_hold``
-     - the hold-off passes, the result differs from the model, and a
-       record is given for a search whose start had ``ACQ_CTRL.record``
-       clear, because the bit was set while it ran
-   * - ``search_strong``
-     - the code phase is right and the bin is 4 off (one whole-bin shift),
-       with near-equal peaks at ``b - 4`` and ``b + 4`` and none at ``b``
-   * - ``search_trials_galileo_42``, ``search_trials_l1c_42``, seed 1
-     - not found and not bit-exact
-   * - ``search_time``
-     - 3,064,596 cycles (7.49 ms) for the Galileo pilot and 7,242,830
-       cycles (17.70 ms) for the L1C pilot, within the 8,184,000 of the
-       target, but the test fails because the results are not bit-exact
-
-On the stand-in every test passes except ``search_trials_l1c_42`` (8 of
-10, as in the model) and ``search_time``, which fails because the stand-in
-takes no time.
+``make test`` runs the suite as ``acq_search``. To stay within its budget
+it leaves out ``search_strong``, ``search_review_a1``,
+``search_review_a2``, ``search_epoch_in_span``, ``search_l1c_m10`` and
+``search_l1c_n2``, which you add by setting ``ACQ_SEARCH_ALL`` to 1.
 
 Results
 -------

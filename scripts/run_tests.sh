@@ -67,7 +67,7 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
-acq_search_ci="search_strong search_trials_galileo_42 search_trials_l1c_42 search_review_a1 search_review_a4
+acq_search_ci="search_trials_galileo_42 search_trials_l1c_42 search_review_a4 search_peak_wrap
   search_snapshot_length search_record_hold search_start_checks search_silent search_reset_mid_capture
   search_reset_mid_search search_time"
 

@@ -449,6 +449,26 @@ void test_epoch_in_span() {
   }
 }
 
+// Peak 0 just below and just above the end of the code period, whose own
+// cells on the other side of the wrap must not come back as peaks 1 and 2
+void test_peak_wrap() {
+  for (double phase : {16366.25, 1.25}) {
+    Scenario scenario;
+    scenario.seed = 23;
+    scenario.cn0 = 45.0;
+    scenario.alternate_overlay = true;
+    scenario.set_phase = true;
+    scenario.phase_samples = phase;
+    auto target = new_target();
+    const auto outcome = run_trial(*target, scenario);
+    CHECK(outcome.found);
+    acq::CandidateList list(4 * acq::kSamplesPerMs);
+    const auto &peaks = outcome.seen;
+    for (int p = 1; p < acq::kPeaks; ++p)
+      CHECK(!list.neighbours({0.0, peaks[0].phase, peaks[0].bin}, {0.0, peaks[p].phase, peaks[p].bin}));
+  }
+}
+
 void test_l1c_m10() {
   Scenario scenario;
   scenario.kind = tb::SignalKind::kGpsL1c;
@@ -797,6 +817,7 @@ int main(int argc, char **argv) {
       {"search_review_a2", test_review_a2},
       {"search_review_a4", test_review_a4},
       {"search_epoch_in_span", test_epoch_in_span},
+      {"search_peak_wrap", test_peak_wrap},
       {"search_l1c_m10", test_l1c_m10},
       {"search_l1c_n2", test_l1c_n2},
       {"search_snapshot_length", test_snapshot_length},
