@@ -618,6 +618,59 @@ it leaves out ``search_strong``, ``search_review_a1``,
 ``search_review_a2``, ``search_epoch_in_span``, ``search_l1c_m10`` and
 ``search_l1c_n2``, which you add by setting ``ACQ_SEARCH_ALL`` to 1.
 
+The table gives the results on the engine with the preload hook. The tests
+in ``make test`` were run again after the start check was fixed at seven
+cycles and ``ACQ_CTRL.record`` was taken at the start, and the seeded tests
+outside ``make test`` were run on the engine before that change, which
+affects neither the search nor its result. Every result word and every
+record byte matches the model except where the table says otherwise. The
+long seeded tests were run in slices of seeds with ``ACQ_SEARCH_FIRST``
+and ``ACQ_SEARCH_SEEDS`` and the counts added up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on the RTL
+   * - ``search_strong``, ``search_review_a1``, ``search_review_a4``,
+       ``search_start_checks``, ``search_snapshot_length``,
+       ``search_silent``, ``search_reset_mid_capture``,
+       ``search_reset_mid_search``
+     - pass, with 8 of 8 trials found in ``search_review_a1``
+   * - ``search_trials_galileo_42``
+     - pass, 9 of 10 found (seed 8 missed, as in the model)
+   * - ``search_trials_l1c_42``
+     - fails, 8 of 10 found (seeds 1 and 5 missed, as in the model), so
+       the target of 9 of 10 is not met
+   * - ``search_review_a2``
+     - fails, 0 of 10 found at scale 128 and 5 of 10 at scale 64, as in the
+       model, against the 7 the test asks for
+   * - ``search_l1c_m10``
+     - 9 of 10 found (seed 1 missed, as in the model)
+   * - ``search_l1c_n2``
+     - 10 of 10 found
+   * - ``search_epoch_in_span``, ``search_peak_wrap``
+     - fail with the truth 2 samples below the end of the code period
+       (16,366.25 samples) and 1.25 samples above it. Peak 0 is right, but
+       peak 1 is a cell in the same bin 2 samples away on the other side of
+       the wrap (code phase 0 and 16,367), which is a neighbour of peak 0
+       and must be dropped. The other trials of ``search_epoch_in_span``
+       are found and bit-exact.
+   * - ``search_record_hold``
+     - pass. Before ``ACQ_CTRL.record`` was taken at the start, a record
+       was given for a search whose start had the bit clear.
+   * - ``search_time``
+     - pass, 3,064,596 cycles (7.49 ms) for the Galileo pilot and 7,242,830
+       cycles (17.70 ms) for the L1C pilot
+
+The bench runs at about 200,000 core cycles per processor second on a
+loaded machine. A Galileo trial takes about 19 processor seconds with the
+preload and 29 with the capture, and an L1C trial about 38 and 60. Most of
+the time goes to the simulated engine, and about 4 s of a Galileo trial and
+10 s of an L1C trial go to the model's search (``perf`` on the bench and
+the stand-in). The suite in ``make test`` takes about 15 processor
+minutes.
+
 Results
 -------
 
