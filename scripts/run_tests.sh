@@ -91,7 +91,7 @@ acq_search_ci="search_trials_galileo_42 search_trials_l1c_42 search_review_a4 se
   "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }'
   "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }'
   for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done
-  # The long whole-search trials run only when ACQ_SEARCH_ALL is set
+  # Run the long whole-search trials only when ACQ_SEARCH_ALL is set
   if [ -n "${ACQ_SEARCH_ALL:-}" ]; then
     "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }'
   else

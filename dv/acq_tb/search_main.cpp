@@ -283,7 +283,7 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   return outcome;
 }
 
-// ACQ_SEARCH_FIRST and ACQ_SEARCH_SEEDS run a slice of the seeds, and the test then fails
+// Run a slice of the seeds under ACQ_SEARCH_FIRST and ACQ_SEARCH_SEEDS, and fail the test
 int run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
   if (const char *from = std::getenv("ACQ_SEARCH_FIRST")) {
     first = std::max(first, std::atoi(from));
@@ -449,8 +449,8 @@ void test_epoch_in_span() {
   }
 }
 
-// Peak 0 just below and just above the end of the code period, whose own
-// cells on the other side of the wrap must not come back as peaks 1 and 2
+// Place peak 0 just below and just above the end of the code period, and
+// check that its own cells across the wrap do not come back as peaks 1 and 2
 void test_peak_wrap() {
   for (double phase : {16366.25, 1.25}) {
     Scenario scenario;

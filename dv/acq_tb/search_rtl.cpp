@@ -52,7 +52,7 @@ class RtlTarget : public Target {
   }
   void set_pilot(int channel, const std::vector<uint32_t> &words) override { pilot_[channel] = words; }
 
-  // One row per cycle through the engine's simulation-only tasks
+  // Write one row per cycle through the engine's simulation-only tasks
   void preload(const cg::acq::Snapshot &snapshot) override {
     const int rows = static_cast<int>(snapshot.samples.size() + 3) / 4;
     for (int row = 0; row < rows; ++row) {
