@@ -663,13 +663,16 @@ and ``ACQ_SEARCH_SEEDS`` and the counts added up.
      - pass, 3,064,596 cycles (7.49 ms) for the Galileo pilot and 7,242,830
        cycles (17.70 ms) for the L1C pilot
 
-The bench runs at about 200,000 core cycles per processor second on a
-loaded machine. A Galileo trial takes about 19 processor seconds with the
-preload and 29 with the capture, and an L1C trial about 38 and 60. Most of
-the time goes to the simulated engine, and about 4 s of a Galileo trial and
-10 s of an L1C trial go to the model's search (``perf`` on the bench and
-the stand-in). The suite in ``make test`` takes about 15 processor
-minutes.
+The bench simulates about 210,000 core cycles per processor second on a
+loaded machine, or 170,000 when the model's search of each trial is
+counted (``search_trials_galileo_42``, 30.8 million cycles in 183
+processor seconds). During a search the Verilated engine takes 97 % of the
+time and the C++ bench about 2 %. Before its search, each trial spends
+about 4 processor seconds (Galileo) or 10 (L1C) in the model's search. A
+Galileo trial therefore takes about 18 processor seconds with the preload
+and 29 with the capture, and an L1C trial about 38 and 60. The suite in
+``make test`` takes about 15 processor minutes, from the weights in
+``dv/test_weights.tsv``.
 
 Results
 -------
