@@ -44,6 +44,12 @@ Suites
      - the channel controller on its own
      - hand-worked lock estimator results, register bus, update sink with
        random backpressure
+   * - ``lock_tb``
+     - the lock estimators (``cg_lock_est``) alone
+     - TLP results of 40 channels with pilots in Gaussian noise, random dump
+       and code periods, exponents 0 to 10 and random gaps, lock result sink
+       with random backpressure. Every lock result is compared with the lock
+       estimator model (``cg::LockModel``)
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
      - one word every ten cycles from ``dv/fe_tb/notch_ref.py``, an integer
@@ -302,6 +308,23 @@ Tests
        controller and of the lock estimators, and a reset during a pass. Its expected
        values are worked by hand, and the controller's model tests are
        written separately.
+   * - ``lock_tb/random``
+     - 19,200 dumps over 40 channels in eight rounds of random settings
+       (``cn0_dumps`` 2 to 41, PLI shift 0 to 6, random thresholds), with
+       pilots from -10 to 30 dB above the noise of one dump, restarts, dump
+       period and exponent changes, offers on half or all of the cycles and
+       the sink ready on 60 % or all of them. Every lock field and the TLP
+       fields carried through must match the model
+   * - ``lock_tb/edges``
+     - windows at the ends of the C/N0 ratio: constant prompts (a full
+       ratio, C/N0 255), zero prompts (no value), prompts of alternating sign
+       (``acc_n`` below zero), full-scale prompts with exponent 10, one-dump
+       blocks, small noisy prompts, and a restart and a dump period change
+       inside an open window
+   * - ``lock_tb/reset``
+     - three core resets with results in flight. No result may be taken in
+       the first cycle after a reset, nothing from before it may come out,
+       and every result after it must match a model cleared at the reset
 
    * - ``model/loop_selftest``
      - the model's closed loops (TLP, lock estimators, controller) from a
@@ -1167,11 +1190,11 @@ the envelope is only roughly resolved.
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs, one-line
+The table ``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, one-line
 faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
-lines), and rows M31 to M56 over the units added later. The front-end
+lines), and rows M31 to M64 over the units added later. The front-end
 register lines of M02 and M04 were replaced when the cleaning chain moved the
 registers to ``cg_fe_regs``, so both rows now carry the same fault (an AND of
 the write decode made an OR) on the matching lines of ``cg_fe_regs``, and
@@ -1186,18 +1209,23 @@ recorded line, and the run prints the new line number. A row whose text is
 no longer in the file is reported as gone and fails the target.
 
 The faults of one testbench share one build. Every fault that sits on an
-assignment, a statement or an ``if`` condition is planted in one copy of
+assignment, a statement or an ``if`` condition (also one followed by its
+statement on the same line) is planted in one copy of
 the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
 once from the plusarg ``+mutant=N``. A run with ``+mutant=N`` therefore sees
 the original RTL except for fault N, and a run without the plusarg sees the
 original RTL. Before the faults run, every test of a shared copy is run once
 with no fault selected, and a row whose control run fails is reported as
 broken rather than killed. A fault on another kind of line (M12 on a continued
-expression, M18 on a list of case labels) is built alone in its own copy.
+expression, M18 on a list of case labels, M60 on a function argument) is
+built alone in its own copy.
 
 A row whose test column starts with ``eqy`` or ``prove`` is proved
 equivalent to the original instead. ``eqy`` rows are proved by eqy on the
-whole module. ``prove`` rows are proved by SymbiYosys on a reduced copy of
+whole module with its default parameters. The faulty copy is read with
+slang's out-of-range index error lowered to a warning, because a fault on a
+generate bound (M31) adds a stage that writes one element past its arrays.
+Verilator builds such a copy with a warning and drops the write. ``prove`` rows are proved by SymbiYosys on a reduced copy of
 both the original and the faulty module. The two are matched signal by
 signal into one module with an assertion per matched signal (Yosys
 ``equiv_make``), and the assertions are proved by k-induction, so the proof
@@ -1225,9 +1253,20 @@ that the fault may change are left unmatched.
      - The tracking-loop processor with its RAM macros cut away. Their
        outputs become inputs shared by both sides and their inputs are
        compared.
+   * - M60
+     - ``prove/acq_search``
+     - The sequencer ``cg_acq_search`` whole, with its RAM macros as black
+       boxes and no signal unmatched. Yosys proves each of the 49,598
+       matched signals from the matched signals before it
+       (``equiv_simple``, ``equiv_struct``, then ``equiv_induct``) in
+       about four minutes of processor time. eqy did not finish
+       partitioning this module in 13 minutes, and a single SymbiYosys
+       induction was not tried.
 
 As a check of the method, the same proofs fail on M18 (register block) and
-M23 (tracking-loop processor), which tests kill.
+M23 (tracking-loop processor), which tests kill. The ``acq_search`` proof
+fails on M61 (planner), which a test kills, with 8 matched signals left
+unproven.
 
 .. list-table::
    :header-rows: 1
@@ -1274,24 +1313,24 @@ are not in CI give their reason in the table's last column.
      - In CI
    * - M31
      - lock estimators, divider stage condition ``<`` to ``<=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``eqy/cg_lock_div``
+     - proved equivalent, survived ``lock_tb/random``
+     - yes
    * - M32
      - lock estimators, full-ratio flag ``==`` to ``!=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M33
      - lock estimators, no-value flag ``==`` to ``!=``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M34
      - lock estimators, divider difference sign bit ``1'b0`` to ``1'b1``
-     - ``tb/loops_large_doppler``
-     - not run
-     - no
+     - ``lock_tb/random``
+     - killed
+     - yes
    * - M35
      - controller, processed state range ``&&`` to ``||``
      - ``ctrl_tb/smoke``
@@ -1351,12 +1390,15 @@ M38 holds the controller's ready low, so it is killed by the bench's cycle
 watchdog rather than by a compare. M41 is also killed by
 ``tb/records_irq_quiet``. These ten rows join CI.
 
-The four lock estimator rows were not run. Their test,
-``tb/loops_large_doppler``, has now passed once without the fault (22.9 M
-core cycles, 908 s of processor time), but a build and a run of each row did
-not fit on the loaded machine, so they stay out of CI until they are run. M31 changes a
-generate condition and builds with Verilator's range warnings, so it cannot
-carry a run-time select and is built on its own.
+The four lock estimator rows were first given ``tb/loops_large_doppler``,
+which takes about 15 minutes of processor time and did not fit in CI. They
+now run on the lock estimator testbench (``lock_tb``), which compares every
+lock result with the model and runs its random test in about one second.
+M32, M33 and M34 are killed by ``lock_tb/random`` with wrong C/N0 values,
+C/N0 flags and PLI values. M31 builds with Verilator's range warnings and
+survived ``lock_tb/random``. It makes the last divider stage also drive a
+stage past the end of the divider's arrays, a write that every tool drops,
+and eqy proves ``cg_lock_div`` equivalent with it. All four rows join CI.
 
 Rows of the front end and the acquisition units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1391,6 +1433,92 @@ Faults in the notch filter run on the notch bench (``fe_tb``).
        which never reaches the notch registers
 
 Every one of these rows runs in CI.
+
+Rows of the engine top
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M57 to M64 were drawn when the engine top (``cg_acq``) joined the top
+level, with one call of the draw script for each of its parts: the register
+and start block (``cg_acq``), the sequencer (``cg_acq_search`` and
+``cg_acq_queue``), the planner (``cg_acq_plan``) and the product sums
+(``cg_acq_sum``). Each call drew one control line and one datapath line. The
+draw found no line of the record path, which is part of ``cg_acq``. The rows
+run on the engine testbench (``acq_top_tb``), whose ``galileo`` test captures
+a Galileo pilot, searches it twice and compares every result register with
+the model, and whose ``refusals`` test checks 205 starts against the
+model's rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and fault
+     - Test
+     - Outcome
+   * - M57
+     - start check, capture lead test ``&&`` to ``||``
+     - ``acq_top_tb/refusals``
+     - killed, starts refused that the model accepts
+   * - M58
+     - start write decode ``==`` to ``!=``
+     - ``acq_top_tb/refusals``
+     - killed, start checks differ and register accesses go unanswered
+   * - M59
+     - sequencer, code frame ready ``==`` to ``!=``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+   * - M60
+     - sequencer, bank row function argument width ``-1`` to ``+1``
+     - ``prove/acq_search``
+     - proved equivalent, survived ``galileo``, ``galileo_m1``, ``l1c``,
+       ``refusals`` and ``reset``
+   * - M61
+     - planner, offset step condition ``!=`` to ``==``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+   * - M62
+     - planner, forward count step ``1'b1`` to ``1'b0``
+     - ``acq_top_tb/galileo``
+     - killed by the assertion on a signal bank read and written at once
+   * - M63
+     - product sums, stage 1 valid reset value ``1'b0`` to ``1'b1``
+     - ``acq_top_tb/galileo``
+     - killed by the assertion on a pop from an empty tag queue
+   * - M64
+     - product sums, pass cleared after its last bin ``1'b0`` to ``1'b1``
+     - ``acq_top_tb/galileo``
+     - killed, ``ACQ_DONE`` never raised
+
+Under load the ``galileo`` test killed its rows in 3 to 55 s and
+``refusals`` in a few seconds. ``acq_top_tb/reset`` also kills M62 and M63,
+but not M59, M61 or M64. It took longer than ``galileo`` on M62, and on M63
+it would save 3 s against a control run of its own of about 18 s, so every
+row keeps the test above. Every fault that was killed was stopped by a hang or an assertion,
+none by a wrong result word.
+
+M60 widens the argument of the function that maps a bin to its bank row by
+two bits. It survived every test of the engine testbench, and Yosys proves
+``cg_acq_search`` equivalent with it (``prove/acq_search``), so the callers
+never pass a value that the original argument would cut.
+
+Run time of the table
+~~~~~~~~~~~~~~~~~~~~~
+
+The whole table except M60 was last run with ``make mutants JOBS=3`` on a
+machine shared with other jobs at a load average of 20 to 30. All 63 rows
+passed (52 killed, 9 proved equivalent, 2 waived) in 2,577 s of wall time
+and 2,655 s of processor time. With three jobs each shared copy is compiled
+with one job, and the build of the top-level copy alone took 1,405 s of
+that. M60 was proved on its own with the same script in 225 s of processor
+time. The stage was not timed on eight idle cores, so the 12-minute aim of
+CI is not confirmed.
+
+Against the earlier table, the rows M31 to M34 and M57 to M64 add two shared
+builds (``lock_tb`` and ``acq_top_tb``, 180 s and 276 s with one compile job
+under that load), seven ``acq_top_tb`` runs of 0 to 66 s, and two proofs
+(M31 in 43 s and M60 in about four minutes of one core). The proofs now
+start beside the builds, because they need no testbench, so they no longer
+wait for the last build.
 
 Record checks
 -------------
@@ -1652,20 +1780,33 @@ Run time of the checks
 
 CI runs ``.ci/run``, which installs its packages and then runs the four make
 targets side by side: ``lint`` and ``elab`` are single jobs, and ``test``
-and ``mutants`` share the cores. Each stage prints its lines with its name
-in front, and the run ends with the wall time and the processor time of
-every stage. Every build caches its compiled objects with ccache in the
+and ``mutants`` share the cores. ``mutants`` runs at a lower priority
+(``nice -n 10``), because the top-level builds and the closed-loop tests
+make up the longest path of the run. Each stage prints its lines with its
+name in front, and the run ends with the wall time and the processor time
+of every stage. Every build caches its compiled objects with ccache in the
 build folder (``CCACHE_DIR``), so a run with an empty ``HOME`` still hits
 the cache.
 
-``make test`` starts the longest tests first. Their expected run times on
-one idle core are listed in ``dv/test_weights.tsv``, and a top-level test
-that is missing there is estimated from its watchdog at 60,000 core cycles
-per second, so a newly added long run still starts early. Before the tests
-start, the runner prints the planned order and the finish time of that
-schedule, and after them it prints the longest runs with their start times.
-Add a line to the weights file when you add a test of more than a few
-seconds.
+``make test`` starts every build at once and queues the tests of a suite as
+soon as its own build is done, so the model, the unit testbenches and the
+default top-level bench run their tests while the profile-fed bench
+(``tb_fast``) is still compiling. That build gets half of the compile jobs
+and the default top-level build most of the rest, because the ten long
+closed-loop tests wait for it. While builds run, tests take only the cores
+that the builds leave free, and at least one. Waiting tests start longest
+first. Their expected run times on one idle core are listed in
+``dv/test_weights.tsv``, and a top-level test that is missing there is
+estimated from its watchdog at 60,000 core cycles per second, so a newly
+added long run still starts early. The runner prints when each build ends
+and how many tests it queued, and after the tests it prints the longest
+runs with their start times. Add a line to the weights file when you add a
+test of more than a few seconds.
+
+You can run part of the suite with ``TESTS``, an extended regular
+expression on ``suite/test`` (for example
+``make test TESTS='^tb/open_loop|^model/'``). Every build still runs.
+``BUILD`` can be relative to the checkout or absolute.
 
 Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
@@ -1673,21 +1814,156 @@ longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
 that never ends on its own inside the CI budget. The closed-loop tests are
 in the weights file at their cycle counts (from a finished run or from the
-model's lock time) and the measured rate of the build they run on. On 8
-idle cores the longest-first schedule of the weighted tests ends after
-about 1,060 s without ``loops_accuracy_35`` and after about 2,600 s with it,
-because that run is expected to end only at its own 260 ms limit (see its
-known issue). The builds come before that, and the fast build is compiled
-twice with a training run between, so CI stays under 30 minutes only once
-``loops_accuracy_35`` ends early. This schedule is computed from the
-weights, not measured, because no full ``make test`` was run on an idle
-machine.
+model's lock time) and the measured rate of the build they run on.
+``loops_accuracy_35`` stops by itself as soon as a channel that is not yet
+in lock could no longer get its 51 ms beside the twin before the 260 ms
+limit. This gives the verdict of the limit 52 ms of signal earlier (85 M
+instead of 106 M core cycles), about 2,080 s on an idle core. On a machine
+loaded as in CI it still runs into the 3,600 s cap, because that needs
+23,600 core cycles per second of wall time.
+
+The profile-fed build is made by ``make -f dv/tb/Makefile pgo VARIANT=fast``.
+It is skipped when no source, file list or the makefile itself has changed
+since the last one, so a second ``make test`` in the same build folder
+does not compile it again. Within one run it cannot reuse the objects of the
+default build, because the flags differ, and its second compile cannot come
+from the cache, because the profile is new. The second compile reuses the
+C++ that Verilator wrote for the first, so Verilator runs once. Do not edit
+a source of the bench while this build runs, because the profile then no
+longer matches the source and the second compile fails.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
-A one-line fault still changes almost every generated file, which is why
-``make mutants`` plants the faults of one testbench in one shared copy (see
-`Planted test bugs`_) rather than relying on the cache.
+A few evaluation functions still reach 8,000 to 14,000 lines and make files
+of 1 to 2 MB that end every build (the combinational logic of the channel
+controller, the TLP and the acquisition engine, and the initial settle of
+the whole design). ``--output-split-cfuncs 5000`` was tried and left these
+functions whole, so it is not used. A one-line fault still changes almost
+every generated file, which is why ``make mutants`` plants the faults of
+one testbench in one shared copy (see `Planted test bugs`_) rather than
+relying on the cache.
+
+Measured build times
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured one build at a time beside other jobs, at
+a load average of 25 to 33 on 8 cores, so the wall times are well above
+those of an idle machine. No full ``make test``
+or ``.ci/run`` was run after the changes of this section, so their effect
+on the CI time is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Wall time
+     - Processor time
+   * - profile-fed bench, instrumented compile with Verilator (63 s of it
+       Verilator's own elaboration and conversion)
+     - ``make -f dv/tb/Makefile pgo VARIANT=fast BUILD_JOBS=2``
+     - 637 s
+     - not taken apart
+   * - training run (``open_loop_one``, 2.2 M core cycles)
+     - as above
+     - 150 s
+     - not taken apart
+   * - second compile with the profile, without Verilator
+     - as above
+     - about 217 s
+     - not taken apart
+   * - the whole profile-fed build
+     - as above
+     - 1,004 s
+     - 1,021 s
+   * - the same again with no source changed
+     - as above
+     - 0.04 s
+     - 0.03 s
+   * - model self-tests
+     - the ``model`` build of ``scripts/run_tests.sh``
+     - 171 s
+     - 67 s
+   * - engine testbench
+     - ``make -f dv/engine_tb/build.mk engine_tb ENGINE_TB_JOBS=1``
+     - 289 s
+     - 122 s
+   * - TLP testbench and model self-test
+     - ``make -f dv/tlp_tb/build.mk tlp_tb TLP_TB_JOBS=1``
+     - 108 s
+     - 58 s
+   * - controller testbench
+     - ``make -f dv/ctrl_tb/build.mk ctrl_tb CTRL_TB_JOBS=1``
+     - 67 s
+     - 60 s
+   * - acquisition unit testbench
+     - ``make -f dv/acq_tb/build.mk acq_tb ACQ_TB_JOBS=1``
+     - 52 s
+     - 44 s
+   * - acquisition engine testbench
+     - ``make -f dv/acq_top_tb/build.mk acq_top_tb ACQ_TOP_TB_JOBS=1``
+     - 70 s
+     - 59 s
+   * - front-end notch testbench
+     - ``make -f dv/fe_tb/build.mk fe_tb FE_TB_JOBS=1``
+     - 6 s
+     - 5 s
+
+Before this change the profile-fed build ran only after every other build
+had finished (249 s in the last CI run), Verilator ran twice in it, and
+every ``make test`` compiled it again. A run of the runner with the suites
+already built (``JOBS=3`` and a ``TESTS`` subset of 13 tests from every
+suite) started its first test 2 s after the start. With the model build
+forced to run again, the top-level tests ran from 2 s while that build
+ended at 17 s.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The profile below was taken on the profile-fed build with
+``perf record -F 499 -- cg_tb TEST 1`` for the first 240 s of each run
+(handoff and pull-in, before any twin starts), and read with
+``perf report --no-children --sort dso,symbol``. Two runs were recorded side
+by side at a load average of 20 to 30 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share of samples
+     - ``loops_galileo_lock``
+     - ``loops_accuracy_45``
+   * - Verilated design and Verilator runtime
+     - 96.7 %
+     - 94.5 %
+   * - of which the assertion switch (``VerilatedContext::assertCtlGet``)
+     - 3.0 %
+     - 2.7 %
+   * - Harness and tests (clocks, port sampling, AXI master and memory,
+       monitors)
+     - 1.5 %
+     - 1.8 %
+   * - Reference model
+     - 0.3 %
+     - 1.8 %
+   * - Signal synthesizer
+     - 0.1 %
+     - 0.3 %
+   * - C++ library and kernel
+     - 1.3 %
+     - 1.6 %
+
+The bench spends nearly all of its time in the design, so no change to the
+harness or the model can make it more than a few percent faster, and none
+was made. The largest single item outside the generated code is the check
+of the assertion switch, which Verilator makes for every assertion on
+every evaluation. The double-precision twins of the accuracy runs were not
+profiled, because they start only once a channel is in lock.
+
+Inside the design no single function stands out. The three largest
+combinational functions (``_nba_comb__TOP__0`` to ``2``) take 13.7 % of the
+samples in ``loops_galileo_lock``, and they mix the logic of the channel
+controller and the TLP with that of the acquisition engine, which is idle
+in every closed-loop test but is still evaluated on every core cycle.
 
 Simulation speed
 ----------------
@@ -1791,3 +2067,14 @@ the ten long closed-loop tests run on it. ``loops_all40_latency`` and
 also run there. The training run (``open_loop_one``) exercises the engines,
 which take most of the bench's time, but not the loop chain. Both builds
 keep ``--assert``, ``--x-initial unique`` and the seeded initial values.
+
+With the acquisition engine in the top level, two profile-fed builds ran
+the first 5 M core cycles of ``cg_tb loops_galileo_lock 1`` side by side at
+a load average of 15 to 28. The build whose second compile skips Verilator
+took 142.6 s of processor time (35,100 core cycles per processor second,
+25,524 core cycles/s of wall time), and the build of the earlier flow
+took 150.5 s (33,200 and 24,644). Both are about a fifth below the 41,186
+and 46,053 core cycles per processor second recorded before the engine was
+connected, and the weights file still uses 41,000. The idle engine's logic
+shares the largest evaluation functions (see `Where the time goes`_), but
+its share of the slowdown was not measured apart.
