@@ -54,7 +54,9 @@ start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_T
 start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
   ACQ_TOP_TB_JOBS=1 acq_top_tb
-pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb"
+start_build acq_search 1 make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$build/acq_search" ACQ_TB_JOBS=1 \
+  acq_search_tb
+pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
 
 # List the tests of one built suite, one "suite name [watchdog]" a line
 list_suite() {
@@ -70,6 +72,15 @@ list_suite() {
     engine_tb) "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }' ;;
     acq_tb) "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }' ;;
     acq_top_tb) for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done ;;
+    # Run the long whole-search trials only when ACQ_SEARCH_ALL is set
+    acq_search)
+      if [ -n "${ACQ_SEARCH_ALL:-}" ]; then
+        "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }'
+      else
+        printf 'acq_search %s\n' search_trials_galileo_42 search_trials_l1c_42 search_review_a4 search_peak_wrap \
+          search_snapshot_length search_record_hold search_start_checks search_silent search_reset_mid_capture \
+          search_reset_mid_search search_time
+      fi ;;
     tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
     tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
@@ -137,6 +148,7 @@ run_one() {
     tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
     tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_search) timeout "$limit" "$build/acq_search/Vtb_acq_search" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     lock_tb) timeout "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
