@@ -228,13 +228,29 @@ module cg_acq_mix #(
     end
   end
 
-  logic [8:0] rotor_entry;
+  // Keep the last rotor entry out of the table
+  // A 257-entry table is widened to 512 rows, which is above the flow's 4,096-bit limit for
+  // an inferred memory, so the table holds entries 0 to 255 and entry 256 is a constant.
+  typedef logic [RotorWidth-1:0] rotor_table_t[Quarter];
+
+  function automatic rotor_table_t rotor_table();
+    rotor_table_t values;
+    for (int i = 0; i < Quarter; i++) begin
+      values[i] = RotorSin[i];
+    end
+    return values;
+  endfunction
+
+  localparam rotor_table_t RotorTable = rotor_table();
+  localparam logic [RotorWidth-1:0] RotorTop = RotorSin[Quarter];
+
+  logic [7:0] rotor_entry;
   logic signed [RotorWidth-1:0] rotor_low;
   logic signed [RotorWidth-1:0] rotor_high;
 
-  assign rotor_entry = {1'b0, angle_q[7:0]};
-  assign rotor_low   = $signed(RotorSin[rotor_entry]);
-  assign rotor_high  = $signed(RotorSin[9'(Quarter)-rotor_entry]);
+  assign rotor_entry = angle_q[7:0];
+  assign rotor_low   = $signed(RotorTable[rotor_entry]);
+  assign rotor_high  = rotor_entry == '0 ? $signed(RotorTop) : $signed(RotorTable[-rotor_entry]);
 
   always_ff @(posedge clk) begin
     if (advance) begin
