@@ -49,8 +49,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2
      - ``NUM_CORES`` passed to the flow
    * - ``SYN_UNITS``
-     - the units of ``PNR_UNITS``, the correlator engine, the TLP, the record writer
-       and the acquisition FFT
+     - the units of ``PNR_UNITS``, the correlator engine, the TLP, the record writer,
+       the acquisition FFT and the acquisition engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter and
@@ -99,7 +99,17 @@ an unrouted net or on a router DRC violation.
    * - Section
      - Contents
    * - ``summary``
-     - unit, stage, standard cells, macros and total cell area
+     - unit, stage, standard cells, flops, macros, total cell area and the
+       area of the macros
+   * - ``macros``
+     - count of each macro type, its words and bits, and the memory bits of
+       all macros
+   * - ``blocks``
+     - cells, flops, macros and area of each block, named by up to three
+       levels of module instances
+   * - ``named paths``
+     - the worst path of each path group that the unit names in
+       ``syn/unit_timing.tcl``
    * - ``slack CORNER CHECK``
      - worst and total negative slack and the number of failing endpoints
    * - ``worst paths``
@@ -123,6 +133,15 @@ an unrouted net or on a router DRC violation.
 
 Logic depth counts the cells between the launching register or port and the
 endpoint, buffers included.
+
+The summary also fails when the macro table does not add up to the macro
+count, when the block table does not add up to the cell count, and when a
+named path group matches no cell or no path. A macro's words and bits are
+read from its name, so a macro named other than ``fakeram7_WORDSxBITS``
+stops the report. The block table is only useful for a unit that is
+synthesized hierarchically, because a flat netlist keeps the instance
+names of its flops but not of its gates, and those gates are counted in
+``top``.
 
 Before placement only data pins are timed, at the WC corner. The resets are
 not buffered yet, so their recovery and removal checks are left to the laid
@@ -151,7 +170,7 @@ Flow settings
      - adders go to the flow's parallel-prefix carry logic rather than to
        chains of full-adder cells
    * - ``SYNTH_HIERARCHICAL``
-     - 1 for ``cg_top`` and ``cg_corr_engine``, else 0
+     - 1 for ``cg_top``, ``cg_corr_engine`` and ``cg_acq``, else 0
      - the sub-blocks of a large unit are mapped one at a time, which keeps
        run time and memory down
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
@@ -406,20 +425,32 @@ column gives the worst path between registers.
      - 605.8
      - 1,108.7
      - ``make synth-cg_acq_power``
+   * - ``cg_acq``
+     - 288,552
+     - 101
+     - 379,946.2
+     - 736.8
+     - 747.7
+     - ``make synth-cg_acq``
 
 The record writer gives its figures in its own unit document. The lock
 estimators and the channel controller keep their channel state in
 ``fakeram7_64x256`` macros, and so does the TLP for its loop state. With
 that state in flops they had 126,398 and 100,264 cells, and the TLP 106,008.
 
-The acquisition units are read from ``rtl/acq/acq_unit.f``, because the
-acquisition engine is not yet part of ``rtl/cg_top.f``. Its 15 macros are
-the delay lines of stages 1 to 6, each a macro of half the delay and twice
-the sample width. The memory plan of the whole engine is in its unit
-document.
-Its worst path is a port path from ``valid_i`` through the step enable to
-``valid_o``, which keeps only the 20 % of the period that the port budgets
-leave.
+The acquisition units are read from ``rtl/acq/acq_unit.f``, which holds
+the engine and the wrappers it needs without the rest of the design. The
+engine (``cg_acq``) is synthesized hierarchically, as it is inside
+``cg_top``, and its cells, macros and memory are given in the acquisition
+engine document. The FFT's 15 macros are the delay lines of stages 1 to
+6, each a macro of half the delay and twice the sample width. Synthesized
+alone, the FFT's worst path is a port path from ``valid_i`` through the
+step enable to ``valid_o``, which keeps only the 20 % of the period that
+the port budgets leave. Inside the engine ``valid_i`` comes from a
+register, and the same step enable has 912.2 ps of slack. The engine's
+worst path is the tap input of the decimator against its 40 % input
+budget, and its worst register path is the FFT's input position counter
+into the position counter of stage 6.
 
 No path fails at synthesis. In the run measured above, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the

@@ -600,14 +600,187 @@ between registers.
      - 605.8
      - 1,108.7
      - ``make synth-cg_acq_power``
+   * - ``cg_acq``
+     - 288,552
+     - 101
+     - 379,946.2
+     - 736.8
+     - 747.7
+     - ``make synth-cg_acq``
 
-The units are read from ``rtl/acq/acq_unit.f`` because the engine is not in
-the top-level list. The FFT's worst path runs from ``valid_i`` through the
-step enable to ``valid_o`` and keeps only the part of the period that the
-port budgets leave, so the engine top must register the FFT's input and
-output handshakes. Its worst path between registers is the twiddle
-multiplier of stage pair 0. The decimator, snapshot, code generator,
-mixer, scaler and detection test have not been synthesized.
+The units are read from ``rtl/acq/acq_unit.f``. Synthesized alone, the
+FFT's worst path runs from ``valid_i`` through the step enable to
+``valid_o`` and keeps only the part of the period that the port budgets
+leave, so the engine top registers the FFT's input and output handshakes.
+
+Engine synthesis
+~~~~~~~~~~~~~~~~
+
+``make synth-cg_acq`` synthesizes the whole engine hierarchically, as
+``cg_top`` does, with the macros as black boxes from the fakeram Liberty
+files, and times it at 409.2 MHz at the WC corner. No path fails. The
+engine holds 288,552 cells, of which 29,957 are flops, and 101
+``fakeram7_2048x39`` macros. Of the 379,946.2 µm² of cell area, 342,084.8
+µm² is macros.
+
+The engine has the 101 macros of the memory plan, six more than the
+architecture's estimate of about 95. The estimate counts bits, while
+every array takes whole macros. A spectrum row or a snapshot row holds 32
+bits of a 39-bit macro word, and every FFT delay line takes a whole macro
+column however short it is, so the six FFT delay lines fill 15 macros with
+less than four macros' worth of bits.
+
+.. list-table:: Memory in macros, from ``make synth-cg_acq``
+   :header-rows: 1
+
+   * - Array
+     - Macros
+     - Bits stored
+     - Bits in the macros
+     - Fill
+   * - Snapshot
+     - 16
+     - 1,047,552
+     - 1,277,952
+     - 82 %
+   * - Signal spectra
+     - 42
+     - 2,752,512
+     - 3,354,624
+     - 82 %
+   * - Code spectra
+     - 20
+     - 1,310,720
+     - 1,597,440
+     - 82 %
+   * - Partial sums
+     - 6
+     - 393,216
+     - 479,232
+     - 82 %
+   * - Non-coherent row
+     - 2
+     - 147,456
+     - 159,744
+     - 92 %
+   * - FFT delay lines
+     - 15
+     - 288,768
+     - 1,198,080
+     - 24 %
+   * - Total
+     - 101
+     - 5,940,224
+     - 8,067,072
+     - 74 %
+
+The macro counts per block come from the report, and the stored bits
+from the array sizes of the memory plan.
+
+.. list-table:: Cells by block, from ``make synth-cg_acq``
+   :header-rows: 1
+
+   * - Block
+     - Instances
+     - Cells
+     - Flops
+   * - FFT
+     - ``u_search/u_fft``
+     - 118,779
+     - 11,106
+   * - product sums and spectrum banks
+     - ``u_search/u_sum`` with ``u_corr`` and its queues
+     - 61,446
+     - 3,690
+   * - decimator
+     - ``u_decim``
+     - 52,808
+     - 10,058
+   * - detection test
+     - ``u_search/u_detect``
+     - 9,793
+     - 287
+   * - candidate list
+     - ``u_search/u_cand``
+     - 9,442
+     - 537
+   * - search glue and queues
+     - ``u_search`` with its frame, descriptor, pass, mixer and code
+       queues
+     - 8,205
+     - 1,790
+   * - non-coherent row
+     - ``u_search/u_power``
+     - 7,792
+     - 556
+   * - mixer
+     - ``u_search/u_mix``
+     - 6,193
+     - 344
+   * - planner
+     - ``u_search/u_plan``
+     - 5,774
+     - 591
+   * - registers and start check
+     - ``cg_acq``
+     - 5,460
+     - 749
+   * - spectrum store, code generator, snapshot
+     - ``u_search/u_store``, ``u_search/u_code``, ``u_snap``
+     - 2,860
+     - 249
+
+The FFT maps to 118,779 cells inside the engine and to 105,193 when it is
+synthesized alone and flattened. The difference was not analysed further.
+The decimator is the second largest block because its 201-sample history
+and the folded copy of it are flops (10,058 of them). The detection test
+runs three times per search, yet its half-width products take almost
+10,000 cells.
+
+The timing report also names the paths that were expected to be the
+tightest. Every one of them has over a third of the period to spare.
+
+.. list-table:: Named path groups, WC setup, from ``make synth-cg_acq``
+   :header-rows: 1
+
+   * - Group
+     - Slack (ps)
+     - Logic depth
+     - Worst path
+   * - spectrum bank read
+     - 1,868.3
+     - 9
+     - signal bank 14 through the 21:1 bank select to the correlator input
+       register
+   * - spectrum bank inputs
+     - 1,740.7
+     - 12
+     - store output valid through the bank decode to a bank address
+   * - planner lanes
+     - 1,520.3
+     - 17
+     - phase through the twiddle octant lookup to a lane's cosine
+   * - FFT ready to load
+     - 865.5
+     - 19
+     - FFT flush flag through ``ready_o``, the load and the step enable to
+       the position counter of stage 6
+   * - FFT step
+     - 912.2
+     - 18
+     - input register ``in_valid_q`` through the step enable to the same
+       counter
+
+The worst path of the engine is a port path from ``tap_i`` into the
+decimator's folded history against the 40 % input budget (736.8 ps), and
+the worst register path runs from the FFT's input position counter to the
+position counter of stage 6 (747.7 ps, 22 cells). No path was pipelined.
+The slack is measured before placement, without wires, and the step enable
+of the FFT and the spectrum banks, with 62 macros behind one read select
+and one write bus, are where wires will take the most. The engine has not
+been laid out. Its 288,552 cells are about five times what the machine
+can route (60,000 cells take 18 GB), so it would have to be laid out in
+parts, as the correlator engine is.
 
 .. list-table:: Timing in the testbench
    :header-rows: 1

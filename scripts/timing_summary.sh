@@ -56,7 +56,7 @@ for report in "$@"; do
 
   # Check the frame
   missing=0
-  for name in summary "unsynchronized crossings" unconstrained end; do
+  for name in summary macros blocks "unsynchronized crossings" unconstrained end; do
     if ! has_section "$report" "$name"; then
       fail "$report has no '$name' section"
       missing=1
@@ -65,7 +65,7 @@ for report in "$@"; do
   [[ $missing -eq 0 ]] || continue
 
   declare -A info=()
-  for key in unit stage cells macros area_um2; do
+  for key in unit stage cells flops macros area_um2 macro_area_um2; do
     if ! info[$key]=$(summary_value "$report" "$key"); then
       fail "$report summary has no $key"
       missing=1
@@ -87,11 +87,37 @@ for report in "$@"; do
   esac
 
   echo
-  echo "Unit ${info[unit]}, stage ${info[stage]}: ${info[cells]} cells, ${info[macros]} macros, ${info[area_um2]} um2"
+  echo "Unit ${info[unit]}, stage ${info[stage]}: ${info[cells]} cells (${info[flops]} flops), ${info[macros]} macros, ${info[area_um2]} um2 (${info[macro_area_um2]} um2 in macros)"
+
+  # Check the macro table against the macro count
+  macro_rows=$(section_body "$report" macros | awk -F'|' 'NR > 1 && NF == 5')
+  memory_bits=$(section_body "$report" macros | awk '$1 == "memory_bits" { print $2 }')
+  listed=$(awk -F'|' '{ total += $2 } END { print total + 0 }' <<<"$macro_rows")
+  if ! is_number "$memory_bits" || [[ "$listed" != "${info[macros]}" ]]; then
+    fail "$report has an unreadable 'macros' section ($listed macros listed, ${info[macros]} counted)"
+    continue
+  fi
+  if [[ -n "$macro_rows" ]]; then
+    echo "Macros (type | count | words | bits | memory bits):"
+    sed 's/^/  /' <<<"$macro_rows"
+  fi
+  echo "Memory in macros: $memory_bits bits"
+
+  # List the cells of each block
+  # A flat netlist keeps the block names of its flops only, so most of its cells fall to the top.
+  block_rows=$(section_body "$report" blocks | tail -n +2)
+  block_cells=$(awk -F'|' '{ total += $2 } END { print total + 0 }' <<<"$block_rows")
+  if [[ -z "$block_rows" || "$block_cells" != "${info[cells]}" ]]; then
+    fail "$report has an unreadable 'blocks' section ($block_cells cells listed, ${info[cells]} counted)"
+    continue
+  fi
+  echo "Blocks (name | cells | flops | macros | area um2):"
+  sed 's/^/  /' <<<"$block_rows"
+  echo
   printf '%-10s %-6s %12s %14s %10s\n' corner check "WNS (ps)" "TNS (ps)" failing
 
   for check in "${checks[@]}"; do
-    for part in "slack" "worst paths" "worst register paths" "failing groups" "path detail"; do
+    for part in "slack" "named paths" "worst paths" "worst register paths" "failing groups" "path detail"; do
       if ! has_section "$report" "$part $check"; then
         fail "$report has no '$part $check' section"
         missing=1
@@ -148,6 +174,12 @@ for report in "$@"; do
 
     echo "Worst register-to-register paths, $check:"
     section_body "$report" "worst register paths $check" | tail -n +2 | sed 's/^/  /'
+
+    named=$(section_body "$report" "named paths $check" | tail -n +2)
+    if [[ -n "$named" ]]; then
+      echo "Named path groups, $check (slack ps | logic depth | group | start | end):"
+      sed 's/^/  /' <<<"$named"
+    fi
 
     groups=$(section_body "$report" "failing groups $check" | tail -n +2)
     if [[ -n "$groups" ]]; then

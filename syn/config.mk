@@ -51,7 +51,7 @@ export ADDER_MAP_FILE :=
 # Synthesize the large units hierarchically
 # Their sub-blocks are mapped one at a time, which keeps run time and memory down. The small
 # units are flattened.
-ifneq ($(filter $(UNIT),cg_top cg_corr_engine),)
+ifneq ($(filter $(UNIT),cg_top cg_corr_engine cg_acq),)
   export SYNTH_HIERARCHICAL ?= 1
 else
   export SYNTH_HIERARCHICAL ?= 0

@@ -5,12 +5,12 @@ CG_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
 SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
-  cg_tlp cg_rec_writer cg_acq_fft
+  cg_tlp cg_rec_writer cg_acq_fft cg_acq
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
 ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
   cg_engine_dump_buf cg_engine_update cg_engine_meas
 
-# Read the acquisition engine from its own list until it is part of the top level
+# Read the acquisition units from their own list, which leaves out the rest of the design
 unit_file_list = $(if $(filter cg_acq%,$(1)),rtl/acq/acq_unit.f,rtl/cg_top.f)
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -61,28 +61,89 @@ proc logic_depth {path_end} {
   return [llength $cells]
 }
 
+# Name the block that holds an instance
+# The leading module instances (u_*) of the name, at most three deep, name the block. A flat
+# netlist joins them with dots and a hierarchical one with slashes.
+proc instance_block {name} {
+  set path {}
+  foreach part [lrange [split $name ./] 0 end-1] {
+    if {[llength $path] == 3 || ![regexp {^u_} $part]} {
+      break
+    }
+    lappend path $part
+  }
+  if {[llength $path] == 0} {
+    return top
+  }
+  return [join $path /]
+}
+
 # Count cells, macros and area
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cell_count 0
+set flop_count 0
 set macro_count 0
 set area 0.0
+set macro_area 0.0
+array set macro_types {}
+array set block_figures {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set master_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set owner [instance_block [$inst getName]]
+  if {![info exists block_figures($owner)]} {
+    set block_figures($owner) {0 0 0 0.0}
+  }
+  lassign $block_figures($owner) owner_cells owner_flops owner_macros owner_area
   if {[$master isBlock]} {
     incr macro_count
+    incr owner_macros
+    incr macro_types([$master getName])
+    set macro_area [expr {$macro_area + $master_area}]
   } else {
     incr cell_count
+    incr owner_cells
+    if {[$master isSequential]} {
+      incr flop_count
+      incr owner_flops
+    }
   }
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set area [expr {$area + $master_area}]
+  set block_figures($owner) [list $owner_cells $owner_flops $owner_macros \
+                               [expr {$owner_area + $master_area}]]
 }
 
 section summary
 puts $out "unit [current_design]"
 puts $out "stage $stage"
 puts $out "cells $cell_count"
+puts $out "flops $flop_count"
 puts $out "macros $macro_count"
 puts $out [format "area_um2 %.1f" $area]
+puts $out [format "macro_area_um2 %.1f" $macro_area]
+
+# List the macros by type
+# The words and bits come from the macro name, so a macro named otherwise stops the report.
+section macros
+puts $out "type|count|words|bits|memory_bits"
+set memory_bits 0
+foreach name [lsort [array names macro_types]] {
+  if {![regexp {^fake(?:ram|regfile)7?_([0-9]+)x([0-9]+)$} $name -> words bits]} {
+    error "unit_timing: cannot read the size of macro $name"
+  }
+  set type_bits [expr {$macro_types($name) * $words * $bits}]
+  set memory_bits [expr {$memory_bits + $type_bits}]
+  puts $out "$name|$macro_types($name)|$words|$bits|$type_bits"
+}
+puts $out "memory_bits $memory_bits"
+
+section blocks
+puts $out "block|cells|flops|macros|area_um2"
+foreach owner [lsort [array names block_figures]] {
+  lassign $block_figures($owner) owner_cells owner_flops owner_macros owner_area
+  puts $out [format "%s|%d|%d|%d|%.1f" $owner $owner_cells $owner_flops $owner_macros $owner_area]
+}
 
 # Check the routing
 # The router writes one "violation type" entry per violation, and an empty file when it
@@ -155,6 +216,31 @@ if {$stage eq "synth"} {
   }
 }
 
+# Name the path groups to watch in each unit
+# Each group gives a label, a word that every cell name on that side contains, and the
+# patterns of the start and end cells (empty for any). A group that matches no cell or no
+# path stops the report.
+set design_name [current_design]
+set named_paths {
+  cg_acq {
+    {"spectrum bank read" u_macro {u_search[./]u_sum[./]gen_(signal|code)_bank.*u_macro$} {}}
+    {"spectrum bank inputs" u_macro {} {u_search[./]u_sum[./]gen_(signal|code)_bank.*u_macro$}}
+    {"planner lanes" lanes_q {} {u_search[./]u_plan[./]lanes_q}}
+    {"FFT ready to load" dummy_q {u_search[./]u_fft[./]dummy_q} {}}
+    {"FFT step" in_valid_q {u_search[./]in_valid_q} {}}
+  }
+}
+
+proc named_cells {word pattern} {
+  set found {}
+  foreach cell [get_cells -quiet -hierarchical "*${word}*"] {
+    if {[regexp $pattern [get_full_name $cell]]} {
+      lappend found $cell
+    }
+  }
+  return $found
+}
+
 # Measure each corner and check
 # Every failing endpoint is kept, one path each, so that the groups below cover all of them.
 foreach check $checks {
@@ -185,6 +271,33 @@ foreach check $checks {
   puts $out [format "wns_ps %.1f" [lindex $worst 0 0]]
   puts $out [format "tns_ps %.1f" $tns]
   puts $out "failing_endpoints [llength $failing]"
+
+  # Time the named path groups of the unit
+  section "named paths $corner $kind"
+  puts $out "slack_ps|depth|group|start|end"
+  if {[dict exists $named_paths $design_name]} {
+    foreach group [dict get $named_paths $design_name] {
+      lassign $group label word from_pattern to_pattern
+      set ends {}
+      foreach {side pattern} [list -from $from_pattern -to $to_pattern] {
+        if {$pattern eq ""} {
+          continue
+        }
+        set cells [named_cells $word $pattern]
+        if {[llength $cells] == 0} {
+          error "unit_timing: no cell of $design_name matches $pattern for '$label'"
+        }
+        lappend ends $side $cells
+      }
+      set rows [path_rows -path_delay $delay -scenes $corner -sort_by_slack {*}$ends \
+                  -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $rows] == 0} {
+        error "unit_timing: no constrained path for '$label' in $design_name"
+      }
+      lassign [lindex [lsort -real -index 0 $rows] 0] slack depth start end
+      puts $out [format "%.1f|%d|%s|%s|%s" $slack $depth $label $start $end]
+    }
+  }
 
   section "worst paths $corner $kind"
   puts $out "slack_ps|depth|start|end"
