@@ -621,7 +621,8 @@ Engine synthesis
 files, and times it at 409.2 MHz at the WC corner. No path fails. The
 engine holds 288,552 cells, of which 29,957 are flops, and 101
 ``fakeram7_2048x39`` macros. Of the 379,946.2 µm² of cell area, 342,084.8
-µm² is macros.
+µm² is macros. Yosys takes about 25 minutes on one core and peaks at
+0.9 GB, and the timing report takes under two minutes.
 
 The engine has the 101 macros of the memory plan, six more than the
 architecture's estimate of about 95. The estimate counts bits, while
