@@ -558,8 +558,13 @@ module cg_acq_search #(
   logic  [    NoiseWidth-1:0]                     noise;
   logic                                           power_idle;
   logic  [CellPhaseWidth-1:0]                     period_samples;
+  logic  [CellPhaseWidth-1:0]                     start_period_samples;
 
   assign period_samples = CellPhaseWidth'(cfg_q.period * 16'(SamplesPerMs));
+
+  // The candidate list takes its wrap distance in the start cycle, before
+  // cfg_q holds the new search, so it gets the period from the start request.
+  assign start_period_samples = CellPhaseWidth'(cfg_i.period * 16'(SamplesPerMs));
 
   always_ff @(posedge clk) begin
     power_offset_q <= {power_offset_q[PowerStages-2:0], desc_head.offset};
@@ -592,7 +597,7 @@ module cg_acq_search #(
       .clk          (clk),
       .rst_n        (rst_n),
       .clear_i      (start_i),
-      .period_i     (period_samples),
+      .period_i     (start_period_samples),
       .cell_valid_i (cell_valid),
       .cell_i       (row_cell),
       .entry_valid_o(entry_valid),
