@@ -205,6 +205,7 @@ class ModelImpl {
   uint32_t epoch_drops = 0;
   FrontEndModel fe;
   LoopHook *loops = nullptr;
+  BlockHook *block = nullptr;
 
   uint32_t irq_mask() const { return kIrqMask; }
 
@@ -337,6 +338,7 @@ void ModelImpl::reset() {
   rec.reset();
   epoch_observed = false;
   if (loops) loops->reset();
+  if (block) block->reset();
 }
 
 // Sample processing
@@ -350,6 +352,7 @@ void ModelImpl::strobe(int8_t adc_i, int8_t adc_q) {
   irq_status |= fe.take_irq();
   last_i = fe.out_i();
   last_q = fe.out_q();
+  if (block) block->strobe(n, fe.taps().n2_i, fe.taps().n2_q);
   for (int k = 0; k < 16; ++k) {
     wipe_i[k] = last_i * kCos[k] + last_q * kSin[k];
     wipe_q[k] = last_q * kCos[k] - last_i * kSin[k];
@@ -912,8 +915,9 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
     return true;
   }
 
-  // Loop units
+  // Loop units and hooked blocks
   if (loops && loops->decodes(addr)) return loops->write(addr, data);
+  if (block && block->decodes(addr)) return block->write(addr, data);
 
   // Global, timebase and front end
   switch (addr) {
@@ -1003,9 +1007,14 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
     return true;
   }
 
-  // Loop units
+  // Loop units and hooked blocks
   if (loops && loops->decodes(addr)) {
     bool ok = loops->read(addr, data);
+    if (!ok) data = 0;
+    return ok;
+  }
+  if (block && block->decodes(addr)) {
+    bool ok = block->read(addr, data);
     if (!ok) data = 0;
     return ok;
   }
@@ -1107,8 +1116,12 @@ void Model::observe_epoch(bool taken) {
 uint32_t Model::unpredictable(uint32_t addr, bool &response) const {
   response = false;
   if (RecModel::owns(addr)) return impl_->rec.unpredictable(addr, response);
+  bool block_response = false;
+  const uint32_t block = impl_->block ? impl_->block->unpredictable(addr, block_response) : 0;
+  if (block_response) response = true;
+  if (impl_->block && impl_->block->decodes(addr)) return block;
   if (addr == kRegIrqStatus) {
-    return kIrqRing0Written | kIrqRing1Written | kIrqRing0Threshold | kIrqRing1Threshold | kIrqRecordDrop;
+    return block | kIrqRing0Written | kIrqRing1Written | kIrqRing0Threshold | kIrqRing1Threshold | kIrqRecordDrop;
   }
 
   // Banks the writer owns are freed at memory speed
@@ -1147,5 +1160,6 @@ const MeasRecord &Model::meas(int bank, int channel) const {
 const SlotState &Model::slot(int channel) const { return impl_->slots[channel]; }
 
 void Model::attach_loops(LoopHook *hook) { impl_->loops = hook; }
+void Model::attach_block(BlockHook *hook) { impl_->block = hook; }
 
 }  // namespace cg

@@ -198,6 +198,21 @@ class LoopHook {
   virtual bool process(const DumpRecord &dump, UpdateRecord &update, uint32_t &irq) = 0;
 };
 
+// Register block of a unit that the model holds outside itself, such as the
+// acquisition engine. It sees every strobe with the front end's acquisition
+// tap, and it names the bits of its registers that depend on the design's
+// timing.
+class BlockHook {
+ public:
+  virtual ~BlockHook() = default;
+  virtual bool decodes(uint32_t addr) const = 0;
+  virtual bool write(uint32_t addr, uint32_t data) = 0;
+  virtual bool read(uint32_t addr, uint32_t &data) = 0;
+  virtual void reset() = 0;
+  virtual void strobe(uint64_t n, int32_t tap_i, int32_t tap_q) = 0;
+  virtual uint32_t unpredictable(uint32_t addr, bool &response) const = 0;
+};
+
 class ModelImpl;
 class RecModel;
 class FrontEndModel;
@@ -286,6 +301,9 @@ class Model {
   uint32_t unpredictable(uint32_t addr, bool &response) const;
   // Close the loops through a hook, or open them with nullptr
   void attach_loops(LoopHook *hook);
+
+  // Answer a register block through a hook
+  void attach_block(BlockHook *hook);
 
  private:
   ModelImpl *impl_;

@@ -119,6 +119,18 @@ const char *state_name(int state) {
   return state >= 0 && state <= 6 ? kNames[state] : "?";
 }
 
+// Pull-in gains, from LOOP_PULL_PLL, LOOP_PULL_DLL, LOOP_PULL_FLL,
+// LOOP_PULL_MS and LOOP_PULL_DLL1 (first-order DLL) where they are set
+tb::PullInGains pull_in_from_env() {
+  tb::PullInGains gains;
+  if (const char *v = std::getenv("LOOP_PULL_PLL")) gains.pll_hz = std::atof(v);
+  if (const char *v = std::getenv("LOOP_PULL_DLL")) gains.dll_hz = std::atof(v);
+  if (const char *v = std::getenv("LOOP_PULL_FLL")) gains.fll_per_ms = std::atof(v);
+  if (const char *v = std::getenv("LOOP_PULL_MS")) gains.design_ms = std::atoi(v);
+  if (const char *v = std::getenv("LOOP_PULL_DLL1")) gains.dll_integrator = std::atoi(v) == 0;
+  return gains;
+}
+
 // One channel from an accurate handoff to lock, then the twin beside it
 void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double doppler_error, uint64_t seed) {
   const bool galileo = kind == tb::SignalKind::kGalileoE1;
@@ -147,10 +159,27 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   settings.off_e6 = -6;
   settings.off_l6 = 6;
   const char *track_env = std::getenv("LOOP_TRACK_MS");
-  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false);
+  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
+                                          tb::kTrackDllHz, pull_in_from_env());
   settings.tlp_mode = plan.tlp_mode;
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, code_error, doppler_error);
+
+  // Narrow to a second plan in bank 1 some time after the handoff, the
+  // usual plan unless LOOP_NARROW_PLL, _DLL, _FLL or _DESIGN are set
+  const char *narrow_env = std::getenv("LOOP_NARROW_MS");
+  const int narrow_ms = narrow_env ? std::atoi(narrow_env) : 0;
+  const uint64_t narrow_at = narrow_ms > 0 ? 200 + narrow_ms * kSamplesPerMs : 0;
+  if (narrow_at) {
+    tb::PullInGains gains;
+    if (const char *v = std::getenv("LOOP_NARROW_PLL")) gains.pll_hz = std::atof(v);
+    if (const char *v = std::getenv("LOOP_NARROW_DLL")) gains.dll_hz = std::atof(v);
+    if (const char *v = std::getenv("LOOP_NARROW_FLL")) gains.fll_per_ms = std::atof(v);
+    if (const char *v = std::getenv("LOOP_NARROW_DESIGN")) gains.design_ms = std::atoi(v);
+    const tb::LoopPlan narrow = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
+                                              tb::kTrackDllHz, gains);
+    for (const tb::RegWrite &w : tb::loop_writes(channel, narrow, 1)) run.write(w.first, w.second);
+  }
 
   // Run and follow the state
   int state = -1;
@@ -161,6 +190,11 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   const uint64_t end = 200 * kSamplesPerMs;
   while (run.n < end) {
     run.step();
+    if (run.n == narrow_at) {
+      run.write(channel_base(channel) + 0x18, plan.tlp_mode | 0x100u);
+      run.write(channel_base(channel) + 0x1C, 1);
+      std::printf("  %6.1f ms  coefficient bank 1 committed\n", run.n / 40920.0);
+    }
     auto &trace = run.loops.trace();
     while (!trace.empty()) {
       const cg::LoopTrace &t = trace.front();
@@ -196,8 +230,10 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
       run.errors(channel, sat, code, carr);
       const cg::TwinPhase hw = cg::slot_phase(slot);
       const cg::TwinPhase tw = run.twins[channel].active() ? run.twins[channel].phase() : hw;
-      std::printf("    %5.0f ms state %d code %+.4f carr %+.4f twin %+.5f %+.5f\n", run.n / 40920.0, slot.state, code,
-                  carr, hw.code_chips - tw.code_chips, hw.carr_cycles - tw.carr_cycles);
+      const double hz = std::ldexp(static_cast<double>(slot.carr_freq) - run.synth.position_at(sat, run.n).carr_freq, -32) *
+                        tb::kSampleRate;
+      std::printf("    %5.0f ms state %d code %+.4f carr %+.4f (%+.2f Hz) twin %+.5f %+.5f\n", run.n / 40920.0, slot.state,
+                  code, carr, hz, hw.code_chips - tw.code_chips, hw.carr_cycles - tw.carr_cycles);
     }
     if (lock_sample != 0 && run.n - lock_sample <= 50 * kSamplesPerMs && slot.state != cg::kStateLock) left_lock = true;
     if (lock_sample != 0 && (run.n - lock_sample) % 4092 == 0 && run.n - lock_sample <= 50 * kSamplesPerMs) {

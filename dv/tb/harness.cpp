@@ -178,6 +178,7 @@ Harness::Harness(const Options &options)
   loops_.set_enabled(options.closed_loops && top_->loop_chain);
   loops_.set_post_updates(false);
   model_.attach_loops(&loops_);
+  model_.attach_block(&acq_);
 
   start_time_ = now_seconds();
   next_progress_ = kProgressCycles;

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "axi_mem.h"
+#include "cg_acq_regs.h"
 #include "cg_loop_model.h"
 #include "cg_fe_model.h"
 #include "cg_model.h"
@@ -113,6 +114,9 @@ class Harness {
 
   // Run a step on the model in order with the strobes and accesses seen so far
   void post_model_event(std::function<void(cg::Model &)> call);
+  // Acquisition registers of the model
+  cg::acq::AcqRegs &acq() { return acq_; }
+
   // Loop units of the model, and every dump through them per channel
   cg::LoopModel &loops() { return loops_; }
   const std::vector<cg::LoopTrace> &loop_log(int channel) const { return loop_log_[channel]; }
@@ -263,6 +267,7 @@ class Harness {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   cg::Model model_;
+  cg::acq::AcqRegs acq_{model_};
   cg::LoopModel loops_;
   Synth synth_;
   std::mt19937_64 rng_;

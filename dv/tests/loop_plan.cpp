@@ -47,9 +47,12 @@ cg::CoefWord gain_word(double gain) {
   return w;
 }
 
-LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz, double track_dll_hz) {
+LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz, double track_dll_hz,
+                   const PullInGains &pull_in) {
   LoopPlan plan;
-  plan.pull_in = gains(10.0, 1.0, 0.002 * code_ms, code_ms);
+  const int design_ms = pull_in.design_ms > 0 ? pull_in.design_ms : code_ms;
+  plan.pull_in = gains(pull_in.pll_hz, pull_in.dll_hz, pull_in.fll_per_ms * design_ms, design_ms);
+  if (!pull_in.dll_integrator) plan.pull_in[cg::kCoefCi] = gain_word(0);
   plan.track = gains(track_pll_hz, track_dll_hz, 0.0, track_ms);
   plan.tlp_mode = cg::tlp_mode(cg::kCodeDot, false, cg::kCarrierPll, false, true, true);
   plan.channel.track_ms = static_cast<uint8_t>(track_ms);
@@ -81,11 +84,11 @@ CommonPlan common_plan() {
   return plan;
 }
 
-std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan) {
+std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan, int bank) {
   std::vector<RegWrite> w;
   for (int k = 0; k < cg::kCoefWords - 1; ++k) {
-    w.emplace_back(cg::TlpModel::address(channel, 0, 0, k), coef_data(plan.pull_in[k]));
-    w.emplace_back(cg::TlpModel::address(channel, 0, 1, k), coef_data(plan.track[k]));
+    w.emplace_back(cg::TlpModel::address(channel, bank, 0, k), coef_data(plan.pull_in[k]));
+    w.emplace_back(cg::TlpModel::address(channel, bank, 1, k), coef_data(plan.track[k]));
   }
   w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlCfg),
                  plan.channel.track_ms | (plan.channel.overlay_search ? 1u << 8 : 0));

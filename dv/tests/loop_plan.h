@@ -20,12 +20,22 @@ struct LoopPlan {
   cg::ChannelConfig channel;
 };
 
+// Pull-in set: bandwidths, FLL assist gain per millisecond of dump, and the
+// dump period the gains are designed for (0 for one code period)
+struct PullInGains {
+  double pll_hz = 10.0;
+  double dll_hz = 1.0;
+  double fll_per_ms = 0.002;
+  int design_ms = 0;
+  bool dll_integrator = true;
+};
+
 // Gains for the pull-in set, which also runs overlay sync on dumps of one
 // code period, and for the track dump period, as coefficient words
 constexpr double kTrackPllHz = 5.0;
 constexpr double kTrackDllHz = 0.5;
 LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz = kTrackPllHz,
-                   double track_dll_hz = kTrackDllHz);
+                   double track_dll_hz = kTrackDllHz, const PullInGains &pull_in = {});
 
 // Lock estimator and controller settings shared by every channel
 struct CommonPlan {
@@ -34,9 +44,9 @@ struct CommonPlan {
 };
 CommonPlan common_plan();
 
-// Register writes that program a plan into a channel (coefficient bank 0)
+// Register writes that program a plan into a channel's coefficient bank
 // and the common block
-std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan);
+std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan, int bank = 0);
 std::vector<RegWrite> common_writes(const CommonPlan &plan);
 
 // Coefficient word of a real gain, with the largest mantissa that fits

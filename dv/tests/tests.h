@@ -107,4 +107,7 @@ void test_loops_accuracy_45(Harness &h);
 void test_loops_accuracy_35(Harness &h);
 void test_loops_accuracy_35_tracked(Harness &h);
 
+// Acquisition from the ADC port and handoff
+void test_acq_handoff(Harness &h);
+
 }  // namespace tb
