@@ -1586,60 +1586,157 @@ trials at seed 1 (Galileo and L1C with ``M`` = 4 and ``N`` = 1, Galileo with
 bit-exact with the model. The ten seeded trials per signal were run by
 hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
 and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
-silent snapshot and the top-level trial are not run on the RTL yet, and a
-reset during a capture is only covered by the refusal test.
-The top-level trial is planned as ``tb/acq_handoff`` and is enabled when
-``cg_acq`` replaces the reserved block in ``cg_top``. It runs as follows:
+silent snapshot are not run on the RTL yet, and a reset during a capture is
+only covered by the refusal test.
+Cover points of the unit testbench: windows of one search with different
+exponents, saturated spectrum bins, a saturated coherent sum, a candidate
+list replacing two entries with one cell, equal cell values, and cells that
+are neighbours across the end of the code period.
 
-1. The synthesizer drives the ADC port with one Galileo pilot at 45 dB-Hz
-   and a Doppler of about +2.3 kHz, with every front-end stage off, and the
-   test loads the pilot code of channel 5.
-2. The test sets ``ACQ_CTRL`` to capture and record, ``S`` 2,000 samples
-   ahead, ``M`` = 4 and ``N`` = 1, and writes ``ACQ_START``.
-3. It waits for ``IRQ_STATUS.ACQ_DONE`` and compares the result registers
-   and the acquisition record in ring 0 with the model's search of the
-   model's capture of the same front-end tap.
-4. It hands channel 5 off at ``(phase + 0.5) / 4`` chips at receiver time
-   ``S - 100``, carried forward to the handoff sample at the code rate of
-   ``f0 + 125 b``, and at the carrier frequency ``f0 + 125 b``.
-5. The channel must pass pull-in and reach lock as in
-   ``tb/loops_galileo_lock``, with every dump bit-exact with the model.
+Top-level trial
+~~~~~~~~~~~~~~~
 
-The handoff can be off by one sample (a quarter chip) and one bin
-(125 Hz), and half a bin (62.5 Hz) is common. The specification gives no
-pull-in range. In the loop model the Galileo pilot at 45 dB-Hz does not
-pull in from these errors within 200 ms, so the trial will fail as the
-loops stand. The table below was measured with ``loop_model_selftest
-handoff CHIPS HZ 1`` after ``make -f dv/model/Makefile.inc
-loop-model-selftest``, with the gains of ``dv/tests/loop_plan.cpp``,
-20 ms track dumps and seed 1.
+``tb/acq_handoff`` runs one acquisition from the ADC port and hands its
+result to a channel, on the fast build. The top-level model answers the
+acquisition registers (``dv/model/cg_acq_regs.*``). It captures its own
+acquisition tap of the same strobes and runs the model search on that
+snapshot, so every register read in the trial is compared bit for bit. The
+end of a search depends on the design's timing, so the test reports it to
+the model when ``irq`` rises, and until then ``ACQ_STATUS`` bits 0 to 3 and
+``IRQ_STATUS.ACQ_DONE`` are not compared. The trial runs as follows:
+
+1. The synthesizer drives one Galileo pilot at 45 dB-Hz and +2,310 Hz (bin
+   18.48, so the handoff is about half a bin off) with every front-end
+   stage off. The pilot has an overlay of 7 bits, because the overlay search
+   takes one code period per bit and a 25-bit overlay would add 72 ms.
+2. The test loads channel 5 with the pilot code, its settings and the
+   pull-in set below, sets ``ACQ_CTRL`` to capture and record, ``S`` 2,000
+   samples ahead, ``M`` = 4, ``N`` = 1 and the shortest snapshot the search
+   accepts (32,744 samples), and writes ``ACQ_START``.
+3. It waits for ``ACQ_DONE`` on ``irq``, prints the search time from the
+   last snapshot sample, reads every result register and checks peak 0
+   against the truth (within one sample and one bin).
+4. It hands channel 5 off at ``(phase + 0.5) / 4`` chips, carried at the
+   code rate of ``f0 + 125 b`` to the next code epoch of that estimate, at
+   ``f0 + 125 b`` with carrier phase 0, overlay index 0 and overlay search
+   on, with 1 ms dumps and no overlay wipe.
+5. The channel must reach lock and hold it for two 4 ms track dumps, with
+   every dump, TLP result and update bit-exact with the model. The overlay
+   step of the lock decision must equal the incoming overlay index, and in
+   lock the code must be within 0.05 chip and the carrier within 5 Hz of
+   the truth.
+
+The acquisition record is not checked, because the record writer does not
+take it yet.
+
+Pull-in from a search result
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A handoff from the search can be off by one sample (a quarter chip) and one
+bin (125 Hz), and half a bin (62.5 Hz) is common. The usual pull-in set of
+the closed-loop tests does not pull in from 40 Hz or more within 200 ms.
+Its gains are designed for dumps of one code period, so on the 1 ms pull-in
+dumps the PLL is damped at about 1.4 and its slow pole leaves the carrier
+several hertz off for about 75 ms while the phase looks locked. Its FLL
+assist of 0.002 per dump takes about 500 ms to remove a frequency error.
+
+For a handoff from the search you should program the pull-in set with the
+gains below (``kAcqPullIn`` in ``dv/tests/loop_plan.h``). The track set
+stays as in the closed-loop tests, so the loops narrow when the controller
+enters lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Usual pull-in set
+     - Pull-in set after a search
+   * - PLL
+     - 10 Hz, designed for one code period
+     - 40 Hz, designed for 1 ms dumps
+   * - FLL assist
+     - 0.002 per millisecond of dump
+     - 0.05 per millisecond of dump
+   * - DLL
+     - 1 Hz, second order
+     - 10 Hz designed for 1 ms dumps, first order (``k_ci`` = 0)
+
+A DLL integrator winds up while the code phase is pulled in, and a narrow
+loop then carries that code rate for seconds, so the DLL of this set has
+none. Carrier aiding keeps the code rate. The FLL gain trades pull-in speed
+against the frequency noise it adds (a few hertz rms at 0.05 per 1 ms dump
+and 45 dB-Hz), which the PLL must absorb before the lock flags qualify.
+Switching to a narrow set in the second coefficient bank 25 to 30 ms after
+the handoff was also tried, and it left the PLL holding several hertz of
+error on its phase steps, so it is not used.
+
+The table below was measured with the loop model, with ``LOOP_ACQ_PLAN=1
+LOOP_TRACK_MS=4 loop_model_selftest handoff CHIPS HZ SEED`` after ``make -f
+dv/model/Makefile.inc loop-model-selftest``, on the Galileo pilot at
+45 dB-Hz with overlay confirmation (which takes three code periods, where
+the top-level trial searches seven).
 
 .. list-table::
    :header-rows: 1
 
    * - Code error (chip)
      - Carrier error (Hz)
+     - Seed
      - Result within 200 ms
    * - 0
-     - 20
-     - lock at 124 ms
-   * - 0
-     - 30
-     - lock at 176 ms
-   * - 0
-     - 40, -40, 50, 62.5 and 125
-     - still in pull-in
+     - 0
+     - 1
+     - lock at 36 ms
    * - 0.25
      - 0
+     - 1
+     - lock at 52 ms
+   * - 0
+     - 62.5
+     - 3
+     - lock at 96 ms
+   * - 0
+     - -62.5
+     - 1
+     - lock at 88 ms
+   * - -0.125
+     - 62.5
+     - 3
+     - lock at 64 ms, reacquisition 24 ms later
+   * - 0.125
+     - -62.5
+     - 2
+     - lock at 84 ms
+   * - 0
+     - 125
+     - 1
+     - lock at 100 ms
+   * - 0.25
+     - 125
+     - 2
      - lock at 108 ms
-   * - 0.25 and -0.25
-     - 125 and -62.5
-     - still in pull-in (also the L1C pilot at -125 Hz)
+   * - -0.25
+     - 125
+     - 1
+     - lock at 104 ms
+   * - 0.25
+     - -125
+     - 2
+     - lock at 112 ms
+   * - -0.25
+     - -125
+     - 1
+     - lock at 100 ms
+   * - 0 (L1C pilot)
+     - -125
+     - 1
+     - lock at 120 ms
 
-Cover points of the unit testbench: windows of one search with different
-exponents, saturated spectrum bins, a saturated coherent sum, a candidate
-list replacing two entries with one cell, equal cell values, and cells that
-are neighbours across the end of the code period.
+The set pulls in from every corner of one sample and one bin within 120 ms
+on these seeds. In one run of twelve the channel left lock 24 ms after
+entering it, because the track set's 5 Hz PLL on 4 ms dumps took over from
+a carrier that pull-in had left a few hertz off. Without a Doppler rate in
+the synthesizer the pull-in range beyond one bin was not measured.
 
 Run time of the checks
 ----------------------

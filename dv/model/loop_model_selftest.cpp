@@ -119,10 +119,11 @@ const char *state_name(int state) {
   return state >= 0 && state <= 6 ? kNames[state] : "?";
 }
 
-// Pull-in gains, from LOOP_PULL_PLL, LOOP_PULL_DLL, LOOP_PULL_FLL,
+// Pull-in gains, the usual ones or with LOOP_ACQ_PLAN those for a handoff
+// from the search, changed by LOOP_PULL_PLL, LOOP_PULL_DLL, LOOP_PULL_FLL,
 // LOOP_PULL_MS and LOOP_PULL_DLL1 (first-order DLL) where they are set
 tb::PullInGains pull_in_from_env() {
-  tb::PullInGains gains;
+  tb::PullInGains gains = std::getenv("LOOP_ACQ_PLAN") ? tb::kAcqPullIn : tb::PullInGains{};
   if (const char *v = std::getenv("LOOP_PULL_PLL")) gains.pll_hz = std::atof(v);
   if (const char *v = std::getenv("LOOP_PULL_DLL")) gains.dll_hz = std::atof(v);
   if (const char *v = std::getenv("LOOP_PULL_FLL")) gains.fll_per_ms = std::atof(v);

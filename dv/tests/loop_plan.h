@@ -30,6 +30,12 @@ struct PullInGains {
   bool dll_integrator = true;
 };
 
+// Pull-in set for a handoff from the FFT search, which can be a bin and a
+// sample off. The gains are designed for the 1 ms pull-in dumps, the FLL
+// assist is strong, and the DLL has no integrator, so that pulling in the
+// code phase winds no code rate into it (carrier aiding keeps the rate).
+constexpr PullInGains kAcqPullIn{40.0, 10.0, 0.05, 1, false};
+
 // Gains for the pull-in set, which also runs overlay sync on dumps of one
 // code period, and for the track dump period, as coefficient words
 constexpr double kTrackPllHz = 5.0;

@@ -28,12 +28,6 @@ constexpr uint64_t kUpdateBound = 5120;
 // it equals the inverse of another.
 constexpr int kOverlayLen = 7;
 
-// Wide pull-in set for a handoff that can be a bin and a sample off: gains
-// designed for the 1 ms pull-in dumps and a strong FLL assist. The usual
-// plan in bank 1 takes over after kNarrowMs.
-constexpr PullInGains kWidePullIn{20.0, 10.0, 0.1, 1};
-constexpr int kNarrowMs = 25;
-
 struct Trial {
   bool galileo = true;
   int channel = 5;
@@ -89,17 +83,15 @@ void run_trial(Harness &h, const Trial &trial) {
   h.info("%s pilot at %.0f dB-Hz and %.1f Hz, overlay of %d bits, channel %d", trial.galileo ? "Galileo" : "L1C",
          s.cn0_dbhz, s.doppler_hz, kOverlayLen, channel);
 
-  // Program the channel before the search, wide set in bank 0, usual plan in bank 1
-  const LoopPlan wide = loop_plan(code_ms, trial.track_ms, true, kTrackPllHz, kTrackDllHz, kWidePullIn);
-  const LoopPlan narrow = loop_plan(code_ms, trial.track_ms, true);
+  // Program the channel with the pull-in set for a handoff from the search
+  const LoopPlan plan = loop_plan(code_ms, trial.track_ms, true, kTrackPllHz, kTrackDllHz, kAcqPullIn);
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
   settings.off_vl = 32;
-  settings.tlp_mode = wide.tlp_mode;
+  settings.tlp_mode = plan.tlp_mode;
   load_code(h, channel, s);
   h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
-  write_all(h, loop_writes(channel, wide, 0));
-  write_all(h, loop_writes(channel, narrow, 1));
+  write_all(h, loop_writes(channel, plan));
   CommonPlan common = common_plan();
   common.lock.cn0_dumps = static_cast<uint8_t>(trial.galileo ? 4 : 5);
   write_all(h, common_writes(common));
@@ -197,14 +189,6 @@ void run_trial(Harness &h, const Trial &trial) {
   h.info("handoff at sample %llu, chip %.3f and %.1f Hz, %+.3f chip and %+.1f Hz from the truth",
          static_cast<unsigned long long>(apply), chips, e.carrier_hz, circular(chips, truth_chips, period_chips),
          e.carrier_hz - s.doppler_hz);
-
-  // Narrow the loops once the wide set has pulled the carrier in
-  h.run_until_sample(apply + kNarrowMs * kSamplesPerMs);
-  h.check(h.model().slot(channel).state == cg::kStatePullIn, "channel %d left pull-in before the narrowing",
-          channel);
-  settings.coef_bank = true;
-  h.check(write_settings(h, channel, settings), "channel %d: bank 1 refused", channel);
-  h.info("coefficient bank 1 committed %d ms after the handoff", kNarrowMs);
 
   // Run to lock, reporting every state change
   uint8_t last = cg::kStatePullIn;

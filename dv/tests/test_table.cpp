@@ -68,7 +68,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_accuracy_45", test_loops_accuracy_45, 110'000'000, Build::kFast},
       {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000, Build::kFast},
       {"loops_accuracy_35_tracked", test_loops_accuracy_35_tracked, 110'000'000, Build::kFast},
-      {"acq_handoff", test_acq_handoff, 90'000'000, Build::kFast},
+      {"acq_handoff", test_acq_handoff, 100'000'000, Build::kFast},
   };
   return table;
 }
