@@ -1733,9 +1733,9 @@ the top-level trial searches seven).
      - lock at 120 ms
 
 The set pulls in from every corner of one sample and one bin within 120 ms
-on these seeds. In one run of twelve the channel left lock 24 ms after
-entering it, because the track set's 5 Hz PLL on 4 ms dumps took over from
-a carrier that pull-in had left a few hertz off. Without a Doppler rate in
+on these seeds. In one run of twelve (seed 3, -0.125 chip and 62.5 Hz) the
+channel left lock 24 ms after entering it, and the cause has not been
+studied. Without a Doppler rate in
 the synthesizer the pull-in range beyond one bin was not measured.
 
 Run time of the checks
