@@ -1630,8 +1630,9 @@ the model when ``irq`` rises, and until then ``ACQ_STATUS`` bits 0 to 3 and
    lock the code must be within 0.05 chip and the carrier within 5 Hz of
    the truth.
 
-The acquisition record is not checked, because the record writer does not
-take it yet.
+Ring 0 is enabled during the search, and the memory holds ``awready`` low
+until the model has offered its acquisition record, so the record that the
+writer puts in ring 0 is compared byte for byte with the model's record.
 
 Pull-in from a search result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,6 +4,8 @@
 
 #include <algorithm>
 
+#include "cg_model_rec.h"
+
 namespace cg::acq {
 
 namespace {
@@ -74,6 +76,7 @@ void AcqRegs::reset() {
   length_ = kSnapshotMax;
   capture_start_ = 0;
   running_ = false;
+  record_pending_ = false;
   capture_ = false;
   op_record_ = false;
   op_settings_ = SearchSettings{};
@@ -93,7 +96,7 @@ void AcqRegs::reset() {
 
 uint32_t AcqRegs::status() const {
   uint32_t value = words_.status & kStatusPeaks;
-  if (running_) value |= kStatusBusy;
+  if (running_ || record_pending_) value |= kStatusBusy;
   if (capturing()) value |= kStatusCapturing;
   if (done_) value |= kStatusDone;
   if (held_) value |= kStatusHeld;
@@ -220,7 +223,7 @@ bool AcqRegs::start() {
   request.capture_length = length_;
   request.capture_start = capture_start_;
   request.last_strobe = last_strobe_;
-  request.busy = running_;
+  request.busy = running_ || record_pending_;
   request.held = held_;
   request.held_length = snap_length_;
   if (!start_accepted(request)) return false;
@@ -280,14 +283,20 @@ bool AcqRegs::finish() {
   running_ = false;
   done_ = true;
   model_.raise_irq(kIrqAcqDone);
+  if (op_record_) {
+    const auto bytes = acquisition_record(*result_, op_settings_, snap_date_, 0);
+    model_.rec().acq_record(std::vector<uint8_t>(bytes.begin(), bytes.end()), snap_date_,
+                            static_cast<uint8_t>(op_settings_.channel));
+    record_pending_ = true;
+  }
   return true;
 }
 
 uint32_t AcqRegs::unpredictable(uint32_t addr, bool &response) const {
   response = false;
-  if (!running_) return 0;
-  if (addr == kStatus) return kStatusBusy | kStatusCapturing | kStatusDone | kStatusHeld;
-  if (addr == kRegIrqStatus) return kIrqAcqDone;
+  if (running_ && addr == kStatus) return kStatusBusy | kStatusCapturing | kStatusDone | kStatusHeld;
+  if (running_ && addr == kRegIrqStatus) return kIrqAcqDone;
+  if (record_pending_ && addr == kStatus) return kStatusBusy;
   return 0;
 }
 

@@ -20,8 +20,9 @@ constexpr uint32_t kIrqAcqDone = 1u << 18;
 // Register block of the acquisition engine as the top-level model answers
 // it. A capture is taken from the front end's acquisition tap of the model's
 // own strobes, and the search runs on the model once the capture is
-// complete. The end of a search depends on the design's timing, so the
-// testbench reports it with finish(), and until then the status bits and
+// complete. The end of a search and the time the record writer takes the
+// record depend on the design's timing, so the testbench reports them with
+// finish() and settled(), and until then the status bits and
 // IRQ_STATUS.ACQ_DONE are left open.
 class AcqRegs : public BlockHook {
  public:
@@ -41,9 +42,13 @@ class AcqRegs : public BlockHook {
   // The model's search of the capture is ready
   bool result_ready() const { return result_.has_value(); }
 
-  // Write the result registers and raise ACQ_DONE; false when the model
-  // has no result for the running search
+  // Write the result registers, raise ACQ_DONE and offer the acquisition
+  // record to ring 0 when one was asked for; false when the model has no
+  // result for the running search
   bool finish();
+
+  // The record writer has taken or dropped the record, so busy is clear
+  void settled() { record_pending_ = false; }
 
   // Settings, snapshot and result of the last accepted operation
   const SearchSettings &settings() const { return op_settings_; }
@@ -75,6 +80,7 @@ class AcqRegs : public BlockHook {
 
   // Operation
   bool running_ = false;
+  bool record_pending_ = false;
   bool capture_ = false;
   bool op_record_ = false;
   SearchSettings op_settings_;

@@ -8,6 +8,7 @@
 #include "cg_acq_regs.h"
 #include "host_ops.h"
 #include "loop_plan.h"
+#include "rec_check.h"
 #include "regmap.h"
 #include "test_util.h"
 #include "tests.h"
@@ -22,6 +23,7 @@ constexpr uint64_t kCaptureLead = 2000;
 constexpr uint64_t kHandoffLead = 1500;
 constexpr uint64_t kSearchTarget = 8'184'000;  // 20 ms of core time
 constexpr uint64_t kUpdateBound = 5120;
+constexpr uint64_t kRing0Base = 0x02'4000'0000ull;
 
 // A short overlay keeps the overlay search, which needs one code period per
 // bit, inside the run time of the test. Its length is odd, so no rotation of
@@ -112,6 +114,13 @@ void run_trial(Harness &h, const Trial &trial) {
                 {reg::kAcqCaptureHi, static_cast<uint32_t>(start >> 32)},
                 {reg::kAcqCtrl, reg::kAcqCtrlCapture | reg::kAcqCtrlRecord}});
 
+  // Hold awready low until the model has offered the record, so that the
+  // record cannot reach memory before the model knows it
+  RecordChecker records(h);
+  h.check(records.setup_ring(0, kRing0Base, 64, 0), "ring 0 setup refused");
+  const double awready = h.memory().timing().awready;
+  h.memory().timing().awready = 0.0;
+
   // Start the capture and read the snapshot registers it sets
   AccessPtr go = h.post_write(reg::kAcqStart, 1);
   h.wait(go);
@@ -138,6 +147,16 @@ void run_trial(Harness &h, const Trial &trial) {
   // Give the model the end of the search and compare every result register
   h.post_model_event([&h](cg::Model &) { h.check(h.acq().finish(), "the model has no search result"); });
   h.sync_model();
+  h.memory().timing().awready = awready;
+
+  // Compare the acquisition record in ring 0 with the model's
+  records.drain(200'000);
+  h.run_cycles(100);
+  h.wait_host_idle();
+  h.acq().settled();
+  h.check(records.written(0) == 1, "%llu acquisition records in ring 0, expected 1",
+          static_cast<unsigned long long>(records.written(0)));
+  h.info("acquisition record in ring 0 compared");
   h.read(reg::kAcqStatus);
   h.read(reg::kAcqExponent);
   h.read(reg::kAcqNoiseLo);
