@@ -31,7 +31,6 @@ constexpr uint64_t kRing0Base = 0x02'4000'0000ull;
 constexpr int kOverlayLen = 7;
 
 struct Trial {
-  bool galileo = true;
   int channel = 5;
   double doppler_hz = 2310.0;
   int track_ms = 4;
@@ -76,14 +75,14 @@ Estimate estimate_from(uint32_t code_word, uint32_t bin_word, int32_t doppler_wo
 
 void run_trial(Harness &h, const Trial &trial) {
   if (!h.loops().enabled()) throw TestAbort("the loop chain is not probed in this build");
-  const int sat = trial.galileo ? add_galileo(h, kCn0, kOverlayLen) : add_l1c(h, kCn0, kOverlayLen);
+  const int sat = add_galileo(h, kCn0, kOverlayLen);
   Satellite &s = h.synth().sat(sat);
   s.doppler_hz = trial.doppler_hz;
   const int channel = trial.channel;
   const int code_ms = s.code_ms;
   const double period_chips = s.code_length();
-  h.info("%s pilot at %.0f dB-Hz and %.1f Hz, overlay of %d bits, channel %d", trial.galileo ? "Galileo" : "L1C",
-         s.cn0_dbhz, s.doppler_hz, kOverlayLen, channel);
+  h.info("Galileo pilot at %.0f dB-Hz and %.1f Hz, overlay of %d bits, channel %d", s.cn0_dbhz, s.doppler_hz,
+         kOverlayLen, channel);
 
   // Program the channel with the pull-in set for a handoff from the search
   const LoopPlan plan = loop_plan(code_ms, trial.track_ms, true, kTrackPllHz, kTrackDllHz, kAcqPullIn);
@@ -95,7 +94,7 @@ void run_trial(Harness &h, const Trial &trial) {
   h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
   write_all(h, loop_writes(channel, plan));
   CommonPlan common = common_plan();
-  common.lock.cn0_dumps = static_cast<uint8_t>(trial.galileo ? 4 : 5);
+  common.lock.cn0_dumps = 4;
   write_all(h, common_writes(common));
 
   // Set up the search
@@ -210,7 +209,7 @@ void run_trial(Harness &h, const Trial &trial) {
          e.carrier_hz - s.doppler_hz);
 
   // Run to lock, reporting every state change
-  uint8_t last = cg::kStatePullIn;
+  uint8_t last = h.model().slot(channel).state;
   h.run_until(
       [&] {
         const uint8_t now = h.model().slot(channel).state;
