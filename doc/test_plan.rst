@@ -1634,6 +1634,48 @@ Ring 0 is enabled during the search, and the memory holds ``awready`` low
 until the model has offered its acquisition record, so the record that the
 writer puts in ring 0 is compared byte for byte with the model's record.
 
+The results below were measured with ``cg_tb acq_handoff 1`` from the
+default build of ``make -f dv/tb/Makefile build`` (not the fast build), on a
+machine loaded with other jobs, where the bench ran 14,000 to 19,000 core
+cycles per second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result
+   * - search time, last snapshot sample to ``ACQ_DONE``
+     - at most 8,184,000 core cycles
+     - 3,056,450 core cycles (7.5 ms)
+   * - ``ACQ_START`` response to ``ACQ_DONE``, capture included
+     - none stated
+     - 6,350,657 core cycles
+   * - result registers, snapshot registers and the record in ring 0
+     - bit-exact with the model
+     - bit-exact
+   * - peak 0 against the truth
+     - within one sample and one bin
+     - -0.50 samples and +0.52 bins (bin 19 for 2,310 Hz)
+   * - handoff against the truth
+     - none stated
+     - +0.001 chip and +65.0 Hz
+   * - pull-in and lock
+     - lock, held for two track dumps
+     - overlay sync 75 ms and lock 104 ms after the handoff, overlay step 6
+       equal to the incoming index, in lock -0.012 chip and -0.74 Hz from
+       the truth
+   * - dumps, TLP results and updates
+     - bit-exact with the model
+     - 85 of each, worst dump-to-update time 232 core cycles
+
+The run took 52.5 M core cycles. At the 41,000 core cycles per second of
+the fast build this is about 21 minutes, over the 15 minutes aimed at for
+one test, mostly because pull-in and the overlay search take 104 ms of
+signal. The record comparison was repeated on the build with the record
+writer, and that run was stopped after it. The L1C pilot was not run at
+the top level.
+
 Pull-in from a search result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
