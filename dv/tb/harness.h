@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "axi_mem.h"
+#include "cg_acq_regs.h"
 #include "cg_loop_model.h"
 #include "cg_fe_model.h"
 #include "cg_model.h"
@@ -129,6 +130,9 @@ class Harness {
 
   // Run a step on the model in order with the strobes and accesses seen so far
   void post_model_event(std::function<void(cg::Model &)> call);
+  // Acquisition registers of the model
+  cg::acq::AcqRegs &acq() { return acq_; }
+
   // Loop units of the model, and every dump through them per channel
   cg::LoopModel &loops() { return loops_; }
   const std::vector<cg::LoopTrace> &loop_log(int channel) const { return loop_log_[channel]; }
@@ -280,6 +284,7 @@ class Harness {
   std::unique_ptr<Vtb_top> top_;
   BlockModel *block_model_ = nullptr;
   cg::Model model_;
+  cg::acq::AcqRegs acq_{model_};
   cg::LoopModel loops_;
   Synth synth_;
   std::mt19937_64 rng_;
