@@ -156,7 +156,10 @@ front-end design added F1 to F6.
      - model tests ``acq_selftest`` (block placement) and
        ``acq_trials_l1c_long`` (``M`` = 10 found 9 of 10, ``M`` = 4 with
        ``N`` = 2 found 10 of 10); engine tests ``acq_top_tb/l1c_m10`` and
-       ``acq_top_tb/galileo_n2``, bit-exact with the model on seed 1
+       ``acq_top_tb/galileo_n2``, bit-exact with the model on seed 1; and
+       whole-search tests ``search_l1c_m10`` (9 of 10 found) and
+       ``search_l1c_n2`` (10 of 10), bit-exact with the model on seeds 1 to
+       10
    * - D3
      - A handoff with a new code length starts with the old length, because
        shadowed settings switch only at a dump.
@@ -220,8 +223,10 @@ front-end design added F1 to F6.
      - model tests ``acq_selftest`` (list worked by hand) and
        ``acq_trials_review_a1`` (45 and 48 dB-Hz beside a ``k`` boundary
        and between bins, 8 of 8 found, second and third peaks apart and not
-       detected); the RTL trials are planned. The RTL candidate list
-       alone is covered by ``candidates`` in the acquisition testbench,
+       detected); whole-search tests ``search_review_a1`` (the same trials
+       on the RTL, 8 of 8 found, bit-exact) and ``search_peak_wrap`` (peak
+       0 beside the end and the start of the code period). The candidate
+       list alone is covered by ``candidates`` in the acquisition testbench,
        which compares it with the model after each of 6,000 cells,
        clusters across the code period boundary included
    * - A2
@@ -233,15 +238,19 @@ front-end design added F1 to F6.
      - model test ``acq_trials_review_a2``, which fails: the pilot is found
        on 5 of 10 seeds at ``ACQ_SCALE`` 64 against 8 without the CW, and
        on 0 of 10 at the reset scale, where the 4-bit snapshot clips. The
-       twin without saturation finds 0 of 10, so the fix is partial
+       twin without saturation finds 0 of 10, so the fix is partial. The
+       whole-search test ``search_review_a2`` gives the same counts on the
+       RTL, bit-exact, and fails with the model test
    * - A3
      - The filter's group delay offsets every reported code phase.
      - high
      - 201 taps, so ``D`` = 100, the decimation phase starts at ``S`` and
        the snapshot is dated ``S - 100``.
      - model test ``acq_selftest`` (an impulse lands on the sample that
-       carries its date) and every model trial, which checks the code phase
-       within one sample of the truth
+       carries its date), every model and whole-search trial, which checks
+       the code phase within one sample of the truth, and the top-level
+       trial ``tb/acq_handoff`` (peak 0 0.50 samples from the truth, and the
+       channel locks from its handoff)
    * - A4
      - L1C with ``M`` = 1 and ``N`` = 21 has a span of 21, and the next
        window's FFT overwrites a bank that is still read.
@@ -258,8 +267,9 @@ front-end design added F1 to F6.
      - medium
      - About 95 macros.
      - the memory plan in the acquisition unit document (101 macros), and
-       ``make synth-cg_acq_fft`` for the FFT delay lines (15 macros); the
-       synthesis of the whole engine is planned
+       ``make synth-cg_acq``, which gives 101 macros of 2,048 by 39 bits
+       (15 of them for the FFT delay lines), six more than the estimate,
+       because a row uses 32 of a macro's 39 bits
    * - F1
      - An ADC reset clears the synchronized overflow toggle and the seen
        flop of the pulse synchronizer with some skew while both hold 1.

@@ -581,6 +581,11 @@ time.
        epoch in each of the four milliseconds at three offsets, and again
        at mid-millisecond with ``M`` = 2, ``N`` = 2 and ``M`` = 1, ``N`` = 4
      - bit-exact and found
+   * - ``search_peak_wrap``
+     - Galileo pilot at 45 dB-Hz with the truth 1.75 samples below the end
+       of the code period and 1.25 samples above its start
+     - bit-exact and found, no neighbour of peak 0 across the wrap among
+       the peaks
    * - ``search_l1c_m10``, ``search_l1c_n2``
      - L1C seeds 1 to 10 with ``M`` = 10, and with ``M`` = 4 and ``N`` = 2
      - bit-exact, at least 9 of 10 found
@@ -650,12 +655,10 @@ and ``ACQ_SEARCH_SEEDS`` and the counts added up.
    * - ``search_l1c_n2``
      - 10 of 10 found
    * - ``search_epoch_in_span``, ``search_peak_wrap``
-     - fail with the truth 2 samples below the end of the code period
-       (16,366.25 samples) and 1.25 samples above it. Peak 0 is right, but
-       peak 1 is a cell in the same bin 2 samples away on the other side of
-       the wrap (code phase 0 and 16,367), which is a neighbour of peak 0
-       and must be dropped. The other trials of ``search_epoch_in_span``
-       are found and bit-exact.
+     - pass. Before the candidate list took the code period of the new
+       search in its start cycle, both failed with the truth 2 samples below
+       the end of the code period and 1.25 samples above it, where peak 1
+       was a cell in the bin of peak 0 two samples away across the wrap.
    * - ``search_record_hold``
      - pass. Before ``ACQ_CTRL.record`` was taken at the start, a record
        was given for a search whose start had the bit clear.

@@ -153,22 +153,38 @@ with `read_slang`, eqy and SymbiYosys.
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
+| Acquisition whole-search trials on the RTL, 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 9 of 10, L1C on 8 of 10 (target 9), every peak bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
+| Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second; 41,186 to 46,053 with compiler profile feedback | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
-| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft` |
-| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) | the same targets and `make synth-engine-parts` |
+| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
+| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (56) | 42 killed, 8 proved equivalent, 2 waived, M31 to M34 not run | `make mutants MUTANTS=all` |
 
 ## Known issues
 
 Acquisition:
 
-- The acquisition record is built but the record writer has no input for
-  it, so `cg_top` drops it uncounted. The seeded trials at 42 dB-Hz have
-  been run on the RTL one seed at a time by hand (seeds 1 to 10, Galileo 9
-  of 10 found, L1C 8 of 10, every result word bit-exact), and `make test`
-  runs seed 1 of each. The review trials (A1, A2, epoch in the span) and the
-  top-level trial with a handoff are not run on the RTL yet, and `cg_acq` has
-  not been synthesized as a whole.
+- The L1C pilot at 42 dB-Hz is found on 8 of 10 seeded trials with M = 4,
+  N = 1 against the target of 9 (`acq_search/search_trials_l1c_42`, a known
+  failure, bit-exact with the model, which misses the same two seeds). The
+  Galileo pilot is found on 9 of 10. The L1C top-level trial is not written
+  (it would take about 90 M core cycles), and `tb/acq_handoff` takes about
+  21 minutes of a 15-minute budget.
+- The top-level model answers the 0x00500 block, but `ACQ_STATUS` bits 0 to
+  3 and `IRQ_STATUS.ACQ_DONE` are not compared until the test reports the
+  end of the search, and `tb/records_acq` uses its own stand-in for the
+  block. The specification does not say what the peak flags of
+  `ACQ_STATUS` read between a start and its result. An acquisition record
+  delays measurement and event records in ring 0 by one record, which no
+  top-level test covers. The preload hook of the testbenches writes the
+  snapshot macros directly and checks nothing.
+- The whole engine meets 409.2 MHz before placement with 736.8 ps to spare
+  (`make synth-cg_acq`, 288,552 cells and 101 macros), but it has not been
+  placed. The FFT step enable (about 11,000 flops) and the 62 bank macros
+  behind one read select and one write bus will lose the most slack once
+  wires are added.
+- Every planted bug in the acquisition top that a test kills is caught by a
+  hang or an assertion, never by a wrong result word.
 - In the model, the 42 dB-Hz Galileo pilot is found on 9 of the 10 seeded
   trials but on only 33 of seeds 11 to 60, and the L1C pilot on 8 of 10
   (`model/acq_trials_l1c_42`). The twin misses the same trials, so this is
@@ -179,10 +195,9 @@ Acquisition:
   5 of 10 trials (`model/acq_trials_review_a2`), and the reported code phase
   is the quarter chip that holds the true phase.
 - The memory plan needs 101 macros against the architecture's estimate of
-  about 95. The FFT is 105,193 cells, its port path from `valid_i` keeps
-  only 28 ps of slack, and it flushes itself after eight idle cycles at a
-  frame boundary. The decimator starts only on an exact match of the start
-  sample.
+  about 95, because a row uses 32 of a macro's 39 bits. The FFT flushes
+  itself after eight idle cycles at a frame boundary. The decimator starts
+  only on an exact match of the start sample.
 
 Front end:
 
@@ -212,12 +227,14 @@ Tracking loops:
   hold its lock flags. On 20 ms dumps the model's carrier phase stays 0.0054
   cycle RMS from the twin (target 0.005), almost all of it from the 3-bit
   carrier wipeoff. The causes of the lock losses have not been studied.
-- The pull-in range from a handoff is narrow with the loop settings the tests
-  use. In the model, a 45 dB-Hz Galileo pilot with 20 ms track dumps locks
-  from a 20 or 30 Hz carrier error but is still in pull-in after 200 ms from
-  40 Hz or more, which an acquisition result one bin off (125 Hz) would
-  give. A 5 Hz error with 4 ms track dumps makes a channel leave lock about
-  28 ms after it enters it.
+- The pull-in set of most closed-loop tests locks from a 20 or 30 Hz carrier
+  error but not from 40 Hz or more within 200 ms. The set that
+  `tb/acq_handoff` uses after a search (PLL 40 Hz and DLL 10 Hz for 1 ms
+  dumps, FLL assist 0.05) locked from up to 0.25 chip and 125 Hz in 36 to
+  120 ms on 12 model runs, but one run (0.125 chip, 62.5 Hz, seed 3) left
+  lock 24 ms after entering it, and the cause has not been studied. A 5 Hz
+  error with 4 ms track dumps makes a channel leave lock about 28 ms after
+  it enters it.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
