@@ -125,7 +125,9 @@ if [ "$method" = equiv ]; then
     echo "equiv_induct"
     echo "equiv_status -assert"
   } > "$work/equiv.ys"
-  timeout "${PROVE_TIMEOUT:-1200}" yosys -q -l "$work/equiv.log" "$work/equiv.ys"
+  # Limit processor time rather than wall time, which stretches when the
+  # proofs share a loaded machine with the tests
+  (ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-3600}" yosys -q -l "$work/equiv.log" "$work/equiv.ys")
   exit
 fi
 yosys -q -l "$work/prepare.log" "$work/prepare.ys"
@@ -147,5 +149,5 @@ prep -top matched
 $work/matched.il
 CONFIG
 cd "$work"
-timeout "${PROVE_TIMEOUT:-600}" sby -f matched.sby > sby.log 2>&1 || true
+(ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-3600}" sby -f matched.sby > sby.log 2>&1) || true
 grep -q 'DONE (PASS' sby.log

@@ -8,6 +8,7 @@
 
 ACQ_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ACQ_TB_ROOT := $(abspath $(ACQ_TB_DIR)/../..)
+ACQ_TB_RTL_ROOT ?= $(ACQ_TB_ROOT)
 ACQ_TB_BUILD ?= $(ACQ_TB_ROOT)/build/acq_tb
 ACQ_TB_JOBS ?= 2
 ACQ_TB_TESTS ?=
@@ -48,7 +49,7 @@ acq_tb: $(ACQ_TB_BIN)
 $(ACQ_TB_BIN):
 	@echo "acq_tb: building in $(ACQ_TB_BUILD)"
 	@mkdir -p $(ACQ_TB_BUILD)
-	cd $(ACQ_TB_ROOT) && $(VERILATOR) $(ACQ_TB_FLAGS) $(ACQ_TB_RTL) $(ACQ_TB_CPP)
+	cd $(ACQ_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_TB_FLAGS) $(ACQ_TB_RTL) $(ACQ_TB_CPP)
 
 acq_tb_run: $(ACQ_TB_BIN)
 	$(ACQ_TB_BIN) +verilator+rand+reset+2 $(ACQ_TB_TESTS)
@@ -93,7 +94,7 @@ acq_search_tb: $(ACQ_SEARCH_BIN)
 $(ACQ_SEARCH_BIN):
 	@echo "acq_search_tb: building in $(ACQ_SEARCH_BUILD)"
 	@mkdir -p $(ACQ_SEARCH_BUILD)
-	cd $(ACQ_TB_ROOT) && $(VERILATOR) $(ACQ_SEARCH_FLAGS) \
+	cd $(ACQ_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_SEARCH_FLAGS) \
 	  rtl/pkg/cg_pkg.sv rtl/common/cg_ram_sp.sv dv/models/fakeram7_2048x39.sv -f rtl/acq/acq.f \
 	  $(ACQ_TB_ROOT)/dv/acq_tb/tb_acq_search.sv \
 	  $(ACQ_SEARCH_CPP) $(ACQ_TB_ROOT)/dv/acq_tb/search_rtl.cpp
