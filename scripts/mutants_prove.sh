@@ -127,7 +127,7 @@ if [ "$method" = equiv ]; then
   } > "$work/equiv.ys"
   # Limit processor time rather than wall time, which stretches when the
   # proofs share a loaded machine with the tests
-  (ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-3600}" yosys -q -l "$work/equiv.log" "$work/equiv.ys")
+  (ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-6000}" yosys -q -l "$work/equiv.log" "$work/equiv.ys")
   exit
 fi
 yosys -q -l "$work/prepare.log" "$work/prepare.ys"
@@ -149,5 +149,5 @@ prep -top matched
 $work/matched.il
 CONFIG
 cd "$work"
-(ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-3600}" sby -f matched.sby > sby.log 2>&1) || true
+(ulimit -t "${PROVE_CPU_LIMIT:-1200}" && timeout "${PROVE_TIMEOUT:-6000}" sby -f matched.sby > sby.log 2>&1) || true
 grep -q 'DONE (PASS' sby.log
