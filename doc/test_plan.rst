@@ -1534,14 +1534,19 @@ never pass a value that the original argument would cut.
 Run time of the table
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole table except M60 was last run with ``make mutants JOBS=3`` on a
-machine shared with other jobs at a load average of 20 to 30. All 63 rows
-passed (52 killed, 9 proved equivalent, 2 waived) in 2,577 s of wall time
-and 2,655 s of processor time. With three jobs each shared copy is compiled
-with one job, and the build of the top-level copy alone took 1,405 s of
-that. M60 was proved on its own with the same script in 225 s of processor
-time. The stage was not timed on eight idle cores, so the 12-minute aim of
-CI is not confirmed.
+The whole table was last run with ``make mutants JOBS=7`` on a clean
+checkout, on a machine with one other simulation running. All 64 rows
+passed (52 killed, 10 proved equivalent, 2 waived) in 439 s of wall time.
+The longest proofs were M15 (218 s) and M60 (245 s).
+
+A proof is limited to 1,200 s of processor time (``PROVE_CPU_LIMIT``)
+rather than to wall time, with a wall-clock backstop of 6,000 s
+(``PROVE_TIMEOUT``). In CI the mutation stage runs beside the tests at a
+lower priority, and in a full ``.ci/run`` under a 600 s and 1,200 s wall
+limit, M19 and M60 ran out of time undecided and were counted as survivors.
+That run also showed that M45 to M47 survived because the acquisition
+testbench was built from the checkout instead of the copy that held the
+planted fault. Both are fixed, and the run above is after the fixes.
 
 Against the earlier table, the rows M31 to M34 and M57 to M64 add two shared
 builds (``lock_tb`` and ``acq_top_tb``, 180 s and 276 s with one compile job

@@ -158,7 +158,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second; 41,186 to 46,053 with compiler profile feedback | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
-| Planted test bugs (56) | 42 killed, 8 proved equivalent, 2 waived, M31 to M34 not run | `make mutants MUTANTS=all` |
+| Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -243,7 +243,6 @@ Tracking loops:
   of the TLP, lock estimators and controller use 40 rows of 64 and 113 to
   306 bits of 256, and their rule that a read and a write never meet is
   checked only by simulation assertions.
-- Planted test bugs M31 to M34 (lock estimators) are not run.
 
 Replica performance and synthesis:
 
