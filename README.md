@@ -263,10 +263,16 @@ Replica performance and synthesis:
 
 Other:
 
-- A CI run takes 72 minutes (4,293 s for `.ci/run` on a clean checkout,
-  with two other simulations on the machine) against the aim of 10 minutes.
-  The closed-loop runs take 16 to 40 minutes each, and
-  `tb/loops_accuracy_35` runs to the runner's 3,600 s limit.
+- A CI run takes about 63 minutes against the aim of 10 (the test stage of
+  `.ci/run` on a clean checkout took 3,800 s and 22,620 processor seconds on
+  8 jobs, with the mutation stage beside it). The closed-loop runs take 16
+  to 40 minutes each, `tb/loops_accuracy_35` ends on its own limit of
+  85 M core cycles near the runner's 3,600 s cap, and the top-level
+  simulation is about a fifth slower since the acquisition engine is in
+  `cg_top`. In that run the mutation stage failed because of two faults of
+  the mutation scripts, which are fixed, and a separate `make mutants` run
+  on a clean checkout then passed. The fixed stage has not been through a
+  whole `.ci/run`.
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
