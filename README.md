@@ -124,7 +124,7 @@ Software uses `sw/cg_regs.h`.
 ```
 make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # model self-tests, engine, TLP, controller, notch, acquisition and top-level benches
+make test      # model self-tests, engine, TLP, controller, lock estimator, notch, acquisition, whole-search and top-level benches
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
