@@ -270,9 +270,8 @@ Other:
   85 M core cycles near the runner's 3,600 s cap, and the top-level
   simulation is about a fifth slower since the acquisition engine is in
   `cg_top`. In that run the mutation stage failed because of two faults of
-  the mutation scripts, which are fixed, and a separate `make mutants` run
-  on a clean checkout then passed. The fixed stage has not been through a
-  whole `.ci/run`.
+  the mutation scripts, which are fixed. In the next `.ci/run` the mutation
+  stage passed in 2,630 s beside the tests (64 of 64).
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
