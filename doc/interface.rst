@@ -861,7 +861,8 @@ processes a dump with the settings that match its replica.
      - discriminator and loop mode used by the TLP
    * - ``coef_bank``
      - 1
-     - coefficient bank used by the TLP
+     - coefficient bank used by the TLP, which refuses writes to it while
+       it is busy (see `Loop coefficients`_)
 
 The reset value of both sets is all zeros except ``code_ms`` = 4 and
 ``overlay_len`` = 25.
@@ -2446,11 +2447,45 @@ Dump records
 
 Every dump that passes the dump stream observation point (valid and ready
 high in one cycle) for a channel whose bit is set in ``DUMP_REC`` is copied
-into the writer's dump FIFO, which holds four records. The copy never
-stalls the dump stream. A dump that finds the FIFO full is lost, increments
-the dump count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``. Records leave
-the FIFO in order and are offered to ring 1. A ``DUMP_REC`` write applies to
-every dump that passes after its B response.
+into the writer's dump buffer in that cycle. The buffer holds 40 records,
+one for every channel, so the dumps of all channels on one sample fit in it
+together. The copy never stalls the dump stream. Records leave the buffer in
+the order of the dump stream and are offered to ring 1 as in `Writing a
+record`_. A record keeps its place in the buffer from the cycle its dump
+passes until the writer has queued the last beat of the record for the W
+channel, or until ring 1 has dropped it. The writer queues at most two beats
+ahead of the W handshake. A ``DUMP_REC`` write applies to every dump that
+passes after its B response.
+
+A dump record can be lost in two places, and each place has its own count.
+Both raise ``RECORD_DROP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Cause
+     - Count
+     - Sequence number
+   * - ring 1
+     - the ring is disabled, stopped by an error response or has no room,
+       see `Writing a record`_
+     - ``RING1_DROPS``
+     - taken, so the ring shows a gap
+   * - dump buffer
+     - the dump passes while the buffer holds 40 records, one that leaves in
+       the same cycle included
+     - dump count of ``SOURCE_DROPS``
+     - not taken
+
+A record waits in the buffer only while earlier records of either ring are
+being written, because ring 1 takes or drops each record as soon as the
+writer offers it. The buffer therefore fills only when memory has accepted
+too few beats. For example, when ``wready`` is held low from a time when the
+buffer is empty, the first record queues two beats and then waits, so the
+buffer keeps the first 40 dump records and the 41st is lost. Forty channels
+that dump on one sample lose no record as long as ring 1 has room, even if
+memory accepts no beat until the last of the 40 has passed.
 
 Event records
 ~~~~~~~~~~~~~
@@ -2460,7 +2495,7 @@ While ``REC_CTRL.event`` is set, every mark gives an event record for ring
 the previous mark of its input is still waiting is lost as a record: it
 increments the event count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``,
 and its ``EVENTk_*`` registers and ``EVENT_MARK`` are still updated. A
-waiting mark, and a dump in the FIFO, are written even if their enable is
+waiting mark, and a dump in the buffer, are written even if their enable is
 cleared in the meantime.
 
 Record formats
@@ -2619,7 +2654,7 @@ Reset of the memory port
 burst in flight. While the core is in reset ``awvalid``, ``wvalid`` and
 ``bready`` are low, and the writer forgets its outstanding bursts. Every
 ring register returns to its reset value, so both rings are disabled with
-their pointers at 0, the dump FIFO is empty and waiting marks are lost. The
+their pointers at 0, the dump buffer is empty and waiting marks are lost. The
 interconnect and the memory on the port must be reset with the core, so
 that no beat or response is owed after the reset, because AXI has no way to
 abandon a burst. Units written in part before the reset are not covered by
@@ -3109,9 +3144,9 @@ The common registers of the block follow the rings. They also reset to 0.
    * - ``0x38C``
      - ``SOURCE_DROPS``
      - RW
-     - [15:0] dumps lost at the full dump FIFO, [31:16] marks lost while
-       the previous mark of the input waited, each saturating; any write
-       clears both
+     - [15:0] dump records lost at the full dump buffer, [31:16] marks
+       lost while the previous mark of the input waited, each saturating;
+       any write clears both
    * - ``0x390``
      - ``REC_STATUS``
      - RO
@@ -3270,7 +3305,8 @@ offset outside -96 to 96.
    * - ``0x18``
      - ``SET_TLP``
      - RW
-     - [7:0] ``tlp_mode``, [8] ``coef_bank``
+     - [7:0] ``tlp_mode``, [8] ``coef_bank``; a bank in use is busy, see
+       `Loop coefficients`_
    * - ``0x1C``
      - ``SET_COMMIT``
      - RW
@@ -3377,14 +3413,14 @@ Loop coefficients
 
 Each channel has two banks of two coefficient sets. Word ``k`` of set ``t``
 in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
-the mantissa and [21:16] the shift. The host writes the bank that the
-channel does not use and switches ``coef_bank`` with a commit. An access
-waits at most seven cycles while the TLP reads its coefficients. A slot of
-10 to 15 or an offset above ``0x7C`` answers SLVERR. The coefficient memory
-is an SRAM and, like the code memory, is not reset. You must write every
-word of the set and bank that a channel will use, zeros included, before
-its handoff, because the TLP processes every dump with the words it finds,
-whether the loop is closed or not.
+the mantissa and [21:16] the shift. The TLP reads the set of every dump
+from the bank named by the dump's ``coef_bank``. An access waits at most
+seven cycles while the TLP reads its coefficients. A slot of 10 to 15, or
+an offset above ``0x7C`` other than ``COEF_STATUS`` at ``0x80``, answers
+SLVERR. The coefficient memory is an SRAM and, like the code memory, is not
+reset. You must write every word of the set and bank that a channel will
+use, zeros included, before its handoff, because the TLP processes every
+dump with the words it finds, whether the loop is closed or not.
 
 .. list-table::
    :header-rows: 1
@@ -3416,6 +3452,68 @@ whether the loop is closed or not.
    * - 7
      - reserved
      -
+
+A bank that a channel is using, or that a dump still needs, is busy. A
+write to any word of a busy bank, the reserved word included, answers SLVERR
+and changes nothing. A read of a busy bank is answered as usual with the
+stored word. Bank ``b`` of a channel is busy while at least one of these
+holds:
+
+* The slot is active or arming (``CH_STATUS`` [0] or [1]) and ``b`` is the
+  ``coef_bank`` of its active set (``ACT_TLP`` [8]). This starts on the
+  sample that sets ``arming`` or ``active``, or that copies a set with bank
+  ``b`` into the active set, and ends on the sample that clears both or
+  copies a set with the other bank.
+* A dump of the channel with ``coef_bank`` = ``b`` is in flight. A dump is
+  in flight from its dump sample, when the slot emits it in step 1, until
+  its loop result has left the TLP for the lock estimators. A dump lost with
+  ``DUMP_OVERRUN`` is not emitted and holds no bank.
+
+The copy of a committed set and the dump that closes the old integration
+fall on the same sample, so the bank that a channel leaves passes from the
+first condition to the second without a free cycle. Every change of the busy
+state is made in the core cycle in which the engine processes the slot's
+sample, or in which the result leaves the TLP. A register read that shows
+the change (``SET_COMMIT`` reading 0, a new ``ACT_TLP`` or ``CH_STATUS``)
+is always answered after the busy state has taken it in. A coefficient
+access is checked against the busy state of the cycle in which it is
+answered.
+
+The TLP finishes a dump before the dump's update record leaves the channel
+controller, so a bank held only by dumps is free by the apply sample of the
+last one's update (the dump sample plus 512), unless that update raises
+``LATE_UPDATE``.
+
+``COEF_STATUS`` shows the busy state of the channel's two banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x80``
+     - ``COEF_STATUS``
+     - RO
+     - [0] bank 0 busy, [1] bank 1 busy
+
+A bank that reads free stays free until a copy makes it the active bank of
+the channel again, or until the slot arms for a handoff with that bank in
+its active set. Only your own commits and commands cause either. To change
+the gains of a running channel:
+
+#. Write the new set or sets into the bank that the channel does not use.
+#. Write ``SET_TLP`` with that ``coef_bank`` and commit it. The switch
+   happens at the channel's next dump.
+#. Wait until ``SET_COMMIT`` reads 0. From then on the new bank is busy.
+#. Before you write the old bank again, wait until its bit in
+   ``COEF_STATUS`` reads 0.
+
+An idle slot uses no bank, so its two banks are free once its last dump has
+left the TLP. After a core reset no bank is busy. For a handoff, every coefficient write must be answered
+before the arming sample (``a - 32``), from which the bank of the active
+set is busy.
 
 Lock estimators and channel controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
