@@ -17,6 +17,7 @@
 #define CG_CHAN_BASE 0x10000u
 #define CG_CHAN_ENGINE_STRIDE 0x1000u
 #define CG_CHAN_SLOT_STRIDE 0x100u
+#define CG_COEF_BASE 0x30000u
 #define CG_CODE_BASE 0x80000u
 #define CG_CODE_ENGINE_STRIDE 0x10000u
 #define CG_CODE_SLOT_STRIDE 0x1000u
@@ -414,6 +415,12 @@
 #define CG_REC_CTRL_EVENT (1u << 1)
 #define CG_REC_STATUS_MEAS_BUSY (1u << 0)
 
+/* SOURCE_DROPS fields; ring drops are counted in RING1_DROPS instead */
+#define CG_SOURCE_DROPS_DUMP_MASK 0x0000FFFFu
+#define CG_SOURCE_DROPS_MARK_SHIFT 16
+#define CG_SOURCE_DROPS_MARK_MASK 0xFFFF0000u
+#define CG_DUMP_BUFFER_RECORDS 40u
+
 /* Record kinds and lengths in units */
 #define CG_REC_KIND_MEAS 1u
 #define CG_REC_KIND_DUMP 2u
@@ -524,6 +531,19 @@
 #define CG_ACQ_BIN_VALID (1u << 8)
 #define CG_ACQ_BIN_DETECTED (1u << 9)
 #define CG_IRQ_ACQ_DONE (1u << 18)
+
+/* Loop coefficients, offsets from CG_COEF_ADDR(c) */
+#define CG_COEF_ADDR(c) \
+  (CG_COEF_BASE + CG_CHAN_ENGINE_STRIDE * CG_ENGINE(c) + CG_CHAN_SLOT_STRIDE * CG_SLOT(c))
+#define CG_COEF_WORD(bank, set, k) \
+  (0x40u * (unsigned)(bank) + 0x20u * (unsigned)(set) + 4u * (unsigned)(k))
+#define CG_COEF_MANTISSA_MASK 0x0000FFFFu
+#define CG_COEF_SHIFT_SHIFT 16
+#define CG_COEF_SHIFT_MASK 0x003F0000u
+
+/* COEF_STATUS, a write to a busy bank answers SLVERR */
+#define CG_COEF_STATUS 0x80u
+#define CG_COEF_STATUS_BUSY(bank) (1u << (unsigned)(bank))
 
 /* Channel loop registers, offsets from CG_LOOP_ADDR(c) */
 #define CG_LOOP_CHAN_BASE 0x40000u
