@@ -41,6 +41,11 @@ constexpr uint32_t kChannelBase = 0x10000;
 constexpr uint32_t kChannelEnd = kChannelBase + 0x1000 * kNumEngines;
 constexpr uint32_t kCodeBase = 0x80000;
 constexpr uint32_t kCodeEnd = kCodeBase + 0x10000 * kNumEngines;
+constexpr uint32_t kCoefBlock = 0x30000;
+constexpr uint32_t kCoefBlockEnd = kCoefBlock + 0x1000 * kNumEngines;
+constexpr uint32_t kCoefBankBytes = 0x40;
+constexpr uint32_t kCoefLastWord = 0x7C;
+constexpr uint32_t kCoefStatus = 0x80;
 
 // Global and timebase registers
 enum : uint32_t {
@@ -166,6 +171,14 @@ int8_t requantize(int8_t x, uint8_t scale) {
   return int8_t(std::clamp(y, -7, 7));
 }
 
+// Slot as step 1 left it, kept while a code step may follow
+struct StepOrigin {
+  DumpRecord dump;
+  uint32_t code_frac = 0;
+  uint16_t chip_in_ms = 0;
+  uint8_t ms_in_code = 0;
+};
+
 class ModelImpl {
  public:
   ModelImpl() { reset(); }
@@ -209,6 +222,12 @@ class ModelImpl {
 
   uint32_t irq_mask() const { return kIrqMask; }
 
+  // Coefficient banks held by dumps that have not left the TLP
+  bool coef_tracking = false;
+  std::array<std::deque<uint8_t>, kNumChannels> coef_in_flight;
+  uint32_t coef_busy(int channel) const;
+  bool coef_access(uint32_t addr, bool write, uint32_t &data, bool &handled);
+
   // Record path
   RecModel rec{&irq_status};
   bool epoch_observed = false;
@@ -218,8 +237,11 @@ class ModelImpl {
  private:
   void process_slot(int channel, uint32_t n32, bool epoch, int bank);
   void emit_dump(int channel, SlotState &s);
-  void apply_update(SlotState &s);
-  void execute_command(SlotState &s);
+  DumpRecord dump_fields(int channel, const SlotState &s) const;
+  void close_integration(SlotState &s, DumpRecord &d, bool ring_overlay_bit);
+  void step_boundary(SlotState &s, const StepOrigin &origin, int move, bool command);
+  bool apply_update(SlotState &s);
+  bool execute_command(SlotState &s);
   void correlate(int channel, SlotState &s);
   void advance(SlotState &s);
 
@@ -317,6 +339,7 @@ void ModelImpl::reset() {
   meas_write = 0;
   meas_read = 0;
   dumps.clear();
+  for (auto &banks : coef_in_flight) banks.clear();
 
   sample = 0;
   any_strobe = false;
@@ -406,33 +429,52 @@ void ModelImpl::process_slot(int channel, uint32_t n32, bool epoch, int bank) {
   // Emit a due dump
   if (s.dump_due) emit_dump(channel, s);
 
+  // Keep the slot as step 1 left it while a step may follow
+  const bool update_due = s.update_pending && (s.update_late || s.update.apply == n32);
+  const bool command_due = s.command_pending && s.command.apply == n32;
+  StepOrigin origin;
+  if (update_due || command_due) {
+    origin.dump = dump_fields(channel, s);
+    origin.code_frac = s.code_frac;
+    origin.chip_in_ms = s.chip_in_ms;
+    origin.ms_in_code = s.ms_in_code;
+  }
+  int move = 0;
+  bool command = false;
+
   // Apply the loop update
-  if (s.update_pending && (s.update_late || s.update.apply == n32)) {
+  if (update_due) {
     if (s.update_late) {
       s.flags |= kFlagLateUpdate;
       irq_status |= kIrqLateUpdate;
     }
     s.update_pending = false;
     s.update_late = false;
-    apply_update(s);
+    if (apply_update(s)) move += s.update.code_step;
   }
 
   // Execute the host command or arm a handoff
-  if (s.command_pending) {
-    if (s.command.apply == n32) {
-      s.command_pending = false;
-      execute_command(s);
-    } else if (s.command.kind == kCmdHandoff &&
-               s.command.apply - kHandoffRefill == n32) {
-      s.arming = true;
-      s.update_pending = false;
-      s.update_late = false;
-      s.dump_due = false;
-      if (s.committed) {
-        s.active_set = s.shadow_set;
-        s.committed = false;
-      }
+  bool handoff = false;
+  if (command_due) {
+    s.command_pending = false;
+    command = true;
+    handoff = s.command.kind == kCmdHandoff;
+    if (execute_command(s)) move += s.command.code_step;
+  } else if (s.command_pending && s.command.kind == kCmdHandoff &&
+             s.command.apply - kHandoffRefill == n32) {
+    s.arming = true;
+    s.update_pending = false;
+    s.update_late = false;
+    s.dump_due = false;
+    if (s.committed) {
+      s.active_set = s.shadow_set;
+      s.committed = false;
     }
+  }
+
+  // Check the steps for a millisecond boundary
+  if ((update_due || command_due) && s.active && !s.arming && !handoff) {
+    step_boundary(s, origin, move, command);
   }
 
   // Latch the measurement
@@ -456,8 +498,8 @@ void ModelImpl::process_slot(int channel, uint32_t n32, bool epoch, int bank) {
   }
 }
 
-void ModelImpl::emit_dump(int channel, SlotState &s) {
-  DumpRecord &d = dumps.emplace_back();
+DumpRecord ModelImpl::dump_fields(int channel, const SlotState &s) const {
+  DumpRecord d;
   d.channel = uint8_t(channel);
   d.sample = sample;
   d.period_count = s.period_count;
@@ -474,15 +516,16 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
   d.state = s.state;
   d.overlay_bit = bit_of(code[channel].overlay.data(), s.prompt_overlay & 0x7FF);
   d.acc = s.acc;
+  return d;
+}
+
+void ModelImpl::emit_dump(int channel, SlotState &s) {
+  DumpRecord d = dump_fields(channel, s);
 
   // Copy to the dump ring with the overlay bit of sample n - 1
   const uint16_t ovl = s.ms_in_code == 0 ? overlay_previous(s) : s.overlay_index;
-  rec.dump_record(d, s.state, bit_of(code[channel].overlay.data(), ovl & 0x7FF));
-
-  s.acc = {};
-  s.saturated = false;
+  close_integration(s, d, bit_of(code[channel].overlay.data(), ovl & 0x7FF));
   s.restart = false;
-  s.ms_count = 0;
   if (s.committed) {
     s.active_set = s.shadow_set;
     s.committed = false;
@@ -493,6 +536,17 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
     s.next_valid = false;
   }
   s.dump_due = false;
+}
+
+// Emit a finished integration and clear the accumulators
+void ModelImpl::close_integration(SlotState &s, DumpRecord &d, bool ring_overlay_bit) {
+  dumps.push_back(d);
+  rec.dump_record(d, d.state, ring_overlay_bit);
+  if (coef_tracking) coef_in_flight[d.channel].push_back(d.settings.coef_bank ? 1 : 0);
+
+  s.acc = {};
+  s.saturated = false;
+  s.ms_count = 0;
 
   // Run the loop units and post the update to the slot
   if (loops) {
@@ -504,11 +558,49 @@ void ModelImpl::emit_dump(int channel, SlotState &s) {
   }
 }
 
-void ModelImpl::apply_update(SlotState &s) {
+// The code steps of steps 2 and 3 make one move of c chips from the phase
+// the slot had before them
+void ModelImpl::step_boundary(SlotState &s, const StepOrigin &origin, int move, bool command) {
+  const int f = int(origin.code_frac >> 26);
+  const int c = (f + move) >> 6;
+  const int u = origin.chip_in_ms;
+  if (u + c < 0) {
+    s.rewound = true;
+    return;
+  }
+  if (u + c < kChipsPerMs) return;
+  if (s.rewound) {
+    s.rewound = false;
+    return;
+  }
+
+  // Count the boundary and decide the step dump
+  if (s.ms_count < 31) ++s.ms_count;
+  const bool epoch = origin.ms_in_code + 1 == s.active_set.code_ms;
+  if (s.ms_count < s.dump_ms && !(epoch && s.dump_ms <= s.active_set.code_ms)) return;
+
+  DumpRecord d = origin.dump;
+  d.period_count = s.period_count;
+  d.ms_in_code = s.ms_in_code;
+  d.overlay_index = s.overlay_index;
+  close_integration(s, d, d.overlay_bit);
+  s.restart = command;
+  if (s.committed) {
+    s.active_set = s.shadow_set;
+    s.committed = false;
+  }
+  if (s.next_valid) {
+    s.dump_ms = s.next_dump_ms;
+    s.overlay_wipe = s.next_wipe;
+    s.next_valid = false;
+  }
+}
+
+bool ModelImpl::apply_update(SlotState &s) {
   const UpdateRecord &u = s.update;
   if ((u.cmd_seq & 15) != s.cmd_seq) {
     s.flags |= kFlagUpdateDiscard;
-    return;
+    return false;
   }
 
   s.carr_freq = u.carr_freq;
@@ -523,9 +615,11 @@ void ModelImpl::apply_update(SlotState &s) {
   s.state = u.state & 15;
   s.lock = u.lock & 3;
   s.cn0 = u.cn0;
+  return true;
 }
 
-void ModelImpl::execute_command(SlotState &s) {
+// Returns true for an NCO command, whose code step joins the move of step 4
+bool ModelImpl::execute_command(SlotState &s) {
   const Command &c = s.command;
   switch (c.kind) {
     case kCmdHandoff:
@@ -547,6 +641,7 @@ void ModelImpl::execute_command(SlotState &s) {
       s.next_valid = false;
       s.ms_count = 0;
       s.dump_due = false;
+      s.rewound = false;
       s.acc = {};
       s.saturated = false;
       s.state = kStatePullIn;
@@ -583,6 +678,7 @@ void ModelImpl::execute_command(SlotState &s) {
 
   s.cmd_seq = (s.cmd_seq + 1) & 15;
   s.restart = true;
+  return c.kind == kCmdNco;
 }
 
 void ModelImpl::correlate(int channel, SlotState &s) {
@@ -671,6 +767,10 @@ void ModelImpl::advance(SlotState &s) {
 
   int boundary = chip_forward(s);
   if (boundary == 0) return;
+  if (s.rewound) {
+    s.rewound = false;
+    return;
+  }
   if (s.ms_count < 31) ++s.ms_count;
   s.dump_due = s.ms_count >= s.dump_ms ||
                (boundary == 2 && s.dump_ms <= s.active_set.code_ms);
@@ -916,7 +1016,13 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
   }
 
   // Loop units and hooked blocks
-  if (loops && loops->decodes(addr)) return loops->write(addr, data);
+  if (loops && loops->decodes(addr)) {
+    bool handled = false;
+    uint32_t unused = data;
+    const bool okay = coef_access(addr, true, unused, handled);
+    if (handled) return okay;
+    return loops->write(addr, data);
+  }
   if (block && block->decodes(addr)) return block->write(addr, data);
 
   // Global, timebase and front end
@@ -965,6 +1071,44 @@ bool ModelImpl::write(uint32_t addr, uint32_t data) {
   return okay;
 }
 
+// Coefficient banks
+
+uint32_t ModelImpl::coef_busy(int channel) const {
+  const SlotState &s = slots[channel];
+  uint32_t busy = 0;
+  if (s.active || s.arming) busy |= 1u << (s.active_set.coef_bank ? 1 : 0);
+  for (uint8_t bank : coef_in_flight[channel]) busy |= 1u << bank;
+  return busy;
+}
+
+// COEF_STATUS and the refusal of a write to a busy bank; other accesses are
+// left to the loop units
+bool ModelImpl::coef_access(uint32_t addr, bool write, uint32_t &data, bool &handled) {
+  handled = false;
+  if (addr < kCoefBlock || addr >= kCoefBlockEnd || (addr & 3) != 0) return false;
+  const int slot = (addr >> 8) & 15;
+  const uint32_t offset = addr & 0xFF;
+  if (slot >= kNumSlots) return false;
+  const int channel = int((addr - kCoefBlock) >> 12) * kNumSlots + slot;
+  if (offset == kCoefStatus) {
+    // Answer as the rest of the block does when the loop units are absent
+    handled = true;
+    uint32_t word = 0;
+    if (!loops->read(addr & ~0xFFu, word)) {
+      data = 0;
+      return false;
+    }
+    data = write ? 0 : coef_busy(channel);
+    return true;
+  }
+  if (!write || offset > kCoefLastWord) return false;
+  if (coef_busy(channel) & (1u << (offset / kCoefBankBytes))) {
+    handled = true;
+    return false;
+  }
+  return false;
+}
+
 // The writer reads and frees every readable bank, oldest first
 void ModelImpl::hand_banks_to_writer() {
   while (meas_full[meas_read]) {
@@ -1009,6 +1153,9 @@ bool ModelImpl::read(uint32_t addr, uint32_t &data) {
 
   // Loop units and hooked blocks
   if (loops && loops->decodes(addr)) {
+    bool handled = false;
+    const bool okay = coef_access(addr, false, data, handled);
+    if (handled) return okay;
     bool ok = loops->read(addr, data);
     if (!ok) data = 0;
     return ok;
@@ -1160,6 +1307,22 @@ const MeasRecord &Model::meas(int bank, int channel) const {
 const SlotState &Model::slot(int channel) const { return impl_->slots[channel]; }
 
 void Model::attach_loops(LoopHook *hook) { impl_->loops = hook; }
+
+void Model::track_coef_results(bool on) {
+  impl_->coef_tracking = on;
+  for (auto &banks : impl_->coef_in_flight) banks.clear();
+}
+
+void Model::coef_result_left(int channel) {
+  if (channel < 0 || channel >= kNumChannels) return;
+  auto &banks = impl_->coef_in_flight[channel];
+  if (!banks.empty()) banks.pop_front();
+}
+
+uint32_t Model::coef_busy(int channel) const {
+  if (channel < 0 || channel >= kNumChannels) return 0;
+  return impl_->coef_busy(channel);
+}
 void Model::attach_block(BlockHook *hook) { impl_->block = hook; }
 
 }  // namespace cg

@@ -152,6 +152,7 @@ struct SlotState {
   uint16_t overlay_index = 0;
   uint8_t ms_count = 0;
   bool dump_due = false;
+  bool rewound = false;
   uint8_t dump_ms = 0;
   bool overlay_wipe = false;
   uint8_t next_dump_ms = 0;
@@ -301,6 +302,15 @@ class Model {
   uint32_t unpredictable(uint32_t addr, bool &response) const;
   // Close the loops through a hook, or open them with nullptr
   void attach_loops(LoopHook *hook);
+
+  // A dump holds the coefficient bank it names until its result leaves the
+  // TLP. Without tracking the result leaves with the dump; with it the
+  // testbench reports every result on the TLP stream, in stream order.
+  void track_coef_results(bool on);
+  void coef_result_left(int channel);
+
+  // COEF_STATUS of a channel: bit b set while bank b is busy
+  uint32_t coef_busy(int channel) const;
 
   // Answer a register block through a hook
   void attach_block(BlockHook *hook);

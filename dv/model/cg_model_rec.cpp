@@ -131,6 +131,10 @@ void RecModel::reset() {
   dump_rec_ = 0;
   source_drops_ = 0;
   emitted_.clear();
+  writes_held_ = false;
+  buffer_blocked_ = false;
+  buffer_fill_ = 0;
+  buffer_waiting_.clear();
   pps_enable_ = false;
   pps_phase_ = 0;
   pps_next_ = 0;
@@ -486,9 +490,43 @@ void RecModel::dump_passed(int channel, uint64_t sample) {
     if (it->source != channel || it->sample != sample) continue;
     RingRecord record = std::move(*it);
     emitted_.erase(it);
-    if (dump_enabled(channel)) offer(1, std::move(record), kDumpUnits);
+    if (!dump_enabled(channel)) return;
+    if (!writes_held_) {
+      offer(1, std::move(record), kDumpUnits);
+      return;
+    }
+
+    // Lose the record at a full buffer
+    if (buffer_fill_ >= kDumpBufferRecords) {
+      if ((source_drops_ & kDumpDropMask) != kDumpDropMask) ++source_drops_;
+      *irq_ |= kIrqRecordDrop;
+      return;
+    }
+
+    // Wait behind a reserved record, or offer at once
+    if (buffer_blocked_) {
+      buffer_waiting_.push_back(std::move(record));
+      ++buffer_fill_;
+      return;
+    }
+    offer(1, std::move(record), kDumpUnits);
+    if (!offered_[1].back().dropped) {
+      buffer_blocked_ = true;
+      buffer_fill_ = 1;
+    }
     return;
   }
+}
+
+void RecModel::hold_writes(bool held) {
+  writes_held_ = held;
+  if (held) return;
+  while (!buffer_waiting_.empty()) {
+    offer(1, std::move(buffer_waiting_.front()), kDumpUnits);
+    buffer_waiting_.pop_front();
+  }
+  buffer_blocked_ = false;
+  buffer_fill_ = 0;
 }
 
 }  // namespace cg

@@ -23,6 +23,9 @@ enum RecordKind : uint8_t {
   kKindAcq = 4,
 };
 
+constexpr int kDumpBufferRecords = 40;
+constexpr uint32_t kDumpDropMask = 0xFFFF;
+
 constexpr uint32_t kMeasUnits = 16;
 constexpr uint32_t kDumpUnits = 2;
 constexpr uint32_t kEventUnits = 1;
@@ -119,6 +122,14 @@ class RecModel {
   void dump_record(const DumpRecord &dump, uint8_t state, bool overlay_bit);
   void dump_passed(int channel, uint64_t sample);
 
+  // Memory timing decides when a record leaves the dump buffer, so the
+  // model fills the buffer only while the testbench holds every W beat off.
+  // The hold must start while the buffer is empty and no record is being
+  // written. On release the waiting records are offered in order.
+  void hold_writes(bool held);
+  uint32_t dump_buffer_drops() const { return source_drops_ & kDumpDropMask; }
+  int dump_buffer_fill() const { return buffer_fill_; }
+
   // The acquisition record of a finished search, offered to ring 0 by the
   // caller, which models the engine
   void acq_record(std::vector<uint8_t> bytes, uint64_t snapshot_date, uint8_t channel);
@@ -147,6 +158,12 @@ class RecModel {
   uint64_t dump_rec_ = 0;
   uint32_t source_drops_ = 0;
   std::deque<RingRecord> emitted_;  // dumps the slots emitted, not yet past the stream
+
+  // Dump buffer while writes are held
+  bool writes_held_ = false;
+  bool buffer_blocked_ = false;  // a reserved record waits for its W beats
+  int buffer_fill_ = 0;
+  std::deque<RingRecord> buffer_waiting_;
 
   // PPS
   bool pps_enable_ = false;

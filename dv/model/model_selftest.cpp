@@ -877,6 +877,293 @@ void test_phase_steps() {
   CHECK_EQ(model.dumps().size(), 0);
 }
 
+// Code steps across a millisecond boundary
+
+void issue_nco(Model &model, int channel, uint32_t apply, uint32_t code_freq, int8_t step) {
+  const uint32_t base = channel_base(channel);
+  write_reg(model, base + kCmdApply, apply);
+  write_reg(model, base + kCmdCarrFreq, 0x00020000);
+  write_reg(model, base + kCmdCodeFreq, code_freq);
+  write_reg(model, base + kCmdCarrPhase, 0);
+  write_reg(model, base + kCmdCodeStep, uint8_t(step));
+  write_reg(model, base + kCmdDump, 0);
+  CHECK(model.write(base + kCmdIssue, 2));
+}
+
+void test_step_boundaries() {
+  section("step boundaries, rewound and the step dump");
+  Model model;
+  const int channel = 12;
+  const uint32_t base = channel_base(channel);
+  clear_code(model, channel);
+
+  // Prompt held at chip 1021 of the last millisecond, at 32/64
+  Handoff h;
+  h.apply = 100;
+  h.code_freq = 0;
+  h.code_frac = 0x80000000;
+  h.chip_in_ms = 1021;
+  h.ms_in_code = 3;
+  h.overlay = 24;
+  h.period = 7;
+  CHECK(issue_handoff(model, channel, h));
+  run_to(model, 101, 20, -10);
+  const SlotState &s = model.slot(channel);
+  const int32_t wi = model.last_i() * 3 + model.last_q();
+
+  // Forward step of 127/64 over the code epoch makes a step dump
+  issue_nco(model, channel, 300, 0, 127);
+  run_to(model, 300, 20, -10);
+  CHECK_EQ(model.dumps().size(), 0u);
+  run_to(model, 301, 20, -10);
+  CHECK_EQ(model.dumps().size(), 1u);
+  if (!model.dumps().empty()) {
+    const DumpRecord &d = model.dumps().front();
+    CHECK_EQ(d.sample, 300);
+    CHECK_EQ(d.cmd_seq, 1);
+    CHECK(d.restart);
+    CHECK_EQ(d.period_count, 8);
+    CHECK_EQ(d.ms_in_code, 0);
+    CHECK_EQ(d.overlay_index, 0);
+    CHECK_EQ(d.carr_freq, 0);
+    CHECK_EQ(d.state, 2);
+    CHECK_EQ(d.acc[8].i, -200 * wi);
+  }
+  model.dumps().clear();
+  CHECK_EQ(s.chip_in_ms, 0);
+  CHECK_EQ(s.cmd_seq, 2);
+  CHECK(s.restart);
+  CHECK(!s.rewound);
+  CHECK_EQ(s.ms_count, 0);
+  CHECK_EQ(s.acc[8].i, wi);
+
+  // Its update carries the old cmd_seq and is discarded
+  UpdateRecord stale;
+  stale.channel = channel;
+  stale.apply = 300 + kUpdateDelay;
+  stale.cmd_seq = 1;
+  stale.carr_freq = 0x5555;
+  stale.dump_ms = 1;
+  stale.state = 4;
+  model.update(stale);
+  run_to(model, 300 + kUpdateDelay + 1, 20, -10);
+  CHECK_EQ(read_reg(model, base + kChFlags), kFlagUpdateDiscard);
+  CHECK_EQ(read_reg(model, base + kChCarrFreq), 0x00020000);
+  write_reg(model, base + kChFlags, kFlagUpdateDiscard);
+
+  // Back over the boundary just counted sets rewound, and the way forward
+  // again does not count it
+  issue_nco(model, channel, 1000, 0, -128);
+  run_to(model, 1001, 20, -10);
+  CHECK(s.rewound);
+  CHECK_EQ(s.chip_in_ms, 1021);
+  CHECK_EQ(s.period_count, 7);
+  issue_nco(model, channel, 1100, 0, 127);
+  run_to(model, 1101, 20, -10);
+  CHECK(!s.rewound);
+  CHECK_EQ(s.chip_in_ms, 0);
+  CHECK_EQ(s.ms_count, 0);
+  CHECK_EQ(model.dumps().size(), 0u);
+
+  // Twice back, then the first NCO crossing is not counted and the second is
+  issue_nco(model, channel, 1200, 0, -128);
+  run_to(model, 1201, 20, -10);
+  CHECK(s.rewound);
+  issue_nco(model, channel, 1300, 0x40000000, 0);
+  run_to(model, 1301 + 16, 20, -10);
+  CHECK(!s.rewound);
+  CHECK_EQ(model.dumps().size(), 0u);
+  run_to(model, 1301 + 4 * 1023 + 16, 20, -10);
+  CHECK_EQ(model.dumps().size(), 1u);
+  if (!model.dumps().empty()) CHECK_EQ(model.dumps().front().restart, 1);
+  model.dumps().clear();
+
+  // A step back on a dump sample does not dump the boundary twice
+  const uint64_t dump = model.next_sample() + 4092 - 8;
+  run_to(model, dump - 200, 20, -10);
+  issue_nco(model, channel, uint32_t(model.next_sample() + 190), 0x40000000, 0);
+  run_to(model, model.next_sample() + 191, 20, -10);
+  model.dumps().clear();
+  uint64_t next_dump = 0;
+  while (model.dumps().empty()) model.strobe(20, -10);
+  next_dump = model.dumps().front().sample;
+  model.dumps().clear();
+  issue_nco(model, channel, uint32_t(next_dump + 4092), 0x40000000, -128);
+  run_to(model, next_dump + 4092, 20, -10);
+  const bool on_dump_sample = s.dump_due;
+  run_to(model, next_dump + 4093, 20, -10);
+  CHECK(on_dump_sample);
+  CHECK_EQ(model.dumps().size(), 1u);
+  CHECK(s.rewound);
+  model.dumps().clear();
+  run_to(model, next_dump + 4092 + 40, 20, -10);
+  CHECK(!s.rewound);
+  CHECK_EQ(model.dumps().size(), 0u);
+  run_to(model, next_dump + 2 * 4092 + 40, 20, -10);
+  CHECK_EQ(model.dumps().size(), 1u);
+  CHECK_EQ(model.dumps().front().sample, next_dump + 2 * 4092 + 8);
+  model.dumps().clear();
+
+  // A handoff clears rewound
+  const uint64_t later = next_dump + 3 * 4092 + 8;
+  issue_nco(model, channel, uint32_t(later), 0x40000000, -128);
+  run_to(model, later + 1, 20, -10);
+  CHECK(s.rewound);
+  Handoff again = h;
+  again.apply = uint32_t(model.next_sample() + 100);
+  CHECK(issue_handoff(model, channel, again));
+  run_to(model, again.apply + 1, 20, -10);
+  CHECK(!s.rewound);
+  model.dumps().clear();
+}
+
+// Coefficient banks held by the active set and by dumps in flight
+
+class CoefStub : public LoopHook {
+ public:
+  bool decodes(uint32_t addr) const override { return addr >= 0x30000 && addr < 0x34000; }
+  bool write(uint32_t addr, uint32_t) override { return (addr & 0xFF) <= 0x7C; }
+  bool read(uint32_t addr, uint32_t &data) override {
+    data = 0;
+    return (addr & 0xFF) <= 0x7C;
+  }
+  void reset() override {}
+  bool process(const DumpRecord &, UpdateRecord &, uint32_t &) override { return false; }
+};
+
+void test_coef_banks() {
+  section("busy coefficient banks and COEF_STATUS");
+  Model model;
+  CoefStub stub;
+  model.attach_loops(&stub);
+  model.track_coef_results(true);
+  const int channel = 27;
+  const uint32_t base = channel_base(channel);
+  const uint32_t coef = 0x30000 + 0x1000 * (channel / kNumSlots) + 0x100 * (channel % kNumSlots);
+  clear_code(model, channel);
+
+  // An idle slot uses no bank
+  CHECK_EQ(read_reg(model, coef + 0x80), 0);
+  write_reg(model, coef + 0x00, 1);
+  write_reg(model, coef + 0x7C, 1);
+  write_reg(model, coef + 0x80, 3);
+  CHECK(!model.write(coef + 0x84, 0));
+
+  // Bank 0 is busy from the handoff on, the reserved word included
+  Handoff h;
+  h.apply = 100;
+  h.code_freq = 0x40000000;
+  h.chip_in_ms = 1000;
+  CHECK(issue_handoff(model, channel, h));
+  run_to(model, 68, 0, 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 0);
+  run_to(model, 69, 0, 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 1);
+  run_to(model, 101, 0, 0);
+  CHECK(!model.write(coef + 0x00, 1));
+  CHECK(!model.write(coef + 0x3C, 1));
+  write_reg(model, coef + 0x40, 1);
+  CHECK_EQ(read_reg(model, coef + 0x00), 0);
+
+  // Switch to bank 1 at the next dump; bank 0 stays busy for that dump
+  write_reg(model, base + kSetTlp, 0x100);
+  write_reg(model, base + kSetCommit, 1);
+  while (model.dumps().empty()) model.strobe(0, 0);
+  model.dumps().clear();
+  CHECK_EQ(read_reg(model, base + kSetCommit), 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 3);
+  CHECK(!model.write(coef + 0x00, 1));
+  CHECK(!model.write(coef + 0x40, 1));
+  model.coef_result_left(channel);
+  CHECK_EQ(read_reg(model, coef + 0x80), 2);
+  write_reg(model, coef + 0x00, 1);
+
+  // A stop frees the active bank once the last dump has left
+  while (model.dumps().empty()) model.strobe(0, 0);
+  model.dumps().clear();
+  write_reg(model, base + kCmdApply, uint32_t(model.next_sample() + 64));
+  CHECK(model.write(base + kCmdIssue, 3));
+  run_to(model, model.next_sample() + 65, 0, 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 2);
+  model.coef_result_left(channel);
+  CHECK_EQ(read_reg(model, coef + 0x80), 0);
+  write_reg(model, coef + 0x40, 1);
+
+  // Arming with a committed set makes its bank busy
+  write_reg(model, base + kSetTlp, 0x000);
+  write_reg(model, base + kSetCommit, 1);
+  Handoff again = h;
+  again.apply = uint32_t(model.next_sample() + 100);
+  CHECK(issue_handoff(model, channel, again));
+  run_to(model, again.apply - 32, 0, 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 0);
+  run_to(model, again.apply - 31, 0, 0);
+  CHECK_EQ(read_reg(model, coef + 0x80), 1);
+  CHECK(!model.write(coef + 0x00, 1));
+
+  // Without tracking a result leaves with its dump
+  Model plain;
+  plain.attach_loops(&stub);
+  clear_code(plain, channel);
+  CHECK(issue_handoff(plain, channel, h));
+  run_to(plain, 101, 0, 0);
+  write_reg(plain, base + kSetTlp, 0x100);
+  write_reg(plain, base + kSetCommit, 1);
+  while (plain.dumps().empty()) plain.strobe(0, 0);
+  CHECK_EQ(read_reg(plain, coef + 0x80), 2);
+}
+
+// Dump buffer of 40 records while the writes are held
+
+void test_dump_buffer() {
+  section("dump buffer of 40 records and its drops");
+  Model model;
+  RecModel &rec = model.rec();
+  const uint32_t ring1 = 0x340;
+  write_reg(model, ring1 + 0x08, 41);
+  write_reg(model, ring1 + 0x18, 1);
+  write_reg(model, 0x384, 0xFFFFFFFF);
+  write_reg(model, 0x388, 0xFF);
+
+  auto pass = [&](int channel, uint64_t sample) {
+    DumpRecord d;
+    d.channel = uint8_t(channel);
+    d.sample = sample;
+    rec.dump_record(d, 0, false);
+    rec.dump_passed(channel, sample);
+  };
+
+  // The first record waits for its beats, 39 wait behind it, the 41st is lost
+  rec.hold_writes(true);
+  for (int channel = 0; channel < kNumChannels; ++channel) pass(channel, 1000);
+  CHECK_EQ(rec.dump_buffer_fill(), 40);
+  CHECK_EQ(rec.offered(1).size(), 1u);
+  pass(3, 5092);
+  CHECK_EQ(rec.dump_buffer_drops(), 1);
+  CHECK_EQ(read_reg(model, 0x38C), 1);
+  CHECK((model.irq_status() & kIrqRecordDrop) != 0);
+
+  // On release ring 1 takes 20 records of two units and drops 20
+  rec.hold_writes(false);
+  CHECK_EQ(rec.offered(1).size(), 40u);
+  CHECK_EQ(rec.ring(1).drops, 20);
+  for (size_t n = 0; n < rec.offered(1).size(); ++n) {
+    CHECK_EQ(rec.offered(1)[n].seq, n);
+    CHECK_EQ(rec.offered(1)[n].dropped, n >= 20);
+  }
+
+  // A disabled ring drops every record at once, so the buffer never fills
+  write_reg(model, 0x38C, 0);
+  write_reg(model, ring1 + 0x18, 0);
+  rec.hold_writes(true);
+  for (int channel = 0; channel < kNumChannels; ++channel) pass(channel, 9000);
+  pass(5, 14000);
+  CHECK_EQ(rec.dump_buffer_fill(), 0);
+  CHECK_EQ(rec.dump_buffer_drops(), 0);
+  CHECK_EQ(rec.ring(1).drops, 61);
+  rec.hold_writes(false);
+}
+
 // Measurement banks
 
 void test_measurement_banks() {
@@ -1214,6 +1501,9 @@ int main() {
   test_saturation();
   test_updates();
   test_phase_steps();
+  test_step_boundaries();
+  test_coef_banks();
+  test_dump_buffer();
   test_measurement_banks();
   test_arming();
   test_record_path();
