@@ -180,6 +180,7 @@ Harness::Harness(const Options &options)
   loops_.set_enabled(options.closed_loops && top_->loop_chain);
   loops_.set_post_updates(false);
   model_.attach_loops(&loops_);
+  model_.track_coef_results(true);
   model_.attach_block(&acq_);
 
   start_time_ = now_seconds();
@@ -968,6 +969,9 @@ void Harness::on_loop_streams(const Sampled &s) {
     } else {
       dut_results_[channel].push_back({s.tlp, s.info});
       if (result_tap_) result_tap_(s.tlp, s.info);
+
+      // The result frees the coefficient bank its dump held
+      post_model_event([channel](cg::Model &model) { model.coef_result_left(channel); });
     }
   }
   if (s.lock_fire) {
