@@ -293,6 +293,7 @@ void Harness::step() {
 
     if (core_rise) {
       ++cycle_;
+      free_coef_banks();
       on_axi(sampled);
       on_memory(sampled);
       on_strobe(sampled);
@@ -324,6 +325,17 @@ void Harness::step() {
   }
   if (cycle_ > options_.watchdog_cycles) {
     throw TestAbort("watchdog expired after " + std::to_string(cycle_) + " core cycles");
+  }
+}
+
+// A result frees the coefficient bank of its dump at the end of the cycle
+// it leaves the TLP, and an access is served in the cycle before its answer,
+// so the model frees the bank ahead of accesses answered two cycles later
+void Harness::free_coef_banks() {
+  while (!coef_frees_.empty() && coef_frees_.front().first + 2 <= cycle_) {
+    const int channel = coef_frees_.front().second;
+    coef_frees_.pop_front();
+    post_model_event([channel](cg::Model &model) { model.coef_result_left(channel); });
   }
 }
 
@@ -406,6 +418,7 @@ void Harness::set_core_reset(bool asserted) {
     drop_pending_host();
     memory_.reset();
     marks_pending_.clear();
+    coef_frees_.clear();
     top_->m_awready = 0;
     top_->m_wready = 0;
     top_->m_bvalid = 0;
@@ -970,8 +983,7 @@ void Harness::on_loop_streams(const Sampled &s) {
       dut_results_[channel].push_back({s.tlp, s.info});
       if (result_tap_) result_tap_(s.tlp, s.info);
 
-      // The result frees the coefficient bank its dump held
-      post_model_event([channel](cg::Model &model) { model.coef_result_left(channel); });
+      coef_frees_.emplace_back(cycle_, channel);
     }
   }
   if (s.lock_fire) {

@@ -257,6 +257,7 @@ class Harness {
   void on_strobe(const Sampled &s);
   void on_dump(const Sampled &s);
   void on_loop_streams(const Sampled &s);
+  void free_coef_banks();
   void match_loops(int channel);
   void compare_result(const cg::TlpResult &dut, const cg::LoopInfo &dut_info, const cg::LoopTrace &ref);
   void compare_update(const cg::UpdateRecord &dut, const cg::UpdateRecord &ref);
@@ -379,6 +380,7 @@ class Harness {
   std::array<uint64_t, cg::kNumChannels> results_matched_{};
   std::array<uint64_t, cg::kNumChannels> updates_matched_{};
   uint64_t worst_update_cycles_ = 0;
+  std::deque<std::pair<uint64_t, int>> coef_frees_;  // cycle a result left the TLP, channel
   std::array<uint64_t, 1024> strobe_cycles_{};
   std::function<void(uint64_t, int8_t, int8_t)> model_strobe_tap_;
 
