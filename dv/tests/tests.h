@@ -108,6 +108,12 @@ void test_loops_accuracy_45(Harness &h);
 void test_loops_accuracy_35(Harness &h);
 void test_loops_accuracy_35_tracked(Harness &h);
 
+// Forty channels dumping on one sample
+void test_integrity_dump_burst(Harness &h);
+void test_integrity_step_burst(Harness &h);
+void test_integrity_host_step(Harness &h);
+void test_integrity_coef_banks(Harness &h);
+
 // Acquisition from the ADC port and handoff
 void test_acq_handoff(Harness &h);
 
