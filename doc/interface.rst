@@ -858,8 +858,8 @@ because a millisecond is 1,023 chips long.
   ``ms_count`` is incremented (saturating at 31). The crossing is an epoch
   when ``ms_in_code`` before step 2 was ``code_ms - 1``. If ``ms_count >=
   dump_ms``, or the crossing is an epoch and ``dump_ms <= code_ms``, the slot
-  emits a step dump on sample ``n``. ``dump_ms`` is that of the running
-  integration and ``code_ms`` that of the active set, as in step 7.
+  emits a step dump on sample ``n``. ``ms_count``, ``dump_ms`` and
+  ``code_ms`` are taken as they stood before step 2.
 
 A step dump ends the integration on sample ``n - 1``, so it holds only
 samples correlated before the steps of sample ``n``, and sample ``n`` is the
