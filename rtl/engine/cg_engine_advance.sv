@@ -63,13 +63,18 @@ module cg_engine_advance #(
       end
 
       // Close the millisecond
+      // A boundary that a step back has uncovered was counted before, so it is passed without a
+      // count or a dump.
       if (boundary) begin
         nco_o.chip_in_ms = '0;
         nco_o.mod33 = '0;
         nco_o.ms_in_code = ms_next;
-        nco_o.ms_count = ms_count_next;
-        nco_o.dump_due = ms_count_next >= dump_ms_i
-            || (epoch && DumpMsWidth'(code_ms_i) >= dump_ms_i);
+        nco_o.rewound = 1'b0;
+        if (!nco_i.rewound) begin
+          nco_o.ms_count = ms_count_next;
+          nco_o.dump_due = ms_count_next >= dump_ms_i
+              || (epoch && DumpMsWidth'(code_ms_i) >= dump_ms_i);
+        end
       end
 
       // Close the code period

@@ -59,7 +59,7 @@ module cg_engine_dump_buf #(
     end
   end
 
-  // Store the record fields a cycle after the claim
+  // Store the record fields with the claim
   always_ff @(posedge clk) begin
     if (meta_valid_i) begin
       meta_q[meta_slot_i] <= meta_i;
@@ -117,8 +117,9 @@ module cg_engine_dump_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> occupied_q[push_slot_i])
   else $error("dump pushed without a claimed entry");
 
-  // Write fields only into a claimed entry
-  assert property (@(posedge clk) disable iff (!rst_n) meta_valid_i |-> occupied_q[meta_slot_i])
+  // Write fields only into the entry claimed in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   meta_valid_i |-> claim_valid_i && claim_ok_o && meta_slot_i == claim_slot_i)
   else $error("dump fields written without a claimed entry");
 
   // Every queued slot holds its entry

@@ -73,6 +73,7 @@ module cg_engine_pipe #(
     cg_ctrl_t ctrl;
     cg_settings_t active_set;
     cg_settings_t shadow_set;
+    logic committed;
     logic copy;
     cg_cmd_t cmd;
     logic exec;
@@ -81,7 +82,6 @@ module cg_engine_pipe #(
     logic take;
     logic saturated;
     logic overlay_bit;
-    logic keep;
   } read_stage_t;
 
   // Step stage
@@ -102,6 +102,7 @@ module cg_engine_pipe #(
     logic signed [MoveWidth-1:0] move;
     logic signed [32:0] carr_step;
     logic [CodeLenWidth-1:0] code_len;
+    logic [MsInCodeWidth-1:0] move_code_ms;
     logic [31:0] period_up;
     logic [31:0] period_down;
     logic [OverlayIndexWidth-1:0] overlay_up;
@@ -213,14 +214,22 @@ module cg_engine_pipe #(
   // Step-stage signals
   cg_ctrl_t s1_ctrl;
   cg_settings_t s1_set;
+  logic s1_copy;
   logic s1_handoff;
   logic s1_discard;
   logic s1_dump;
+  logic s1_step_dump;
+  logic s1_claim;
+  logic s1_keep;
   logic s1_late;
+  logic [31:0] s1_record_period;
+  logic [MsInCodeWidth-1:0] s1_record_ms_in_code;
+  logic [OverlayIndexWidth-1:0] s1_record_overlay;
   cg_nco_t s1_nco;
   logic signed [MoveWidth-1:0] s1_move;
   logic signed [32:0] s1_carr_step;
   logic [CodeLenWidth-1:0] s1_code_len;
+  logic [MsInCodeWidth-1:0] s1_code_ms;
   logic [31:0] s1_period_up;
   logic [31:0] s1_period_down;
   logic [OverlayIndexWidth-1:0] s1_overlay_up;
@@ -328,6 +337,7 @@ module cg_engine_pipe #(
     s0.ctrl = s0_ctrl;
     s0.active_set = s0_active_set;
     s0.shadow_set = s0_shadow_set;
+    s0.committed = s0_committed;
     s0.cmd = s0_cmd;
     s0.update = s0_update;
     s0.saturated = s0_saturated;
@@ -341,13 +351,7 @@ module cg_engine_pipe #(
         && s0_cmd.param.apply == sample_index_q[ApplyWidth-1:0];
     s0.arm = seq_run_q && s0_cmd.kind == CMD_HANDOFF && s0_cmd.param.apply == arm_index_q;
     s0.copy = s0_committed && (s0.nco.dump_due || s0.arm);
-
-    // Claim the dump buffer entry
-    s0.keep = seq_run_q && s0.nco.dump_due && claim_ok_i;
   end
-
-  assign claim_valid_o = seq_run_q && s0.nco.dump_due;
-  assign claim_slot_o = seq_slot_q;
 
   // Empty the pending update register in the read cycle
   // Arriving updates are written in the same cycle, so the clear must not wait for a later
@@ -368,47 +372,61 @@ module cg_engine_pipe #(
   cg_engine_steps #(
       .update_t(update_t)
   ) u_steps (
-      .nco_i          (s1_q.nco),
-      .ctrl_i         (s1_q.ctrl),
-      .active_set_i   (s1_q.active_set),
-      .shadow_set_i   (s1_q.shadow_set),
-      .copy_i         (s1_q.copy),
-      .cmd_i          (s1_q.cmd),
-      .exec_i         (s1_q.exec),
-      .arm_i          (s1_q.arm),
-      .update_i       (s1_q.update),
-      .take_i         (s1_q.take),
-      .ctrl_o         (s1_ctrl),
-      .set_o          (s1_set),
-      .handoff_o      (s1_handoff),
-      .discard_o      (s1_discard),
-      .nco_o          (s1_nco),
-      .move_o         (s1_move),
-      .carr_step_o    (s1_carr_step),
-      .code_len_o     (s1_code_len),
-      .period_up_o    (s1_period_up),
-      .period_down_o  (s1_period_down),
-      .overlay_up_o   (s1_overlay_up),
-      .overlay_down_o (s1_overlay_down),
-      .overlay_step_o (s1_overlay_step),
-      .handoff_chip_o (s1_hand_chip),
-      .handoff_mod33_o(s1_hand_mod33)
+      .nco_i              (s1_q.nco),
+      .ctrl_i             (s1_q.ctrl),
+      .active_set_i       (s1_q.active_set),
+      .shadow_set_i       (s1_q.shadow_set),
+      .committed_i        (s1_q.committed),
+      .copy_i             (s1_q.copy),
+      .cmd_i              (s1_q.cmd),
+      .exec_i             (s1_q.exec),
+      .arm_i              (s1_q.arm),
+      .update_i           (s1_q.update),
+      .take_i             (s1_q.take),
+      .ctrl_o             (s1_ctrl),
+      .set_o              (s1_set),
+      .copy_o             (s1_copy),
+      .handoff_o          (s1_handoff),
+      .discard_o          (s1_discard),
+      .step_dump_o        (s1_step_dump),
+      .record_period_o    (s1_record_period),
+      .record_ms_in_code_o(s1_record_ms_in_code),
+      .record_overlay_o   (s1_record_overlay),
+      .nco_o              (s1_nco),
+      .move_o             (s1_move),
+      .carr_step_o        (s1_carr_step),
+      .code_len_o         (s1_code_len),
+      .code_ms_o          (s1_code_ms),
+      .period_up_o        (s1_period_up),
+      .period_down_o      (s1_period_down),
+      .overlay_up_o       (s1_overlay_up),
+      .overlay_down_o     (s1_overlay_down),
+      .overlay_step_o     (s1_overlay_step),
+      .handoff_chip_o     (s1_hand_chip),
+      .handoff_mod33_o    (s1_hand_mod33)
   );
 
   assign s1_dump = s1_q.valid && s1_q.nco.dump_due;
+
+  // Claim the dump buffer entry for either kind of dump
+  // The claim waits for this stage because a step dump is known only after the step sums.
+  assign s1_claim = s1_dump || (s1_q.valid && s1_step_dump);
+  assign s1_keep = s1_claim && claim_ok_i;
+  assign claim_valid_o = s1_claim;
+  assign claim_slot_o = s1_q.slot;
 
   // Flag an update taken after its apply sample
   assign s1_late = s1_q.valid && s1_q.take && s1_q.update.apply != s1_q.sample[ApplyWidth-1:0];
 
   // Write the record fields into the claimed entry
-  assign meta_valid_o = s1_q.valid && s1_q.keep;
+  assign meta_valid_o = s1_keep;
   assign meta_slot_o = s1_q.slot;
 
   always_comb begin
     meta_o.sample        = s1_q.sample;
-    meta_o.period_count  = s1_q.nco.period_count;
-    meta_o.ms_in_code    = s1_q.nco.ms_in_code;
-    meta_o.overlay_index = s1_q.nco.overlay_index;
+    meta_o.period_count  = s1_record_period;
+    meta_o.ms_in_code    = s1_record_ms_in_code;
+    meta_o.overlay_index = s1_record_overlay;
     meta_o.carr_freq     = s1_q.ctrl.carr_freq;
     meta_o.code_freq     = s1_q.ctrl.code_freq;
     meta_o.settings      = s1_q.active_set;
@@ -422,13 +440,13 @@ module cg_engine_pipe #(
   end
 
   // Return consumed host state and raise channel flags
-  assign commit_clear_o = s1_q.valid && s1_q.copy;
+  assign commit_clear_o = s1_q.valid && s1_copy;
   assign cmd_clear_o = s1_q.valid && s1_q.exec;
   assign host_slot_o = s1_q.slot;
 
   always_comb begin
     flag_set_o = '0;
-    flag_set_o[cg_engine_pkg::FlagDumpOverrun] = s1_dump && !s1_q.keep;
+    flag_set_o[cg_engine_pkg::FlagDumpOverrun] = s1_claim && !claim_ok_i;
     flag_set_o[cg_engine_pkg::FlagLateUpdate] = s1_late;
     flag_set_o[cg_engine_pkg::FlagUpdateDiscard] = s1_q.valid && s1_discard;
   end
@@ -457,12 +475,13 @@ module cg_engine_pipe #(
     s1_next.set          = s1_set;
     s1_next.run          = s1_ctrl.active && !s1_ctrl.arming;
     s1_next.arm          = s1_q.arm;
-    s1_next.clear        = s1_q.nco.dump_due || s1_handoff;
-    s1_next.keep         = s1_q.valid && s1_q.keep;
+    s1_next.clear        = s1_q.nco.dump_due || s1_step_dump || s1_handoff;
+    s1_next.keep         = s1_keep;
     s1_next.nco          = s1_nco;
     s1_next.move         = s1_move;
     s1_next.carr_step    = s1_carr_step;
     s1_next.code_len     = s1_code_len;
+    s1_next.move_code_ms = s1_code_ms;
     s1_next.period_up    = s1_period_up;
     s1_next.period_down  = s1_period_down;
     s1_next.overlay_up   = s1_overlay_up;
@@ -495,7 +514,7 @@ module cg_engine_pipe #(
       .nco_i         (s2_q.nco),
       .move_i        (s2_q.move),
       .code_len_i    (s2_q.code_len),
-      .code_ms_i     (s2_q.set.code_ms),
+      .code_ms_i     (s2_q.move_code_ms),
       .period_up_i   (s2_q.period_up),
       .period_down_i (s2_q.period_down),
       .overlay_up_i  (s2_q.overlay_up),
@@ -750,6 +769,41 @@ module cg_engine_pipe #(
                    seq_run_q && seen_q[seq_slot_q]
                    |-> sample_index_q == seen_index_q[seq_slot_q] + SampleWidth'(1))
   else $error("slot %0d skipped or repeated a sample", seq_slot_q);
+
+  // Never dump twice on one sample
+  assert property (@(posedge clk) disable iff (!rst_n) s1_dump |-> !s1_step_dump)
+  else $error("slot %0d dumps in step 1 and at its step", s1_q.slot);
+
+  // Dump every millisecond boundary of a slot at most once
+  // The record counters name the millisecond that the dump starts. A handoff starts the count
+  // again.
+  logic [31:0] dumped_period_q[NumSlots];
+  logic [MsInCodeWidth-1:0] dumped_ms_q[NumSlots];
+  logic [NumSlots-1:0] dumped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dumped_q <= '0;
+    end else if (s1_q.valid && s1_handoff) begin
+      dumped_q[s1_q.slot] <= 1'b0;
+    end else if (s1_claim) begin
+      dumped_q[s1_q.slot] <= 1'b1;
+      dumped_period_q[s1_q.slot] <= s1_record_period;
+      dumped_ms_q[s1_q.slot] <= s1_record_ms_in_code;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s1_claim && dumped_q[s1_q.slot]
+                   |-> dumped_period_q[s1_q.slot] != s1_record_period
+                       || dumped_ms_q[s1_q.slot] != s1_record_ms_in_code)
+  else
+    $error(
+        "slot %0d dumped the boundary of period %0d ms %0d twice",
+        s1_q.slot,
+        s1_record_period,
+        s1_record_ms_in_code
+    );
 
   // Meet the replica response with its request
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,7 @@ package cg_engine_pkg;
     logic [cg_pkg::OverlayIndexWidth-1:0] overlay_index;
     logic [cg_pkg::DumpMsWidth-1:0] ms_count;
     logic dump_due;
+    logic rewound;
   } cg_nco_t;
 
   // Control state of one slot
