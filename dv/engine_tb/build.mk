@@ -27,6 +27,7 @@ ENGINE_TB_CPP := \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_slots.cpp \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_random.cpp \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_acq.cpp \
+  $(ENGINE_TB_ROOT)/dv/engine_tb/tests_boundary.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_model.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_model_rec.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_fe_model.cpp
