@@ -511,10 +511,10 @@ module cg_rec_build #(
   assert property (@(posedge clk) disable iff (!rst_n) acq_taken_o |-> acq_valid_i)
   else $error("acquisition record taken without an offer");
 
-  // Never hand over a dump record from an empty FIFO
+  // Never hand over a dump record from an empty buffer
   assert property (@(posedge clk) disable iff (!rst_n)
                    streaming_q && kind_q == KindDump |-> !dump_empty_i)
-  else $error("dump record without a FIFO entry");
+  else $error("dump record without a buffer entry");
 
   // verilator lint_on SYNCASYNCNET
 `endif

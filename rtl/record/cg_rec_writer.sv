@@ -7,7 +7,7 @@ module cg_rec_writer #(
     parameter type axi_rsp_t = cg_pkg::cg_axi_wr_rsp_t,
     parameter type dump_t = cg_pkg::cg_dump_t,
     parameter type acq_record_t = cg_acq_pkg::record_t,
-    parameter int unsigned DumpDepth = 4,
+    parameter int unsigned DumpDepth = cg_pkg::NumChannels,
     parameter int unsigned MaxBursts = 8,
     localparam int NumRings = cg_pkg::NumRings,
     localparam int NumEngines = cg_pkg::NumEngines,
@@ -161,10 +161,10 @@ module cg_rec_writer #(
   assign dump_push = dump_wanted && !dump_full;
   assign dump_lost = dump_wanted && dump_full;
 
-  cg_rec_fifo #(
+  cg_rec_dump_buf #(
       .item_t(cg_rec_dump_t),
       .Depth (DumpDepth)
-  ) u_dump_fifo (
+  ) u_dump_buf (
       .clk    (clk),
       .rst_n  (rst_n),
       .push_i (dump_push),
