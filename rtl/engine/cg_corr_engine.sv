@@ -7,29 +7,32 @@ module cg_corr_engine #(
     parameter type dump_t = cg_pkg::cg_dump_t,
     parameter type update_t = cg_pkg::cg_update_t,
     parameter type refill_req_t = cg_pkg::cg_refill_req_t,
-    parameter type refill_rsp_t = cg_pkg::cg_refill_rsp_t
+    parameter type refill_rsp_t = cg_pkg::cg_refill_rsp_t,
+    parameter type coef_use_t = cg_pkg::cg_coef_use_t
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  cg_pkg::cg_strobe_t                         strobe_i,
-    input  reg_req_t                                   reg_req_i,
-    output reg_rsp_t                                   reg_rsp_o,
-    input  update_t                                    update_i,
-    input  logic                                       update_valid_i,
-    output logic                                       update_ready_o,
-    output dump_t                                      dump_o,
-    output logic                                       dump_valid_o,
-    input  logic                                       dump_ready_i,
-    output refill_req_t                                refill_req_o,
-    input  refill_rsp_t                                refill_rsp_i,
-    input  logic                                       meas_bank_i,
-    input  logic                                       meas_full_i,
-    input  logic                                       meas_rd_valid_i,
-    input  logic               [cg_pkg::SlotWidth-1:0] meas_rd_slot_i,
-    output cg_pkg::cg_meas_t                           meas_rd_data_o,
-    output logic                                       dump_overrun_o,
-    output logic                                       late_update_o,
-    output logic                                       update_overrun_o
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  cg_pkg::cg_strobe_t                                                   strobe_i,
+    input  reg_req_t                                                             reg_req_i,
+    output reg_rsp_t                                                             reg_rsp_o,
+    input  update_t                                                              update_i,
+    input  logic                                                                 update_valid_i,
+    output logic                                                                 update_ready_o,
+    output dump_t                                                                dump_o,
+    output logic                                                                 dump_valid_o,
+    input  logic                                                                 dump_ready_i,
+    output refill_req_t                                                          refill_req_o,
+    input  refill_rsp_t                                                          refill_rsp_i,
+    input  logic                                                                 meas_bank_i,
+    input  logic                                                                 meas_full_i,
+    input  logic                                                                 meas_rd_valid_i,
+    input  logic               [cg_pkg::SlotWidth-1:0]                           meas_rd_slot_i,
+    output cg_pkg::cg_meas_t                                                     meas_rd_data_o,
+    output logic                                                                 dump_overrun_o,
+    output logic                                                                 late_update_o,
+    output logic                                                                 update_overrun_o,
+    output coef_use_t                                                            coef_use_o,
+    output logic               [ cg_pkg::NumSlots-1:0][cg_pkg::NumCoefBanks-1:0] coef_hold_o
 );
 
   import cg_pkg::*;
@@ -292,6 +295,22 @@ module cg_corr_engine #(
   );
 
   assign head_select = slot_select(head_slot);
+
+  // Report the coefficient banks in use
+  // The fields of a kept dump carry the set it was integrated with, and they are written in the
+  // cycle that copies a new set, so the bank left behind is never free in between.
+  always_comb begin
+    coef_use_o           = '0;
+    coef_use_o.valid     = meta_valid;
+    coef_use_o.channel   = FirstChannel + ChannelWidth'(meta_slot);
+    coef_use_o.coef_bank = meta.settings.coef_bank;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      coef_hold_o[slot] = '0;
+      if (ctrl[slot].active || ctrl[slot].arming) begin
+        coef_hold_o[slot][active_set[slot].coef_bank] = 1'b1;
+      end
+    end
+  end
 
   cg_engine_meas u_meas (
       .clk         (clk),

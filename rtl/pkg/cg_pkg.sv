@@ -291,6 +291,19 @@ package cg_pkg;
     cg_acc_t [NumTaps-1:0] acc;
   } cg_dump_t;
 
+  // Coefficient bank of a dump, from its emission to the end of its loop processing
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth-1:0] channel;
+    logic coef_bank;
+  } cg_coef_use_t;
+
+  localparam int NumCoefBanks = 2;
+
+  // Banks that each channel holds, and the dumps that each engine emits
+  typedef logic [NumChannels-1:0][NumCoefBanks-1:0] cg_coef_hold_t;
+  typedef cg_coef_use_t [NumEngines-1:0] cg_coef_uses_t;
+
   // Loop update record to an engine
   typedef struct packed {
     logic [ChannelWidth-1:0] channel;

@@ -4,7 +4,9 @@ module cg_tlp #(
     parameter type dump_t = cg_pkg::cg_dump_t,
     parameter type result_t = cg_pkg::cg_tlp_result_t,
     parameter type reg_req_t = cg_pkg::cg_reg_req_t,
-    parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t
+    parameter type reg_rsp_t = cg_pkg::cg_reg_rsp_t,
+    parameter type hold_t = cg_pkg::cg_coef_hold_t,
+    parameter type uses_t = cg_pkg::cg_coef_uses_t
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -18,7 +20,9 @@ module cg_tlp #(
     output logic     result_valid_o,
     input  logic     result_ready_i,
     input  reg_req_t reg_req_i,
-    output reg_rsp_t reg_rsp_o
+    output reg_rsp_t reg_rsp_o,
+    input  hold_t    coef_hold_i,
+    input  uses_t    coef_use_i
 );
 
   import cg_pkg::*;
@@ -111,6 +115,7 @@ module cg_tlp #(
   logic [CoefIndexWidth-1:0] coef_index;
   logic [CoefAddrWidth-1:0] coef_addr;
   logic [CoefWidth-1:0] coef_word;
+  cg_coef_use_t coef_done;
 
   loop_state_t stored_state;
   loop_state_t start_state;
@@ -366,9 +371,19 @@ module cg_tlp #(
   assign coef_index = CoefIndexWidth'(phase_q - PhaseCoefFirst);
   assign coef_addr  = {loading_channel, loading_bank, loading_mode[ModeSet], coef_index};
 
+  // Free the bank of a dump when its result leaves
+  always_comb begin
+    coef_done           = '0;
+    coef_done.valid     = pop;
+    coef_done.channel   = meta_q[head_q].channel;
+    coef_done.coef_bank = meta_q[head_q].coef_bank;
+  end
+
   cg_tlp_coef #(
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
+      .reg_rsp_t(reg_rsp_t),
+      .hold_t   (hold_t),
+      .uses_t   (uses_t)
   ) u_coef (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -376,7 +391,10 @@ module cg_tlp #(
       .tlp_addr_i (coef_addr),
       .tlp_rdata_o(coef_word),
       .reg_req_i  (reg_req_i),
-      .reg_rsp_o  (reg_rsp_o)
+      .reg_rsp_o  (reg_rsp_o),
+      .hold_i     (coef_hold_i),
+      .emit_i     (coef_use_i),
+      .done_i     (coef_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

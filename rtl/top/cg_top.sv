@@ -150,6 +150,11 @@ module cg_top #(
   logic [NumEngines-1:0] dump_overrun;
   logic [NumEngines-1:0] late_update;
   logic [NumEngines-1:0] update_overrun;
+
+  // Coefficient banks in use
+  cg_pkg::cg_coef_use_t [NumEngines-1:0] coef_use;
+  logic [NumEngines-1:0][cg_pkg::NumSlots-1:0][cg_pkg::NumCoefBanks-1:0] coef_hold;
+
   logic state_change_evt;
   logic lost_evt;
   logic mark_evt;
@@ -261,7 +266,9 @@ module cg_top #(
         .meas_rd_data_o  (meas_rd_data[e]),
         .dump_overrun_o  (dump_overrun[e]),
         .late_update_o   (late_update[e]),
-        .update_overrun_o(update_overrun[e])
+        .update_overrun_o(update_overrun[e]),
+        .coef_use_o      (coef_use[e]),
+        .coef_hold_o     (coef_hold[e])
     );
 
     cg_code_mem #(
@@ -330,7 +337,9 @@ module cg_top #(
       .result_valid_o(tlp_result_valid),
       .result_ready_i(tlp_result_ready),
       .reg_req_i     (coef_req),
-      .reg_rsp_o     (coef_rsp)
+      .reg_rsp_o     (coef_rsp),
+      .coef_hold_i   (coef_hold),
+      .coef_use_i    (coef_use)
   );
 
   // Estimate the lock indicators and C/N0
