@@ -141,6 +141,12 @@ void Bench::tick() {
 
   // Drive this cycle's inputs
   top_->clk = 0;
+  for (int word = 0; word < (2 * cg::kNumChannels + 31) / 32; ++word) top_->coef_hold[word] = 0;
+  for (int c = 0; c < cg::kNumChannels; ++c) {
+    for (int b = 0; b < cg::kCoefBanks; ++b) {
+      if (hold[c][b]) top_->coef_hold[(2 * c + b) / 32] |= 1u << ((2 * c + b) % 32);
+    }
+  }
   if (in_reset_) {
     top_->rst_n = 0;
     top_->dump_valid = 0;
@@ -240,6 +246,20 @@ bool Bench::channel_busy(int channel) const {
                      [&](const Expected &e) { return e.dump.channel == channel; });
 }
 
+int Bench::coef_channel(uint32_t addr) {
+  const uint32_t engine = (addr >> 12) & 0xF;
+  const uint32_t slot = (addr >> 8) & 0xF;
+  if ((addr >> 14) != (cg::kCoefBase >> 14) || engine >= cg::kNumEngines || slot >= cg::kNumSlots) return -1;
+  return static_cast<int>(engine * cg::kNumSlots + slot);
+}
+
+bool Bench::bank_busy(int channel, int bank) const {
+  auto uses = [&](const cg::DumpRecord &d) { return d.channel == channel && d.settings.coef_bank == (bank != 0); };
+  if (hold[channel][bank]) return true;
+  if (presenting_ && presented_at_ < cycle_ && uses(queue_.front().dump)) return true;
+  return std::any_of(expected_.begin(), expected_.end(), [&](const Expected &e) { return uses(e.dump); });
+}
+
 bool Bench::bank_in_use(int channel, int bank) const {
   auto uses = [&](const cg::DumpRecord &d) { return d.channel == channel && d.settings.coef_bank == (bank != 0); };
   return std::any_of(queue_.begin(), queue_.end(), [&](const Pending &p) { return uses(p.dump); }) ||
@@ -253,6 +273,7 @@ void Bench::drive_dump() {
       continuous_ = false;
     } else if (!queue_.empty() && !(spacing && channel_busy(queue_.front().dump.channel))) {
       presenting_ = true;
+      presented_at_ = cycle_;
       const cg::DumpRecord &d = queue_.front().dump;
       const cg::Settings &s = d.settings;
       top_->dump_channel = d.channel;
@@ -301,6 +322,14 @@ void Bench::drive_result_ready() {
 
 void Bench::drive_reg() {
   if (op_.active && !op_.done && reg_gap_ == 0) {
+    // Take the busy state of the first cycle, in which the unit decides a status read and a
+    // write to a busy bank
+    const int channel = coef_channel(op_.addr);
+    if (!op_.driven && channel >= 0) {
+      op_.busy = bank_busy(channel, (op_.addr >> 6) & 1);
+      op_.status = (bank_busy(channel, 0) ? 1u : 0u) | (bank_busy(channel, 1) ? 2u : 0u);
+    }
+    op_.driven = true;
     top_->reg_valid = 1;
     top_->reg_write = op_.write;
     top_->reg_addr = op_.addr;
@@ -473,7 +502,16 @@ void Bench::sample_outputs() {
       op_.error = top_->reg_error;
       op_.rdata = top_->reg_rdata;
       last_progress_ = cycle_;
-      if (op_.write) {
+      const int channel = coef_channel(op_.addr);
+      const uint32_t offset = op_.addr & 0xFF;
+      if (channel >= 0 && offset == kCoefStatus) {
+        if (op_.error) error("COEF_STATUS access 0x%05x answered error", op_.addr);
+        if (!op_.write && op_.rdata != op_.status) {
+          error("COEF_STATUS of channel %d = 0x%x, expected 0x%x", channel, op_.rdata, op_.status);
+        }
+      } else if (channel >= 0 && op_.write && offset < kCoefStatus && (offset & 3) == 0 && op_.busy) {
+        if (!op_.error) error("write 0x%05x to a busy bank answered without error", op_.addr);
+      } else if (op_.write) {
         const bool ok = model_.write(op_.addr, op_.wdata);
         if (op_.error == ok) {
           error("write 0x%05x = 0x%08x answered error %d, expected %d", op_.addr, op_.wdata, op_.error, !ok);

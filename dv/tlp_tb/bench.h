@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -76,6 +77,17 @@ class Bench {
 
   // A (channel, bank) pair that a queued or unfinished dump still reads
   bool bank_in_use(int channel, int bank) const;
+
+  // Banks held by the channels, as the engines report them; set between accesses
+  std::array<std::array<bool, cg::kCoefBanks>, cg::kNumChannels> hold{};
+
+  // Busy state of a bank as the unit sees it in this cycle: held, or a dump
+  // emitted in an earlier cycle whose result has not left
+  bool bank_busy(int channel, int bank) const;
+
+  // COEF_STATUS offset and the channel of a coefficient address, -1 outside
+  static constexpr uint32_t kCoefStatus = 0x80;
+  static int coef_channel(uint32_t addr);
   size_t pending() const { return queue_.size() + expected_.size(); }
 
   const Stats &stats() const { return stats_; }
@@ -111,6 +123,9 @@ class Bench {
     bool error = false;
     uint32_t rdata = 0;
     bool aborted = false;
+    bool driven = false;
+    bool busy = false;
+    uint32_t status = 0;
   };
 
   void drive_dump();
@@ -139,6 +154,7 @@ class Bench {
   // Dump driver
   std::deque<Pending> queue_;
   bool presenting_ = false;
+  uint64_t presented_at_ = 0;
   int gap_left_ = 0;
   bool continuous_ = false;
   uint64_t last_accept_ = 0;

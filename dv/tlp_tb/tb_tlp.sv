@@ -74,7 +74,10 @@ module tb_tlp
     input logic [HostDataWidth-1:0] reg_wdata,
     output logic reg_ready,
     output logic reg_error,
-    output logic [HostDataWidth-1:0] reg_rdata
+    output logic [HostDataWidth-1:0] reg_rdata,
+
+    // Coefficient banks held by the channels, bit 2c + b for bank b of channel c
+    input logic [2*NumChannels-1:0] coef_hold
 );
 
   cg_dump_t dump;
@@ -130,17 +133,45 @@ module tb_tlp
     reg_req.wdata = reg_wdata;
   end
 
+  // Emit each dump in the first cycle it is offered, and hand it over from the next
+  // The engines emit a dump long before the TLP can take it, so the coefficient unit may check
+  // that every bank it reads is held.
+  logic offered_q;
+  logic tlp_valid;
+  logic tlp_ready;
+  cg_coef_uses_t coef_use;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= dump_valid && !dump_ready;
+    end
+  end
+
+  assign tlp_valid  = dump_valid && offered_q;
+  assign dump_ready = tlp_ready && offered_q;
+
+  always_comb begin
+    coef_use = '0;
+    coef_use[dump_channel/ChannelWidth'(NumSlots)].valid = dump_valid && !offered_q;
+    coef_use[dump_channel/ChannelWidth'(NumSlots)].channel = dump_channel;
+    coef_use[dump_channel/ChannelWidth'(NumSlots)].coef_bank = dump_coef_bank;
+  end
+
   cg_tlp u_tlp (
       .clk(clk),
       .rst_n(rst_n),
       .dump_i(dump),
-      .dump_valid_i(dump_valid),
-      .dump_ready_o(dump_ready),
+      .dump_valid_i(tlp_valid),
+      .dump_ready_o(tlp_ready),
       .result_o(result),
       .result_valid_o(result_valid),
       .result_ready_i(result_ready),
       .reg_req_i(reg_req),
-      .reg_rsp_o(reg_rsp)
+      .reg_rsp_o(reg_rsp),
+      .coef_hold_i(coef_hold),
+      .coef_use_i(coef_use)
   );
 
   // Unpack the result

@@ -118,10 +118,14 @@ void test_coef_regs(Bench &bench) {
     }
   }
 
-  bench.progress("accessing offsets 0x80 to 0xFC of valid slots");
+  bench.progress("accessing COEF_STATUS and offsets 0x84 to 0xFC of valid slots");
   for (int ch : {0, 9, 10, 19, 20, 29, 30, 39, static_cast<int>(bench.random() % 40)}) {
     const uint32_t base = cg::TlpModel::address(ch, 0, 0, 0);
-    for (uint32_t offset = 0x80; offset < 0x100; offset += 4) {
+    if (!bench.write(base + Bench::kCoefStatus, static_cast<uint32_t>(bench.random()))) {
+      bench.error("write to COEF_STATUS of channel %d answered with error", ch);
+    }
+    if (!bench.read(base + Bench::kCoefStatus, data)) bench.error("read of COEF_STATUS of channel %d failed", ch);
+    for (uint32_t offset = 0x84; offset < 0x100; offset += 4) {
       if (bench.write(base + offset, static_cast<uint32_t>(bench.random()))) {
         bench.error("write to 0x%05x answered without error", base + offset);
       }
@@ -442,6 +446,62 @@ void test_reset_traffic(Bench &bench) {
   }
 }
 
+// Busy banks: held by the channel, held by a dump in flight, and the bank
+// left by the last of 40 dumps on one sample
+void test_bank_busy(Bench &bench) {
+  const int ch = 13;
+  const uint32_t status = cg::TlpModel::address(ch, 0, 0, 0) + Bench::kCoefStatus;
+  uint32_t data = 0;
+  auto expect = [&](bool ok, const char *what) {
+    if (!ok) bench.error("%s", what);
+  };
+
+  for (int n = 0; n < cg::kNumChannels; ++n) write_channel_coefs(bench, n, CoefRange::kLoop);
+
+  bench.progress("bank 0 of channel %d held by the channel", ch);
+  bench.hold[ch][0] = true;
+  expect(!bench.write(cg::TlpModel::address(ch, 0, 0, 2), 0x00030123), "write to a held bank accepted");
+  expect(!bench.write(cg::TlpModel::address(ch, 0, 1, 7), 0), "write to the reserved word of a held bank accepted");
+  expect(bench.read(cg::TlpModel::address(ch, 0, 1, 4), data), "read of a held bank refused");
+  expect(bench.write(cg::TlpModel::address(ch, 1, 0, 2), 0x00030123), "write to the free bank refused");
+  expect(bench.read(status, data) && data == 1, "COEF_STATUS does not show bank 0 alone");
+  bench.hold[ch][0] = false;
+  expect(bench.write(cg::TlpModel::address(ch, 0, 0, 2), 0x00040321), "write after the hold refused");
+  expect(bench.read(status, data) && data == 0, "COEF_STATUS not clear after the hold");
+
+  bench.progress("bank 1 of channel %d held by a dump whose result waits", ch);
+  bench.ready_probability = 0;
+  bench.send(random_dump(bench.rng(), ch, random_mode(bench.rng()), true, true));
+  bench.wait_until([&] { return bench.bank_busy(ch, 1); }, "the dump to be offered");
+  bench.run(400);
+  expect(!bench.write(cg::TlpModel::address(ch, 1, 1, 5), 0x00020001), "write to a bank in flight accepted");
+  expect(bench.write(cg::TlpModel::address(ch, 0, 1, 5), 0x00020001), "write to the other bank refused");
+  expect(bench.read(status, data) && data == 2, "COEF_STATUS does not show bank 1 alone");
+  bench.ready_probability = 1;
+  bench.drain();
+  expect(bench.read(status, data) && data == 0, "COEF_STATUS not clear after the result");
+  expect(bench.write(cg::TlpModel::address(ch, 1, 1, 5), 0x00020001), "write after the result refused");
+
+  bench.progress("40 dumps on bank 0, rewriting bank 0 of the last channel until it frees");
+  const std::vector<int> order = arbiter_order();
+  for (int n : order) bench.send(random_dump(bench.rng(), n, random_mode(bench.rng()), false, true));
+  const int last = order.back();
+  bench.wait_until([&] { return bench.bank_busy(last, 0); }, "the last dump to be offered");
+  const uint64_t start = bench.cycle();
+  int refused = 0;
+  while (!bench.write(cg::TlpModel::address(last, 0, 0, 1), 0x00010007)) {
+    ++refused;
+    if (bench.cycle() - start > 20000) {
+      bench.error("bank 0 of channel %d still busy after 20,000 cycles", last);
+      break;
+    }
+  }
+  expect(refused > 0, "no write was refused while the last dump was in flight");
+  expect(!bench.bank_in_use(last, 0), "write accepted while the last dump was unfinished");
+  bench.progress("%d writes refused over %lu cycles", refused, static_cast<unsigned long>(bench.cycle() - start));
+  bench.drain();
+}
+
 namespace {
 
 const Register registered[] = {
@@ -453,6 +513,7 @@ const Register registered[] = {
     Register({"back_to_back", 606, 1500000, 6, test_back_to_back}),
     Register({"reset_traffic", 707, 1000000, 7, test_reset_traffic}),
     Register({"mode_by_state", 808, 2000000, 8, test_mode_by_state}),
+    Register({"bank_busy", 909, 400000, 9, test_bank_busy}),
 };
 
 }  // namespace
