@@ -78,7 +78,9 @@ Modules
    * - Module
      - Job
    * - ``cg_rec_writer``
-     - dump copy and dump FIFO, instances below
+     - dump copy, instances below
+   * - ``cg_rec_dump_buf``
+     - dump buffer of 40 records in a RAM, with a head register
    * - ``cg_rec_regs``
      - ring registers, reservation pointer, write pointer, free space, fill,
        drop counters and interrupt events
@@ -88,7 +90,7 @@ Modules
    * - ``cg_rec_axi``
      - burst split, AW, W and B channels, record completion and errors
    * - ``cg_rec_fifo``
-     - small flop FIFO used for beats, bursts and dump copies
+     - small flop FIFO used for beats and bursts
    * - ``cg_timebase_marks``
      - PPS schedule and pulse, event-mark time stamps, their registers
        inside the timebase block
@@ -97,7 +99,7 @@ Pipeline
 --------
 
 When no record is being assembled, ``cg_rec_build`` picks a source. Ring 1
-has the dump FIFO and ring 0 has the two waiting marks, the acquisition
+has the dump buffer and ring 0 has the two waiting marks, the acquisition
 record and the measurement bank. The rings alternate when both have a
 record waiting. In ring 0 marks go first, then the acquisition record, then
 the epoch. In the same cycle it compares the record's
@@ -116,7 +118,7 @@ Beats are assembled into a two-entry FIFO. A measurement record reads each
 channel's latch through the engine's read port (one cycle to request, one
 to capture) and then pushes its three beats, so it takes about 200 cycles.
 The bank is freed when the last latch has been captured. A dump record is
-taken from the head of the dump FIFO and an event record from the mark that
+taken from the head of the dump buffer and an event record from the mark that
 was copied at the offer.
 
 The acquisition record is also copied at the offer, into 358 flops, and
@@ -148,6 +150,39 @@ When the last burst of a record is answered, the record completes and moves
 ``WRITE`` if none of its responses failed and the ring has no error.
 ``bready`` comes from a flop that is set one cycle after reset.
 
+Dump buffer
+-----------
+
+``cg_rec_dump_buf`` keeps the dump copies in one ``cg_ram_sp`` of 40 words
+of 715 bits, which the wrapper places on three ``fakeram7_64x256`` macros
+side by side (rows 0 to 39 in use). A whole record is one RAM word. The
+write takes the port in the cycle the dump passes the arbiter's output, so
+the copy needs no staging register and the dump stream is never held. The
+head record is read into a 715-bit head register in a cycle without a
+write, and ``cg_rec_build`` assembles the beats from that register while
+the RAM takes further writes. A record keeps its RAM word until the build
+pops it, after its last beat has entered the beat FIFO or after ring 1 has
+dropped it, so the buffer holds exactly 40 records and a dump that meets 40
+is lost and counted in ``SOURCE_DROPS``.
+
+The single port is shared as follows. A write never waits. The one read per
+record waits only while dumps pass on consecutive cycles, and that happens
+at most five times in a row, because the dump queue in front of the TLP has
+four entries and the TLP takes one dump every 64 cycles. After a pop the
+next head is read in the following cycle and is valid one cycle later, so
+with a memory that takes a beat every cycle a dump record leaves every 19
+cycles (16 beats and three cycles of pop, read and offer). The 40 records
+of one sample therefore drain in about 760 cycles, while the arbiter takes
+39 frames of 64 cycles (2,496 cycles) to pass them. These
+figures come from the cycle schedule of the RTL and have not been measured
+by a test.
+
+Three ``fakeram7_64x256`` macros hold 49,152 bits for the 28,600 that are
+used. One ``fakeram7_256x256`` would take 2,793 um2 against 4,668 um2 for
+the three, but a 715-bit record would then need three write cycles, a
+staging register and a hold on the dump stream while it is written, and the
+stream would no longer be independent of the record path.
+
 FIFO sizes
 ----------
 
@@ -158,10 +193,6 @@ FIFO sizes
      - Entries
      - Width
      - Bits
-   * - dump copies
-     - 4
-     - 715
-     - 2,860
    * - beats
      - 2
      - 64
@@ -179,11 +210,7 @@ FIFO sizes
      - 7
      - 56
 
-Every FIFO is below 4,096 bits, so all are flops. Four dump records cover
-the dump stream at the tracking loops' rate of one dump per 64 cycles,
-because a dump record needs 16 W beats. Forty dumps on one sample leave the
-arbiter faster only while nothing paces the stream, and then dumps beyond
-the fourth can be lost and counted.
+Every FIFO is below 4,096 bits, so all are flops.
 
 Latch read port
 ---------------
@@ -221,7 +248,10 @@ layout change while a record is in flight, ``WRITE`` equal to the
 reservation pointer on an idle, error-free ring, latch reads only from an
 owned, readable bank, a bank release only of a readable bank and never by
 the host while the writer owns the banks, FIFOs never pushed full or popped
-empty, and quiet AXI outputs in reset.
+empty, and quiet AXI outputs in reset. The dump buffer checks that it is
+never written full, that its count equals the records pushed less those
+popped, and, against a reference copy kept in simulation only, that every
+record is read back unchanged and leaves in arrival order.
 
 Synthesis
 ---------
@@ -242,7 +272,9 @@ Synthesis
 
 The worst path runs from ``acq_valid_i`` through the offer and the free
 space test to ``acq_taken_o`` and keeps only what the port budgets leave.
-In ``cg_top`` both ends are flops of ``cg_acq``. The worst register paths
+In ``cg_top`` both ends are flops of ``cg_acq``. These figures were
+measured with the four-entry dump FIFO, before the dump buffer and its three
+macros replaced it, and have not been measured again. The worst register paths
 end in the burst address of ``cg_rec_axi`` and in the write pointer, whose
 addition and wrap at the ring end take one cycle.
 

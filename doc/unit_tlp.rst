@@ -40,6 +40,16 @@ Ports
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
      - register bus of the loop coefficient block ``0x30000``
+   * - ``coef_hold_i``
+     - in
+     - ``hold_t`` (``cg_coef_hold_t``), 40 x 2
+     - bit ``b`` of channel ``c`` is set while the slot is active or
+       arming and ``b`` is its active ``coef_bank``
+   * - ``coef_use_i``
+     - in
+     - ``uses_t`` (``cg_coef_uses_t``), one ``cg_coef_use_t`` per engine
+     - channel and ``coef_bank`` of each dump an engine emits, in the cycle
+       its record fields are written
 
 The result carries ``channel``, ``sample``, ``cmd_seq``, ``restart``,
 ``dump_ms`` and ``overlay_wipe`` copied from the dump, ``closed_loop`` from
@@ -711,15 +721,44 @@ The TLP reads the port in cycles 1 to 7 of every dump it takes. A host
 access waits while the TLP reads, so it waits at most seven cycles, and it
 is answered in the cycle after it reaches the macro. A read returns bits
 21:0 as written and 0 above. An address outside the block, a slot of 10
-to 15, an offset above ``0x7C`` or an offset that is not a multiple of 4
-is answered with ``error`` and reaches neither the memory nor the loops.
+to 15, an offset above ``0x7C`` other than ``0x80``, or an offset that is
+not a multiple of 4 is answered with ``error`` and reaches neither the
+memory nor the loops.
 The reserved word 7 of each set reads 0 and ignores writes, and it is
 answered without waiting for the memory.
 
-You should write only the bank that the channel does not use and switch
-banks with a commit. A write to the bank in use reaches the dumps taken
-after it was answered, and a dump taken up to eight cycles before the
-answer can see some words old and some new.
+Busy banks
+----------
+
+A write to a busy bank is answered with ``error`` in the first cycle it
+is seen and reaches neither the memory nor the loops. It does not wait for
+the TLP's reads, and neither does a read of ``COEF_STATUS`` at offset
+``0x80``. Reads of a busy bank wait and are answered as before.
+
+The busy state of bank ``b`` of channel ``c`` is the OR of two parts. The
+first is bit ``b`` of ``coef_hold_i[c]``, which each engine forms from the
+active and arming flags and the active ``coef_bank`` of its slots, all of
+them registers. The second is a 3-bit count of the channel's dumps in
+flight on that bank, one count for each of the 80 pairs. A count goes up in
+the cycle after an engine reports an emitted dump on ``coef_use_i`` and
+down in the cycle after the dump's result is taken from ``result_o``, when
+the context is freed. The engines report a dump in the same cycle in which
+they write the active set, so when a commit switches the bank at a dump the
+old bank's count goes up in the cycle in which its hold bit falls. Neither
+part is registered again, so the busy state follows the engine's own
+registers in the same cycle, and a host read of ``CH_STATUS``, ``ACT_TLP``
+or ``SET_COMMIT``, which takes several cycles to return, never shows a
+switch that the busy state has not taken in.
+
+A dump is emitted long before the TLP can read its coefficients, because
+it passes the engine's dump buffer, the arbiter and the dump queue first.
+Between emission and the end of the result, a dump of one channel is at
+least 1 ms away from the next in normal use, so a count above 1 is not
+expected, and 3 bits leave room for a testbench that sends dumps closer.
+
+The path from an engine's slot registers through the hold bit and the
+40-way channel select to the answer register crosses the chip, and it has
+a whole cycle. It has not been timed by a synthesis run.
 
 Choices where the specification is open
 ---------------------------------------
@@ -746,4 +785,15 @@ answered exactly once, no dump is taken into a busy context, no slot issues
 to a context that is not running, a channel's state is never read while
 another context owns it, a waiting dump is taken within one frame unless
 every context is in use or its channel is in flight, every dump retires
-within 256 cycles, and the results leave in the order of the dumps.
+within 256 cycles, and the results leave in the order of the dumps. The
+coefficient block also checks that the memory is never written in a bank
+that is busy, that every coefficient read of the loops falls in a bank that
+a dump holds, and that no in-flight count wraps.
+
+The TLP bench feeds ``coef_use_i`` from its dump stream, one cycle before it
+offers each dump, and ``coef_hold_i`` from the test. Its test
+``bank_busy`` writes a held bank, its reserved word, the bank of a dump
+whose result is held back and the bank of the last of 40 dumps, and
+checks each answer and ``COEF_STATUS`` against the busy state it keeps
+itself. The bench's test ``coef_regs`` expects ``COEF_STATUS`` at ``0x80``
+and an error only from ``0x84`` on.
