@@ -3472,12 +3472,12 @@ holds:
 The copy of a committed set and the dump that closes the old integration
 fall on the same sample, so the bank that a channel leaves passes from the
 first condition to the second without a free cycle. Every change of the busy
-state is made in the core cycle in which the engine processes the slot's
-sample, or in which the result leaves the TLP. A register read that shows
-the change (``SET_COMMIT`` reading 0, a new ``ACT_TLP`` or ``CH_STATUS``)
-is always answered after the busy state has taken it in. A coefficient
-access is checked against the busy state of the cycle in which it is
-answered.
+state takes effect at the end of the core cycle in which the engine
+processes the slot's sample, or in which the result leaves the TLP. A
+register read that shows the change (``SET_COMMIT`` reading 0, a new
+``ACT_TLP`` or ``CH_STATUS``) is always answered after the busy state has
+taken it in. A coefficient access is checked against the busy state of the
+cycle in which it is served, which is the cycle before its answer.
 
 The TLP finishes a dump before the dump's update record leaves the channel
 controller, so a bank held only by dumps is free by the apply sample of the
