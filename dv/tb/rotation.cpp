@@ -44,19 +44,26 @@ int rotation_slot(uint32_t addr) {
 // Apply the channel accesses ordered before their slot's step of this strobe
 void Harness::order_rotation(const Event &strobe) {
   std::vector<size_t> before;
+  bool past_next = false;
   for (size_t n = 1; n < events_.size(); ++n) {
     const Event &later = events_[n];
-    if (later.kind == EventKind::kStrobe || later.kind == EventKind::kCoreReset) break;
+    if (later.kind == EventKind::kCoreReset) break;
+    if (later.kind == EventKind::kStrobe) {
+      past_next = true;
+      continue;
+    }
     if (later.kind != EventKind::kAccess) continue;
     const Access &access = *later.access;
 
     // A coefficient write answered while its slot steps may meet the busy
     // state from before or after the step. It is placed before the strobe
     // when the design's answer matches the state before, else after it.
+    // The steps of the high slots end after the next strobe has arrived.
     const int coef = access.write && !access.compared ? coef_channel(access.addr) : -1;
     if (coef >= 0 && later.cycle >= strobe.cycle && (access.strb & 0xF) == 0xF) {
       const uint64_t offset = later.cycle - strobe.cycle;
       const uint64_t slot_start = static_cast<uint64_t>(coef % cg::kNumSlots);
+      if (offset > slot_start + kCoefSettled) continue;
       const int bank = static_cast<int>((access.addr & 0xFF) / kCoefBankBytes);
       const bool busy_before = (model_.coef_busy(coef) >> bank) & 1;
       if (offset <= slot_start + kBeforeStep || (offset <= slot_start + kCoefSettled && access.slverr == busy_before)) {
@@ -66,7 +73,7 @@ void Harness::order_rotation(const Event &strobe) {
     }
 
     const int slot = rotation_slot(access.addr);
-    if (slot < 0 || access.compared || later.cycle < strobe.cycle) continue;
+    if (past_next || slot < 0 || access.compared || later.cycle < strobe.cycle) continue;
 
     // Pass over an access the host interface refuses, because it never reaches the engine
     if ((access.addr & 3) != 0 || (access.write && (access.strb & 0xF) != 0xF)) continue;
