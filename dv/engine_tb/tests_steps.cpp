@@ -314,21 +314,30 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
       }
     }
 
-    // Forward again with the rate restored, 64 samples later by update or
-    // later by host command, which needs its lead
+    // Forward again 64 samples later by update, or 104 samples later by host
+    // command because of its lead, and restart every slot on sample 104
     const uint64_t forward_at = back_at + 64;
+    const uint64_t restart_at = back_at + 104;
     for (int slot = 0; slot < kSlots; ++slot) {
       const cg::SlotState &s = bench.model().slot(kFirstChannel + slot);
       const int8_t forward = static_cast<int8_t>(std::min(127, -kBack[slot] + 2));
       if ((slot + round) % 3 == 0) {
-        if (!bench.issue_nco(slot, static_cast<uint32_t>(forward_at + 40), s.carr_freq, kHalfChip, 0, forward)) {
+        if (!bench.issue_nco(slot, static_cast<uint32_t>(restart_at), s.carr_freq, kHalfChip, 0, forward)) {
           bench.fail("NCO command of slot " + std::to_string(slot) + " refused");
         }
       } else {
         cg::UpdateRecord u = step_update(bench, slot, static_cast<uint32_t>(forward_at), forward, 1);
-        u.code_freq = kHalfChip;
+        u.code_freq = 0;
         bench.send_update(u);
       }
+    }
+    bench.wait_updates();
+    bench.run_until_sample(forward_at + 1);
+    for (int slot = 0; slot < kSlots; ++slot) {
+      if ((slot + round) % 3 == 0) continue;
+      cg::UpdateRecord u = step_update(bench, slot, static_cast<uint32_t>(restart_at), 0, 1);
+      u.code_freq = kHalfChip;
+      bench.send_update(u);
     }
     bench.wait_updates();
     bench.run_until_sample(forward_at + 600);
@@ -340,7 +349,7 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
       const cg::SlotState &s = bench.model().slot(kFirstChannel + slot);
       if (s.rewound) bench.fail("test setup: slot " + std::to_string(slot) + " still rewound");
     }
-    bench.note("back on sample " + std::to_string(back_at) + " and forward on " + std::to_string(forward_at) +
+    bench.note("back on sample " + std::to_string(back_at) + " and forward from " + std::to_string(forward_at) +
                ", " + std::to_string(step_dumps) + " dumps");
 
     // Put every slot back on one phase for the next round
