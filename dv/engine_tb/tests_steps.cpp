@@ -17,6 +17,12 @@ constexpr uint64_t kChipsPerMs = 1023;
 // Half a chip per sample, so a millisecond is 2,046 samples and a chip two
 constexpr uint32_t kHalfChip = 0x80000000u;
 
+// Samples to wait after an update's apply sample before the next update of
+// the slot is sent. The strobe of a sample reaches the model at once, but
+// the engine steps a slot up to 18 cycles later, and an update that arrives
+// before that step replaces the pending one.
+constexpr uint64_t kAfterApply = 4;
+
 const int8_t kKeySizes[kSlots] = {-128, -65, -64, -63, -1, 1, 63, 64, 65, 127};
 
 // Samples from the next one until the prompt starts a sample at or past
@@ -167,7 +173,7 @@ void step_round(Bench &bench, uint64_t boundary, int offset, const std::array<Sl
   }
   bench.wait_updates();
   if (bench.next_sample() > apply) bench.fail("test setup: steps for sample " + std::to_string(apply) + " sent late");
-  bench.run_until_sample(apply + 1);
+  bench.run_until_sample(apply + kAfterApply);
 
   // Undo the move in the middle of the millisecond, in parts of at most -128 or +127
   std::array<int, kSlots> left{};
@@ -187,7 +193,7 @@ void step_round(Bench &bench, uint64_t boundary, int offset, const std::array<Sl
     }
     if (!any) break;
     bench.wait_updates();
-    bench.run_until_sample(undo + 1);
+    bench.run_until_sample(undo + kAfterApply);
     undo += 8;
   }
   if (!aligned(bench)) bench.fail("test setup: slots not on one code phase after the round at " + std::to_string(apply));
@@ -291,7 +297,6 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
   for (int round = 0; round < 4 && !bench.stopped(); ++round) {
     const uint64_t boundary = next_boundary(bench, 0, 400);
     const uint64_t back_at = boundary + (round % 2);
-    const uint64_t dumps_before = bench.dumps_checked();
 
     // Back with the prompt stopped, half of the slots by host command
     for (int slot = 0; slot < kSlots; ++slot) {
@@ -307,7 +312,7 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
       }
     }
     bench.wait_updates();
-    bench.run_until_sample(back_at + 1);
+    bench.run_until_sample(back_at + kAfterApply);
     for (int slot = 0; slot < kSlots; ++slot) {
       if (!bench.model().slot(kFirstChannel + slot).rewound) {
         bench.fail("test setup: slot " + std::to_string(slot) + " not rewound after the step back");
@@ -332,7 +337,7 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
       }
     }
     bench.wait_updates();
-    bench.run_until_sample(forward_at + 1);
+    bench.run_until_sample(forward_at + kAfterApply);
     for (int slot = 0; slot < kSlots; ++slot) {
       if ((slot + round) % 3 == 0) continue;
       cg::UpdateRecord u = step_update(bench, slot, static_cast<uint32_t>(restart_at), 0, 1);
@@ -341,7 +346,10 @@ ENGINE_TEST(21, step_back_then_forward, 0x0E51D015, 30000000) {
     }
     bench.wait_updates();
     bench.run_until_sample(forward_at + 600);
-    const uint64_t step_dumps = bench.dumps_checked() - dumps_before;
+    const uint64_t step_dumps = static_cast<uint64_t>(
+        std::count_if(watch.log.begin(), watch.log.end(), [&](const cg::DumpRecord &dump) {
+          return dump.sample + 8 >= boundary && dump.sample <= forward_at + 600;
+        }));
     if (step_dumps != kSlots) {
       bench.fail(std::to_string(step_dumps) + " dumps of ten slots around one boundary, expected ten");
     }
