@@ -83,8 +83,9 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
 - Tracking-loop processor (`cg_tlp`): block normalization, dual-correlator
   combination, four code discriminators, a 24-stage CORDIC, a pipelined
   normalizing divider, the second-order DLL and third-order PLL with FLL
-  assist, two coefficient banks per channel, the carrier mode chosen by the
-  channel state, one dump every 64 cycles. A four-entry dump queue in front
+  assist, two coefficient banks per channel with writes refused to a bank
+  in use and `COEF_STATUS` to show when a bank is free, the carrier mode
+  chosen by the channel state, one dump every 64 cycles. A four-entry dump queue in front
   of it lets the arbiter drain the engines at full rate.
 - Lock estimators (`cg_lock_est`): filtered phase lock indicator every dump
   and C/N0 by the narrowband-to-wideband power ratio through their own
@@ -274,9 +275,19 @@ Other:
   stage passed in 2,630 s beside the tests (64 of 64).
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
-  sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
-  dump FIFO of four entries drops dump records, and counts them, when many
-  channels with dump records enabled dump on one sample.
+  sample) still drop the second dump with `DUMP_OVERRUN`.
+- The record path's dump buffer now holds 40 dump records, one for every
+  channel, in place of the four-entry FIFO that dropped records when many
+  channels dumped on one sample. No top-level test yet shows 40 channels
+  dumping on one sample with no record lost, or the 41st record lost and
+  counted while memory is held, so the fix is not shown. The two tests
+  that expected a loss among eight dumps with memory held now keep all
+  eight and fail on that one check (`tb/records_source_drops` and
+  `tb/records_source_drops_both`, known failures).
+- A write to a busy coefficient bank answers SLVERR, which the TLP bench
+  checks (`tlp_tb/bank_busy`). The top-level register test that writes the
+  old bank right after a switch under 40 dumps on one sample is not written
+  yet.
 - PPS and event time stamps are taken against the sample strobe in the core,
   so the offset through the sample FIFO crossing and the front-end chain,
   which can change with each reset, is not removed.
