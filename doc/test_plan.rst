@@ -256,7 +256,9 @@ Tests
    * - ``tb/records_source_drops``
      - eight dumps on one sample and four marks while the memory is held:
        the dumps and marks lost before the rings equal ``SOURCE_DROPS``,
-       and every dump still reaches the tracking loops
+       and every dump still reaches the tracking loops. It also expects a
+       dump to be lost, which the 40-record dump buffer no longer does, so
+       it is a known failure
    * - ``tb/records_source_drops_both``
      - as ``tb/records_source_drops`` with both event inputs marking on the
        same cycles, so that two marks are lost in one cycle
@@ -287,7 +289,12 @@ Tests
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
    * - ``tlp_tb/coef_regs``
-     - coefficient words of several channels, banks and sets, and errors
+     - coefficient words of several channels, banks and sets, ``COEF_STATUS``,
+       and errors
+   * - ``tlp_tb/bank_busy``
+     - writes refused to a bank held by the channel, to the bank of a dump
+       whose result is held back and to the bank of the last of 40 dumps
+       until its result leaves, reads of busy banks, and ``COEF_STATUS``
    * - ``tlp_tb/modes_single``
      - every discriminator and filter mode on accumulators from zero to full
        scale
