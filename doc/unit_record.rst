@@ -307,14 +307,16 @@ that outlives a core reset, which the interconnect reset rules out.
 Verification status
 -------------------
 
-``make lint`` and ``make elab`` pass with the unit in ``cg_top``, and the
-existing top-level tests run with the writer idle. The tests of the record
-path are written by the verification side from the interface
-specification and are not part of this branch. A throwaway bench outside
-the repository was used during design to check record layouts, wrap at the
-ring end, a full-ring drop, dump FIFO overflow and an error response, and
-it is not a substitute for those tests. The protocol models were written
-after the RTL, not before it.
+``make lint`` passes with the dump buffer in ``cg_top``, and the elaboration
+check of ``scripts/elab.sh`` passes with ``cg_rec_writer`` as its top (no
+latch, loop or undriven net, three ``fakeram7_64x256`` cells). The
+top-level record tests were run once on the build with the buffer. Fourteen
+of the sixteen ``tb/records_*`` tests pass. ``tb/records_source_drops`` and
+``tb/records_source_drops_both`` fail on their one check that eight dumps
+on one sample with memory held lose a record, because all eight now fit in
+the buffer, and they are listed as known failures. No test yet fills the
+buffer, so the 40-record limit, the buffer-full count and the drain time
+above are not yet shown by a test.
 
 The top-level test ``records_acq`` covers the acquisition input. It
 preloads a snapshot, runs two searches of the shortest kind (``K``, ``M``
