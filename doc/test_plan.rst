@@ -50,6 +50,11 @@ Suites
        and code periods, exponents 0 to 10 and random gaps, lock result sink
        with random backpressure. Every lock result is compared with the lock
        estimator model (``cg::LockModel``)
+   * - ``rec_tb``
+     - the dump buffer of the record writer (``cg_rec_dump_buf``) alone
+     - dump records of random content pushed and popped with random
+       probabilities, gated by the full flag as in ``cg_rec_writer``, and
+       compared with a queue kept by the bench
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
      - one word every ten cycles, a quarter of them up to twelve cycles
@@ -291,6 +296,16 @@ Tests
    * - ``tlp_tb/coef_regs``
      - coefficient words of several channels, banks and sets, ``COEF_STATUS``,
        and errors
+   * - ``rec_tb/burst``
+     - 45 dump records on consecutive cycles with nothing leaving: 40 kept
+       and 5 lost, then drained in order; the same burst while the writer
+       pops
+   * - ``rec_tb/random``
+     - 240,000 cycles of push and pop rates from an idle to a stalled
+       writer: every record leaves unchanged and in order, and ``full``
+       shows exactly when 40 are held
+   * - ``rec_tb/reset``
+     - resets with up to 40 records held, then traffic again
    * - ``tlp_tb/bank_busy``
      - writes refused to a bank held by the channel, to the bank of a dump
        whose result is held back and to the bank of the last of 40 dumps

@@ -50,13 +50,14 @@ start_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" 
   "$build/tlp_tb/tlp_model_selftest"
 start_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
 start_build lock_tb 1 make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
+start_build rec_tb 1 make -s -f dv/rec_tb/build.mk REC_TB_BUILD="$build/rec_tb" REC_TB_JOBS=1 rec_tb
 start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
 start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
   ACQ_TOP_TB_JOBS=1 acq_top_tb
 start_build acq_search 1 make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$build/acq_search" ACQ_TB_JOBS=1 \
   acq_search_tb
-pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
+pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb rec_tb fe_tb acq_tb acq_top_tb acq_search"
 
 # List the tests of one built suite, one "suite name [watchdog]" a line
 list_suite() {
@@ -85,6 +86,7 @@ list_suite() {
     tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
+    rec_tb) "$build/rec_tb/Vtb_rec_dump_buf" --list | awk '{ print "rec_tb", $1 }' ;;
     fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same notch_watch notch_alone ;;
   esac
 }
@@ -151,6 +153,7 @@ run_one() {
     acq_search) timeout "$limit" "$build/acq_search/Vtb_acq_search" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
     lock_tb) timeout "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
+    rec_tb) timeout "$limit" "$build/rec_tb/Vtb_rec_dump_buf" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
     ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
