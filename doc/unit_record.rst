@@ -314,9 +314,16 @@ top-level record tests were run once on the build with the buffer. Fourteen
 of the sixteen ``tb/records_*`` tests pass. ``tb/records_source_drops`` and
 ``tb/records_source_drops_both`` fail on their one check that eight dumps
 on one sample with memory held lose a record, because all eight now fit in
-the buffer, and they are listed as known failures. No test yet fills the
-buffer, so the 40-record limit, the buffer-full count and the drain time
-above are not yet shown by a test.
+the buffer, and they are listed as known failures.
+
+The unit bench ``rec_tb`` drives ``cg_rec_dump_buf`` alone and compares it
+with a queue of its own. It fills the buffer with 45 records on
+consecutive cycles and finds 40 kept and 5 lost, and over 240,000 cycles of
+random rates every record leaves unchanged and in order, with ``full``
+high exactly while 40 records are held. A copy of the buffer whose head
+read can meet a write fails it at once. At the top level no test yet fills
+the buffer, so the buffer-full count in ``SOURCE_DROPS`` and the drain time
+above are not yet shown there.
 
 The top-level test ``records_acq`` covers the acquisition input. It
 preloads a snapshot, runs two searches of the shortest kind (``K``, ``M``
