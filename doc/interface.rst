@@ -3479,10 +3479,10 @@ register read that shows the change (``SET_COMMIT`` reading 0, a new
 taken it in. A coefficient access is checked against the busy state of the
 cycle in which it is served, which is the cycle before its answer.
 
-The TLP finishes a dump before the dump's update record leaves the channel
-controller, so a bank held only by dumps is free by the apply sample of the
-last one's update (the dump sample plus 512), unless that update raises
-``LATE_UPDATE``.
+The TLP finishes a dump before the update computed from it can reach the
+slot. In normal operation a bank held only by dumps is therefore free
+before the apply sample of the last one's update (the dump sample plus
+512). An update that reaches the slot later raises ``LATE_UPDATE``.
 
 ``COEF_STATUS`` shows the busy state of the channel's two banks.
 
@@ -3511,9 +3511,9 @@ the gains of a running channel:
    ``COEF_STATUS`` reads 0.
 
 An idle slot uses no bank, so its two banks are free once its last dump has
-left the TLP. After a core reset no bank is busy. For a handoff, every coefficient write must be answered
-before the arming sample (``a - 32``), from which the bank of the active
-set is busy.
+left the TLP. After a core reset no bank is busy. For a handoff, every
+coefficient write must be answered before the arming sample (``a - 32``),
+from which the bank of the active set is busy.
 
 Lock estimators and channel controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
