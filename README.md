@@ -103,7 +103,8 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   never cross 4 KB or a ring end, several bursts outstanding, two rings with
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
-  records of enabled channels.
+  records of enabled channels, held in a buffer of 40 records in RAM
+  (checked alone by `rec_tb`).
 - Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
   decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
   from the code memory, one 8,192-point radix-2² single-path delay-feedback
