@@ -58,7 +58,11 @@ Correlator engine
 ``meas_bank_i``, ``meas_full_i``; ``meas_rd_valid_i``, ``meas_rd_slot_i``,
 ``meas_rd_data_o`` (latch read port of the record writer, data one cycle
 after valid); ``dump_overrun_o``, ``late_update_o`` and
-``update_overrun_o`` (event pulses).
+``update_overrun_o`` (event pulses); ``coef_use_o`` (``cg_coef_use_t``, the
+channel and coefficient bank of each dump the engine keeps, valid for one
+cycle) and ``coef_hold_o`` (per slot, the active coefficient bank while the
+slot is active or arming), which the TLP's coefficient block uses to refuse
+writes to a busy bank.
 
 Dumps leave on a valid and ready stream whose record is stable while valid
 is high. Updates enter on a valid and ready stream.
