@@ -50,6 +50,11 @@ Suites
        and code periods, exponents 0 to 10 and random gaps, lock result sink
        with random backpressure. Every lock result is compared with the lock
        estimator model (``cg::LockModel``)
+   * - ``rec_tb``
+     - the dump buffer of the record writer (``cg_rec_dump_buf``) alone
+     - dump records of random content pushed and popped with random
+       probabilities, gated by the full flag as in ``cg_rec_writer``, and
+       compared with a queue kept by the bench
    * - ``fe_tb``
      - the two notch filters of the front end, chained as in ``cg_frontend``
      - one word every ten cycles, a quarter of them up to twelve cycles
@@ -256,7 +261,9 @@ Tests
    * - ``tb/records_source_drops``
      - eight dumps on one sample and four marks while the memory is held:
        the dumps and marks lost before the rings equal ``SOURCE_DROPS``,
-       and every dump still reaches the tracking loops
+       and every dump still reaches the tracking loops. It also expects a
+       dump to be lost, which the 40-record dump buffer no longer does, so
+       it is a known failure
    * - ``tb/records_source_drops_both``
      - as ``tb/records_source_drops`` with both event inputs marking on the
        same cycles, so that two marks are lost in one cycle
@@ -287,7 +294,22 @@ Tests
      - the TLP model against values worked by hand: CORDIC, divider,
        normalization, rounding, loop filters, restart
    * - ``tlp_tb/coef_regs``
-     - coefficient words of several channels, banks and sets, and errors
+     - coefficient words of several channels, banks and sets, ``COEF_STATUS``,
+       and errors
+   * - ``rec_tb/burst``
+     - 45 dump records on consecutive cycles with nothing leaving: 40 kept
+       and 5 lost, then drained in order; the same burst while the writer
+       pops
+   * - ``rec_tb/random``
+     - 240,000 cycles of push and pop rates from an idle to a stalled
+       writer: every record leaves unchanged and in order, and ``full``
+       shows exactly when 40 are held
+   * - ``rec_tb/reset``
+     - resets with up to 40 records held, then traffic again
+   * - ``tlp_tb/bank_busy``
+     - writes refused to a bank held by the channel, to the bank of a dump
+       whose result is held back and to the bank of the last of 40 dumps
+       until its result leaves, reads of busy banks, and ``COEF_STATUS``
    * - ``tlp_tb/modes_single``
      - every discriminator and filter mode on accumulators from zero to full
        scale

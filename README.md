@@ -83,8 +83,9 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
 - Tracking-loop processor (`cg_tlp`): block normalization, dual-correlator
   combination, four code discriminators, a 24-stage CORDIC, a pipelined
   normalizing divider, the second-order DLL and third-order PLL with FLL
-  assist, two coefficient banks per channel, the carrier mode chosen by the
-  channel state, one dump every 64 cycles. A four-entry dump queue in front
+  assist, two coefficient banks per channel with writes refused to a bank
+  in use and `COEF_STATUS` to show when a bank is free, the carrier mode
+  chosen by the channel state, one dump every 64 cycles. A four-entry dump queue in front
   of it lets the arbiter drain the engines at full rate.
 - Lock estimators (`cg_lock_est`): filtered phase lock indicator every dump
   and C/N0 by the narrowband-to-wideband power ratio through their own
@@ -102,7 +103,8 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   never cross 4 KB or a ring end, several bursts outstanding, two rings with
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
-  records of enabled channels.
+  records of enabled channels, held in a buffer of 40 records in RAM
+  (checked alone by `rec_tb`).
 - Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
   decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
   from the code memory, one 8,192-point radix-2² single-path delay-feedback
@@ -157,7 +159,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
-| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
+| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2) before the bank-busy counters; `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154 with the former four-entry dump FIFO, not measured since the 40-record buffer (3 macros) replaced it; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
@@ -274,9 +276,19 @@ Other:
   stage passed in 2,630 s beside the tests (64 of 64).
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
-  sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
-  dump FIFO of four entries drops dump records, and counts them, when many
-  channels with dump records enabled dump on one sample.
+  sample) still drop the second dump with `DUMP_OVERRUN`.
+- The record path's dump buffer now holds 40 dump records, one for every
+  channel, in place of the four-entry FIFO that dropped records when many
+  channels dumped on one sample. No top-level test yet shows 40 channels
+  dumping on one sample with no record lost, or the 41st record lost and
+  counted while memory is held, so the fix is not shown. The two tests
+  that expected a loss among eight dumps with memory held now keep all
+  eight and fail on that one check (`tb/records_source_drops` and
+  `tb/records_source_drops_both`, known failures).
+- A write to a busy coefficient bank answers SLVERR, which the TLP bench
+  checks (`tlp_tb/bank_busy`). The top-level register test that writes the
+  old bank right after a switch under 40 dumps on one sample is not written
+  yet.
 - PPS and event time stamps are taken against the sample strobe in the core,
   so the offset through the sample FIFO crossing and the front-end chain,
   which can change with each reset, is not removed.
