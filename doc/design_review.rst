@@ -10,7 +10,8 @@ specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
-front-end design added F1 to F6.
+front-end design added F1 to F6. The review of the closure revisions added
+C2.
 
 .. list-table::
    :header-rows: 1
@@ -336,3 +337,17 @@ front-end design added F1 to F6.
        specification states that every field of a state register belongs
        to one sample.
      - ``NOTCH1_Z`` reads of the top-level test ``fe_notch_two_cw``
+   * - C2
+     - An open-loop NCO command with a +1.5 chip code step applies one chip
+       before a millisecond boundary. The step crosses the boundary and ends
+       the integration, and the update computed from that dump replaces the
+       host's frequency 512 samples later.
+     - high
+     - A forward step across a boundary makes a step dump on the command's
+       sample. The dump holds only samples from before the command and
+       carries the ``cmd_seq`` from before it, so its update is discarded
+       with ``UPDATE_DISCARD``. A slot dumps once per millisecond boundary,
+       and a step back over a boundary that has dumped makes no second dump.
+     - engine test ``host_step_stale_dump``, and ``step_boundary_sizes`` and
+       ``step_boundary_periods`` for the boundary rule; a top-level test is
+       planned

@@ -103,6 +103,26 @@ Tests
    * - ``engine_tb/code_step_window``
      - code steps of -128 and +127 around word boundaries, an overlay word
        boundary, the overlay wrap and the code epoch
+   * - ``engine_tb/step_boundary_sizes``
+     - every code step from -128 to +127 by loop update and by host command,
+       and summed pairs of both on one sample, placed on the dump sample,
+       up to ten samples before the boundary or after it, while all ten
+       slots dump on one sample into a sink that takes a dump one cycle in
+       16; no dump dropped, no ``DUMP_OVERRUN``, no two dumps of a slot
+       within 900 samples
+   * - ``engine_tb/step_boundary_periods``
+     - random steps by update, command or both on 120 consecutive
+       boundaries, on the boundary sample or up to three samples from it,
+       with dump periods of 1, 2, 3, 4, 5, 10 and 20 ms on codes of 1, 4 and
+       10 ms, so steps cross boundaries that count, end an integration or
+       end a code period
+   * - ``engine_tb/host_step_stale_dump``
+     - an NCO command with a 1.5-chip step one chip before a boundary and
+       before a code epoch makes a step dump with the old ``cmd_seq``, whose
+       update 512 samples later is discarded with ``UPDATE_DISCARD`` while
+       the host words stay; the same with an older update pending, and a
+       command that crosses again a boundary that a step has just taken
+       back, which makes no dump
    * - ``engine_tb/reset_mid_traffic``
      - a core reset under traffic and an access in the first cycle after it
    * - ``engine_tb/random_mix``, ``engine_tb/random_mix_tight``
@@ -664,6 +684,10 @@ Invariants
      - every ``engine_tb`` and ``tb`` test
    * - No slot skips or repeats a sample
      - concurrent assertions in the engine pipeline, on in every test
+   * - A slot dumps at most once for each millisecond boundary
+     - a concurrent assertion in the engine pipeline, on in every test, and
+       the gap check of ``engine_tb/step_boundary_sizes`` and
+       ``engine_tb/step_boundary_periods``
    * - Every record is latched on one sample
      - ``tb/measurements``, ``tb/epoch_drop``, the ``MEAS_*`` reads of
        ``engine_tb/random_mix``, and every measurement record of the

@@ -27,17 +27,19 @@ arrives in cycle ``t``.
      - ``t + 1 + s``
      - Reads the slot state, the settings, the pending command and the
        pending update. Decides whether the update is taken, whether the
-       command executes or arms, whether the commit is copied, and claims the
-       dump buffer entry. Empties the pending update register.
+       command executes or arms and whether a dump of step 1 copies the
+       commit. Empties the pending update register.
    * - S1, steps
      - ``t + 2 + s``
-     - Performs the control part of steps 1 to 3 (dump, loop update, host
-       command) and writes the control state and the active set back. Writes
-       the record fields of a dump into the buffer, returns the consumed
-       commit and command to the register block and raises the channel flags.
-       Sums the code and carrier steps of the update and the command, adds
-       the update's overlay step to ``overlay_index`` modulo
-       ``overlay_len`` and loads a handoff position.
+     - Performs the control part of steps 1 to 4 (dump, loop update, host
+       command, step boundary) and writes the control state and the active
+       set back. Sums the code and carrier steps of the update and the
+       command, decides whether the move crosses a millisecond boundary,
+       claims the dump buffer entry for a dump of step 1 or a step dump and
+       writes its record fields. Returns the consumed commit and command to
+       the register block and raises the channel flags. Adds the update's
+       overlay step to ``overlay_index`` modulo ``overlay_len`` and loads a
+       handoff position.
    * - S2, move
      - ``t + 3 + s``
      - Moves the code counters by the summed step (at most four chips either
@@ -66,7 +68,13 @@ arrives in cycle ``t``.
        finished integration for a dump and places the slot in the dump
        order.
 
-Each stage holds at most one 32-bit add, or a 14-bit add and a compare.
+Each stage other than S1 holds at most one 32-bit add, or a 14-bit add
+and a compare. S1 holds the step sums (9 and 10 bits), the 12-bit add and
+compare of the move against the millisecond, and the claim that depends on
+them. Synthesized alone with the flow steps of
+``make synth-cg_engine_pipe``, the pipeline part has 1,149.9 ps of slack on
+its worst register path at 409.2 MHz before placement, with a logic depth
+of 25, against 1,209.1 ps before the step dump was added.
 The 64-bit carrier phase is split so that the carry into ``carr_cycles`` is
 added in the stage after its low word. The handoff mask index
 ``chip_in_ms mod 33`` is computed without a divider: with
@@ -89,6 +97,39 @@ The dump record takes ``state`` from the control state and
 the dump sample is applied. ``prompt_overlay`` is written in S6 of the
 previous sample, at least three cycles before it is read.
 
+Step boundaries
+---------------
+
+S1 takes the move in whole chips from the step sum it already forms for
+the code counters, ``(code_frac[31:26] + s2 + s3) >>> 6``, and adds it to
+``chip_in_ms``. A sum of 1,023 or more is a forward crossing and a negative
+sum a back crossing. Both are ignored on a handoff sample and on a slot
+that is idle or arming after the command. A back crossing sets
+``rewound`` in the NCO state. A forward crossing clears it, and when it was
+clear the crossing counts a millisecond in ``ms_count`` and may make a step
+dump. S3 clears ``rewound`` at the NCO's own boundary instead of counting
+it. A dump of step 1 and a step dump never meet on one sample, which an
+assertion checks.
+
+A step dump is claimed and written like a dump of step 1, from the same S1
+snapshot of the slot, so its ``cmd_seq``, ``restart`` and ``state`` are
+those before the command and the update. Only ``period_count``,
+``ms_in_code`` and ``overlay_index`` are replaced by the counters after the
+move, which S1 forms from the candidates it already prepares for S2. The
+step dump clears the accumulators through the same ``clear`` flag that
+travels to S7, so the sample of the step opens the next integration.
+
+The step dump copies a committed shadow set after the steps.
+``cg_engine_steps`` therefore keeps two sets: the one after a dump of step 1, with which the
+steps wrap ``chip``, ``ms_in_code`` and ``overlay_index``, and the one after
+the step dump, which is written back and used for the replica and the
+advance of the sample. S2 receives ``code_ms`` of the first separately.
+
+An assertion keeps, for every slot, the ``period_count`` and
+``ms_in_code`` of its last dump and fails when the next dump of the slot
+names the same millisecond before a handoff, so a boundary never dumps
+twice.
+
 Arrays
 ------
 
@@ -102,9 +143,10 @@ Every array is a flop array under 4,096 bits.
      - Reset
      - Contents
    * - NCO state
-     - 10 x 179 bits
+     - 10 x 180 bits
      - yes
-     - carrier and code NCOs, code counters, ``ms_count``, ``dump_due``
+     - carrier and code NCOs, code counters, ``ms_count``, ``dump_due``,
+       ``rewound``
    * - Control state
      - 10 x 98 bits
      - yes
@@ -161,12 +203,13 @@ sample of the slot.
      - If the older update is taken or dropped in that cycle, the new one
        is stored without ``UPDATE_OVERRUN``. Otherwise it replaces the older
        one and raises ``UPDATE_OVERRUN``.
-   * - Dump taken in the read cycle of the slot that dumps again
+   * - Dump taken in the S1 cycle of the slot that dumps again
      - The entry counts as free, and the new dump is kept.
    * - Hardware flag and ``CH_FLAGS`` clear in one cycle
      - The flag stays set.
    * - Loop update and host command on one sample
      - The update is applied first, and the phase steps of both are added.
+       Their code steps make one move and at most one step dump.
 
 A write to ``CMD_ISSUE`` checks its lead against the index of the last
 strobe that reached the engine before the write. After reset, before any
@@ -183,9 +226,9 @@ engine. Such an update changes no pending update and raises no
 Dump path
 ---------
 
-A dump claims the buffer entry of its slot in S0 and writes the record
-fields in S1 and the accumulators in S7. The slot then enters a ten-entry
-order queue, and ``dump_o`` shows the record of the oldest slot in the
+A dump claims the buffer entry of its slot in S1 and writes the record
+fields in the same cycle and the accumulators in S7. The slot then enters a
+ten-entry order queue, and ``dump_o`` shows the record of the oldest slot in the
 queue. The entry stays occupied until ``dump_o`` is taken, so a record is
 stable while ``dump_valid_o`` is high. A slot whose entry is still occupied
 when it dumps again drops the new dump, raises ``DUMP_OVERRUN`` in
@@ -215,11 +258,11 @@ Modules
    * - ``cg_engine_pipe``
      - strobe sequencer, stages S0 to S7, slot state arrays
    * - ``cg_engine_steps``
-     - control part of steps 1 to 3 and step sums
+     - control part of steps 1 to 4, step sums and the step boundary
    * - ``cg_engine_code_move``
      - code counter move by a phase step
    * - ``cg_engine_advance``
-     - NCO advance and dump decision
+     - NCO advance and dump decision, passing a rewound boundary
    * - ``cg_engine_wipeoff``
      - carrier table and wipeoff
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``

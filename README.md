@@ -69,8 +69,10 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
 - Four correlator engines, each a ten-slot rotating pipeline with 32-bit
   carrier and code NCOs, 3-bit wipeoff and nine 26-bit saturating complex
   accumulators per slot, dumps on millisecond boundaries aligned to the code
-  epoch with periods of 1 to 20 ms. A dump carries the channel state and the
-  overlay bit of its code period, and an update can step the overlay index.
+  epoch with periods of 1 to 20 ms. A slot dumps once per millisecond
+  boundary of its code phase, and a code step forward across a boundary
+  dumps at the step. A dump carries the channel state and the overlay bit of
+  its code period, and an update can step the overlay index.
 - Replica generator with per-slot code windows, tap offsets in 1/64 chip,
   BOC(1,1) and BOC(6,1) subcarriers with the BOC(6,1) sign inversion, the
   33-bit TMBOC mask with both blanking kinds, overlay wipe across code epochs
@@ -260,6 +262,12 @@ Replica performance and synthesis:
   violations after its first pass, and was stopped, so routing, hold and the
   BC corner are not measured. The 85 % output budget between engine parts is
   too tight once clocks are propagated.
+- The whole engine has not been synthesized again since the step dump
+  moved the dump claim into pipeline stage S1. The pipeline part alone, run
+  through the flow steps of `make synth-cg_engine_pipe`, keeps its worst
+  slack of 81.3 ps on an output port (83.6 ps before), its worst register
+  path has 1,149.9 ps (1,209.1 ps before), and it has 34,333 cells instead
+  of 30,591.
 
 Other:
 
@@ -272,11 +280,12 @@ Other:
   `cg_top`. In that run the mutation stage failed because of two faults of
   the mutation scripts, which are fixed. In the next `.ci/run` the mutation
   stage passed in 2,630 s beside the tests (64 of 64).
-- Two dumps of one slot closer together than the dump queue drains (a code
-  step back across a millisecond boundary while many channels dump on one
-  sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
-  dump FIFO of four entries drops dump records, and counts them, when many
-  channels with dump records enabled dump on one sample.
+- The record path's dump FIFO of four entries drops dump records, and
+  counts them, when many channels with dump records enabled dump on one
+  sample.
+- The top-level test of review finding C2 (a host command's code step that
+  makes a step dump, whose update must be discarded) is not written yet.
+  The engine bench covers it (`engine_tb/host_step_stale_dump`).
 - PPS and event time stamps are taken against the sample strobe in the core,
   so the offset through the sample FIFO crossing and the front-end chain,
   which can change with each reset, is not removed.
