@@ -264,10 +264,10 @@ Replica performance and synthesis:
   too tight once clocks are propagated.
 - The whole engine has not been synthesized again since the step dump
   moved the dump claim into pipeline stage S1. The pipeline part alone, run
-  through the flow steps of `make synth-cg_engine_pipe`, keeps its worst
-  slack of 81.3 ps on an output port (83.6 ps before), its worst register
-  path has 1,149.9 ps (1,209.1 ps before), and it has 34,333 cells instead
-  of 30,591.
+  through the flow steps of `make synth-cg_engine_pipe`, has its worst
+  slack of 81.3 ps on an output port (83.6 ps before) and 1,149.9 ps on its
+  worst register path (1,209.1 ps before), with 34,333 cells instead of
+  30,591.
 
 Other:
 
