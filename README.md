@@ -69,8 +69,10 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
 - Four correlator engines, each a ten-slot rotating pipeline with 32-bit
   carrier and code NCOs, 3-bit wipeoff and nine 26-bit saturating complex
   accumulators per slot, dumps on millisecond boundaries aligned to the code
-  epoch with periods of 1 to 20 ms. A dump carries the channel state and the
-  overlay bit of its code period, and an update can step the overlay index.
+  epoch with periods of 1 to 20 ms. A slot dumps once per millisecond
+  boundary of its code phase, and a code step forward across a boundary
+  dumps at the step. A dump carries the channel state and the overlay bit of
+  its code period, and an update can step the overlay index.
 - Replica generator with per-slot code windows, tap offsets in 1/64 chip,
   BOC(1,1) and BOC(6,1) subcarriers with the BOC(6,1) sign inversion, the
   33-bit TMBOC mask with both blanking kinds, overlay wipe across code epochs
@@ -262,6 +264,12 @@ Replica performance and synthesis:
   violations after its first pass, and was stopped, so routing, hold and the
   BC corner are not measured. The 85 % output budget between engine parts is
   too tight once clocks are propagated.
+- The whole engine has not been synthesized again since the step dump
+  moved the dump claim into pipeline stage S1. The pipeline part alone, run
+  through the flow steps of `make synth-cg_engine_pipe`, has its worst
+  slack of 81.3 ps on an output port (83.6 ps before) and 1,149.9 ps on its
+  worst register path (1,209.1 ps before), with 34,333 cells instead of
+  30,591.
 
 Other:
 
@@ -274,21 +282,19 @@ Other:
   `cg_top`. In that run the mutation stage failed because of two faults of
   the mutation scripts, which are fixed. In the next `.ci/run` the mutation
   stage passed in 2,630 s beside the tests (64 of 64).
-- Two dumps of one slot closer together than the dump queue drains (a code
-  step back across a millisecond boundary while many channels dump on one
-  sample) still drop the second dump with `DUMP_OVERRUN`.
-- The record path's dump buffer now holds 40 dump records, one for every
-  channel, in place of the four-entry FIFO that dropped records when many
-  channels dumped on one sample. No top-level test yet shows 40 channels
-  dumping on one sample with no record lost, or the 41st record lost and
-  counted while memory is held, so the fix is not shown. The two tests
-  that expected a loss among eight dumps with memory held now keep all
-  eight and fail on that one check (`tb/records_source_drops` and
-  `tb/records_source_drops_both`, known failures).
-- A write to a busy coefficient bank answers SLVERR, which the TLP bench
-  checks (`tlp_tb/bank_busy`). The top-level register test that writes the
-  old bank right after a switch under 40 dumps on one sample is not written
-  yet.
+- The record path's dump buffer holds 40 dump records, one for every
+  channel. `tb/integrity_dump_burst` shows 40 channels dumping on one sample
+  eight times with no record lost, exactly 160 records dropped by a ring too
+  small for the bursts, and exactly 40 lost at the buffer when `wready` is
+  held over two bursts. The two tests that expected a loss among eight
+  dumps with memory held now keep all eight and fail on that one check
+  (`tb/records_source_drops` and `tb/records_source_drops_both`, known
+  failures).
+- A write to a busy coefficient bank answers SLVERR (`tlp_tb/bank_busy` and
+  `tb/integrity_coef_banks`). A host that writes a bank after committing
+  the switch to it can have the words written before the copy accepted and
+  the rest refused, so the TLP then uses a set that is part old and part
+  new. Every refused word answers SLVERR, so the host can see it.
 - PPS and event time stamps are taken against the sample strobe in the core,
   so the offset through the sample FIFO crossing and the front-end chain,
   which can change with each reset, is not removed.
