@@ -132,6 +132,29 @@ Tests
      - a core reset under traffic and an access in the first cycle after it
    * - ``engine_tb/random_mix``, ``engine_tb/random_mix_tight``
      - random commands, updates, commits and code rewrites of idle slots
+   * - ``engine_tb/step_boundary_sweep``
+     - ten slots on one code phase dump on the same sample, and each takes a
+       code step on a sample from six before to five after it: every size
+       from -128 to 127 with 1 ms dumps, the sizes -128, ±65, ±64, ±63, ±1
+       and 127 on each side with dump periods of 1, 4 and 20 ms, by update,
+       by host command and by both on one sample (up to four chips), with
+       the overlay wiped across code epochs. The opposite step in the middle
+       of the millisecond puts the slots back on one phase
+   * - ``engine_tb/step_back_then_forward``
+     - a step back on or just after the shared dump sample with the code NCO
+       stopped, then a step forward over the same boundary 64 samples later
+       by update or 104 samples later by host command: exactly one dump per
+       slot for that boundary
+   * - ``engine_tb/step_back_dump_20ms``
+     - 20 ms dumps with a 4 ms code, steps back and forward over the
+       boundaries that do not dump: every dump stays on the code epoch, five
+       code periods after the last
+   * - ``engine_tb/host_step_stale_update``
+     - a host step of 64 to 127 applied on the first sample of the last chip
+       before a dump boundary: the step dump carries the old ``cmd_seq``,
+       its update is discarded with ``UPDATE_DISCARD``, the host's carrier
+       word stays, and the next dump carries ``restart`` and the new
+       ``cmd_seq``
    * - ``tb/reg_smoke``
      - identification, reset values, SLVERR rules, W1C and ``irq``
    * - ``tb/axil_random``
@@ -421,6 +444,29 @@ Tests
      - as ``loops_accuracy_35``, but the channels pull in at 45 dB-Hz and
        the signal drops to 35 dB-Hz once all 40 are in lock, before the
        twins start
+   * - ``tb/integrity_dump_burst``
+     - 40 channels at half a chip per sample dump on one sample with dump
+       records on and random memory timing. Eight bursts into a ring with
+       room give 320 records and no drop, eight into a ring of 41 units give
+       exactly 160 records and ``RING1_DROPS`` 160, and two bursts with
+       ``wready`` held from an empty buffer lose exactly 40 records in
+       ``SOURCE_DROPS``. Every record is compared with the model
+   * - ``tb/integrity_step_burst``
+     - host code steps of ±32 and ±96 (bump-jump sizes), ±1, ±63, ±64,
+       ±65, -128 and 127 on the shared dump sample of 40 channels and up to
+       two samples before and after it, every dump bit-exact, no
+       ``DUMP_OVERRUN``
+   * - ``tb/integrity_host_step``
+     - four closed-loop channels take a host step forward on the first
+       sample of the last chip before a dump boundary: the step dump carries
+       the old ``cmd_seq``, the controller's update for it is discarded and
+       the host's carrier word stays
+   * - ``tb/integrity_coef_banks``
+     - a switch to bank 1 of all 40 channels on one dump sample, then a write
+       to bank 0 of each: refused while its dump is in the TLP, accepted once
+       ``COEF_STATUS`` shows it free, which must be by the dump sample plus
+       512. Then ten channels name bank 0 again and write it word by word
+       across the copy, and each answer is compared with the model
 
 The harness compares every TLP result (its loop information included) and
 every update record with the model's at the observation points of the

@@ -295,6 +295,12 @@ Other:
   the switch to it can have the words written before the copy accepted and
   the rest refused, so the TLP then uses a set that is part old and part
   new. Every refused word answers SLVERR, so the host can see it.
+- The engine testbench sends a loop update as soon as the model has taken
+  the strobe of the previous update's apply sample, up to 18 cycles before
+  the engine steps the slot for it. An update sent that early replaces the
+  pending one in the design, as the specification says, but not in the
+  model. The step tests (`engine_tb/step_*`) wait four samples, and the
+  older engine tests have no such guard.
 - PPS and event time stamps are taken against the sample strobe in the core,
   so the offset through the sample FIFO crossing and the front-end chain,
   which can change with each reset, is not removed.
