@@ -307,9 +307,9 @@ that outlives a core reset, which the interconnect reset rules out.
 Verification status
 -------------------
 
-``make lint`` passes with the dump buffer in ``cg_top``, and the elaboration
-check of ``scripts/elab.sh`` passes with ``cg_rec_writer`` as its top (no
-latch, loop or undriven net, three ``fakeram7_64x256`` cells). The
+``make lint`` and ``make elab`` pass with the dump buffer in ``cg_top``,
+and the elaboration check also passes with ``cg_rec_writer`` as its top
+(three ``fakeram7_64x256`` cells). The
 top-level record tests were run once on the build with the buffer. Fourteen
 of the sixteen ``tb/records_*`` tests pass. ``tb/records_source_drops`` and
 ``tb/records_source_drops_both`` fail on their one check that eight dumps
