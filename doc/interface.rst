@@ -42,9 +42,11 @@ rises.
 A reset of the ADC domain alone empties the sample FIFO. The core sees no
 samples while the ADC domain is in reset, so the engines and the sample
 counter stop, and the core raises the sticky ``SAMPLE_GAP`` flag when no
-sample has arrived for more than 32 core cycles. Samples that were in the FIFO when the reset was asserted
-are lost. The sample index carries on from where it stopped, so no slot
-ever skips or repeats a sample index. ``agc_gain`` returns to its reset
+sample has arrived for more than 32 core cycles. Samples that were in the
+FIFO when the reset was asserted are lost. The sample index carries on from
+where it stopped, so no slot ever skips or repeats a sample index. PPS pulses
+and event marks that name a sample lost in this way are flagged invalid, as
+`PPS output`_ and `Event marks`_ describe. ``agc_gain`` returns to its reset
 value 32 and is updated again from the core register.
 
 A reset of the core domain alone clears every register and slot, empties
@@ -151,13 +153,55 @@ edge. A sample that finds the FIFO full is dropped and raises the sticky
 ``FIFO_OVERFLOW`` flag. The 10:1 clock ratio never fills the FIFO in normal
 operation.
 
-The pacer in the core reads the FIFO. It issues a sample strobe only when
-the FIFO holds a sample and at least ten core cycles have passed since the
-previous strobe, so the engines see at most one sample per ten cycles. Each
-strobe is numbered by the 64-bit sample counter, which counts strobes from 0
-after a core reset. This number is the sample index ``n`` used everywhere
-below. If more than 32 core cycles pass without a strobe after at least one
-strobe since the core reset, the sticky ``SAMPLE_GAP`` flag is raised.
+The pacer in the core takes samples from the FIFO in runs. A run starts in
+the first cycle in which the read side of the FIFO shows two samples (the
+fill), and from then on the pacer takes one sample every ten core cycles.
+When a sample is due and the FIFO shows none, the run ends and the pacer
+waits for the fill again. A core reset also puts the pacer into this wait,
+and an ADC reset empties the FIFO, so the run ends at the next sample due. At
+the 10:1 clock ratio a run ends in no other way, and every sample of a run
+spends the same time in the FIFO. The engines see at most one sample per ten
+cycles.
+
+Each sample the pacer takes becomes one strobe, numbered by the 64-bit sample
+counter, which counts strobes from 0 after a core reset. This number is the
+sample index ``n`` used everywhere below. If more than 32 core cycles pass
+without a strobe after at least one strobe since the core reset, the sticky
+``SAMPLE_GAP`` flag is raised.
+
+Sample time at the ADC port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+PPS edges and event marks refer to the time at which a sample was at the ADC
+port, not to its strobe. Times here are counted in core cycles: rising edge
+``c`` of ``clk_core`` lies at time ``c``, and the strobe of sample ``n`` is on
+the strobe observation point in cycle ``S(n)``. The reference time of sample
+``n`` is
+
+.. code-block:: text
+
+   R(n) = S(n) - L        L = 51 core cycles
+
+``L`` is made up of one ``clk_adc`` period in the input register, one more
+until the second sample of the run is written into the FIFO, three core
+cycles until the read side shows that write, and 28 cycles from the pop to
+the strobe.
+
+While the clocks run at 10:1, the rising edge of ``clk_adc`` on which the
+input register takes sample ``n`` lies at a time ``T(n)`` with
+
+.. code-block:: text
+
+   R(n) - 1 <= T(n) < R(n) + 1
+
+after any reset of either domain. The residual of one core cycle either way
+comes from the phase between the clocks and from the synchronizer of the
+write pointer, which takes two or three cycles. In a simulation without
+delays, where the core sees an ADC edge that coincides with a core edge only
+on its next edge and the synchronizer always takes two cycles,
+``R(n) <= T(n) < R(n) + 1``. At other clock ratios ``R(n)`` is still
+``S(n) - L`` and the rules below still use it, but it need not lie near
+``T(n)``.
 
 Sample front end
 ~~~~~~~~~~~~~~~~
@@ -2276,48 +2320,92 @@ because no snapshot is held.
 PPS output
 ----------
 
-``pps_out`` rises on a sample that you set, delayed by a phase of whole
-core cycles (2.44 ns each), and stays high for a set number of core cycles.
-While ``PPS_CTRL.enable`` is set, the strobe whose index equals
-``PPS_NEXT`` starts a pulse, and ``PPS_NEXT`` then advances by
-``PPS_PERIOD``. With a period of 0 the enable clears after that strobe.
+``pps_out`` rises at the reference time of a sample that you set, delayed by
+a phase of whole core cycles (2.44 ns each), and stays high for a set number
+of core cycles. Because that time lies ``L`` cycles before the sample's
+strobe, the pulse is started from the strobe ``D`` samples earlier, with the
+lead ``D = ceil(L / 10) = 6``.
 
-If the strobe of the pulse's sample is on the strobe observation point in
-core cycle ``s``, ``pps_out`` is high from cycle ``s + 1 + phase`` for
-``PPS_WIDTH`` cycles. At the 10:1 clock ratio a phase of 0 to 9 places the
-edge on each core cycle of the sample. A pulse that starts while the output
-is still high keeps it high for ``PPS_WIDTH`` cycles from the new start. A
-second start while the phase delay of the first still runs replaces the
-first. Clearing the enable stops further pulses, and a pulse already
-started completes. For a pulse per second at 40.92 Msps you set
-``PPS_PERIOD`` to 40,920,000.
+While ``PPS_CTRL.enable`` is set, the strobe of every sample ``n`` is compared
+with ``PPS_NEXT``:
+
+* When ``PPS_NEXT = n + D``, the strobe starts the pulse of sample
+  ``PPS_NEXT``.
+* When ``PPS_NEXT - n - D``, taken as a signed 64-bit number, is negative,
+  the pulse can no longer be sent on time. It is skipped and the sticky
+  ``PPS_STATUS.skipped`` is set.
+
+In both cases ``PPS_NEXT`` then advances by ``PPS_PERIOD``, and with a period
+of 0 the enable clears after that strobe. A ``PPS_NEXT`` that is too close
+therefore never stalls the output. With the reset value ``PPS_NEXT`` = 0 and
+a period of 40,920,000, for example, the first strobe skips sample 0 and the
+first pulse is that of sample 40,920,000. To be sure of the first pulse you
+write a ``PPS_NEXT`` at least 64 samples beyond ``SAMPLE_LO``.
+
+If the strobe that starts the pulse of sample ``n_p`` is on the strobe
+observation point in cycle ``s``, ``pps_out`` is high from cycle
+``s + 1 + E + phase`` for ``PPS_WIDTH`` cycles, where ``E = 10 D - L = 9``.
+While the strobes follow each other ten cycles apart,
+``s = S(n_p) - 10 D``, so the output rises in cycle ``R(n_p) + 1 + phase``.
+At the 10:1 clock ratio a phase of 0 to 9 places the edge on each core cycle
+of the sample. Every start raises the output after its own delay, even when
+several starts are under way. A pulse that starts while the output is still
+high keeps it high for ``PPS_WIDTH`` cycles from the new start. Clearing the
+enable stops further pulses, and a pulse already started completes. For a
+pulse per second at 40.92 Msps you set ``PPS_PERIOD`` to 40,920,000.
+
+A pulse is valid when the strobes of samples ``n_p - D`` to ``n_p`` follow
+each other exactly ten cycles apart (the pacer interval). Otherwise an ADC
+reset, or the refill after it, came between them. The sample that was at the
+ADC port when the pulse rose was then discarded or never taken, and its index
+``n_p`` now names a later sample. The pulse has already been sent, so the
+timebase flags it when the strobe of ``n_p`` leaves the timebase: it sets the
+sticky ``PPS_STATUS.invalid`` and writes ``n_p`` into ``PPS_INVALID``. An
+ADC reset never invalidates a pulse whose edge lies more than ``L`` cycles
+before the reset is asserted.
 
 Event marks
 -----------
 
 Each input ``event_in[k]`` passes two synchronizer flops in the core. While
 ``EVENT_CTRL`` bit ``k`` is set, every rising edge that the synchronizer
-shows is a mark. The mark is time-stamped with the core cycle in which
-``event_in`` rose, which is two cycles before the synchronizer shows it, so
-the timebase subtracts this fixed delay. A change inside the setup and hold
-window of a clock edge can be stamped one cycle late. An input must stay
-high and low for at least two core cycles each to give one mark per rising
-edge.
+shows is a mark. The cycle ``c`` of the mark is the core cycle in which
+``event_in`` rose, two cycles before the synchronizer shows it. A change
+inside the setup and hold window of a clock edge can be given a cycle one
+late. An input must stay high and low for at least two core cycles each to
+give one mark per rising edge.
 
-The stamp is the pair (``n``, ``p``). ``n`` is the index of the last strobe
-that was on the strobe observation point in or before the mark's cycle, and
-``p`` is the number of core cycles from that strobe's cycle to the mark's
-cycle, which saturates at 15. A mark in the cycle of a strobe therefore has
-``p`` = 0 and the strobe's index. Before the first strobe after a core
+A mark names the sample that was at the ADC port in its cycle. Its stamp is
+the pair (``n``, ``p``), where ``n`` is the last sample with
+``R(n) <= c`` and ``p = c - R(n)``, saturated at 15. The timebase holds the
+mark for ``L`` cycles and then stamps it against the strobes: ``n`` is the
+index of the last strobe that was on the strobe observation point in or
+before cycle ``c + L``, and ``p`` is the number of core cycles from that
+strobe's cycle to cycle ``c + L``. Before the first strobe after a core
 reset, ``n`` is 0 and ``p`` is 15.
 
-Each mark increments the 16-bit mark count of its input, which wraps, and
-replaces the input's stamp in the ``EVENTk_*`` registers. It raises
-``EVENT_MARK`` and, with event records enabled, offers an event record to
-ring 0. Both inputs can mark on the same cycle, and each is stamped. You
-read a stamp with ``EVENTk_SAMPLE_LO`` first: that read captures the high
-half, the cycle and the count of the same mark, so the three reads form one
-stamp even if a new mark arrives between them.
+A mark is valid when a strobe has been seen since the core reset and ``p``
+is less than 10 (the pacer interval). At 10:1 the stamp of a valid mark
+lies within one core cycle of the sample at the ADC port
+(``c - p - 1 <= T(n) < c - p + 1``), and within two cycles of the input's
+own edge. A mark is invalid when no sample at the ADC port reached a strobe
+in its cycle: during an ADC reset and the refill after it, after a core
+reset before ``R(0)``, and up to ``L`` cycles before an ADC reset is
+asserted when that reset discarded the mark's sample. The ``n`` of such a
+mark is the index of an earlier sample, and the next index is given to the
+first sample after the reset. An ADC reset never invalidates a mark more
+than ``L`` cycles before its assertion.
+
+Every mark is published in cycle ``c + L + 1``, valid or not. It increments
+the 16-bit mark count of its input, which wraps, and replaces the input's
+stamp and valid bit in the ``EVENTk_*`` registers. It raises ``EVENT_MARK``
+and, with event records enabled, offers an event record to ring 0. Both
+inputs can mark on the same cycle, and each is stamped. Marks still held
+when the core is reset are lost, and a held mark is published even if its
+enable bit is cleared in the meantime. You read a stamp with
+``EVENTk_SAMPLE_LO`` first: that read captures the high half, the cycle, the
+valid bit and the count of the same mark, so the three reads form one stamp
+even if a new mark arrives between them.
 
 Record rings
 ------------
@@ -2570,7 +2658,7 @@ All fields come from the dump record of the dump stream.
    * - 4
      - input ``k``
    * - 5
-     - cycle ``p``
+     - [3:0] cycle ``p``, [4] valid
    * - 6 to 7
      - mark count of the input, this mark included
    * - 8 to 15
@@ -2856,7 +2944,22 @@ Timebase and measurements
      - ``EVENT0_INFO``, ``EVENT1_INFO``
      - RO
      - as captured by the last ``SAMPLE_LO`` read: [3:0] cycle ``p``,
-       [31:16] mark count of the input
+       [4] valid, [31:16] mark count of the input
+   * - ``0x15C``
+     - ``PPS_STATUS``
+     - W1C
+     - [0] invalid, a pulse was flagged invalid; [1] skipped, a pulse was
+       skipped
+   * - ``0x160``
+     - ``PPS_INVALID_LO``
+     - RO
+     - sample ``n_p`` of the last invalid pulse [31:0]; the read also
+       captures [63:32]
+   * - ``0x164``
+     - ``PPS_INVALID_HI``
+     - RO
+     - sample ``n_p`` of the last invalid pulse [63:32] as captured by the
+       last ``PPS_INVALID_LO`` read
 
 While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
 ``EPOCH_NEXT`` carries the epoch flag, and ``EPOCH_NEXT`` then advances by
@@ -2873,7 +2976,9 @@ no bank is full.
 The PPS and event-mark registers and their reset values of 0 are described
 in `PPS output`_ and `Event marks`_. Like the epoch registers, they are
 written between two strobes, so a ``PPS_NEXT`` write is compared with every
-strobe after its response.
+strobe after its response. A write of 1 to a ``PPS_STATUS`` bit clears it,
+and because the bits are set only on strobes, a write never meets a new
+flag.
 
 Front end
 ~~~~~~~~~
