@@ -376,12 +376,22 @@
 #define CG_EVENT_SAMPLE_LO(k) (0x144u + 0xCu * (unsigned)(k))
 #define CG_EVENT_SAMPLE_HI(k) (0x148u + 0xCu * (unsigned)(k))
 #define CG_EVENT_INFO(k) (0x14Cu + 0xCu * (unsigned)(k))
+#define CG_PPS_STATUS 0x15Cu
+#define CG_PPS_INVALID_LO 0x160u
+#define CG_PPS_INVALID_HI 0x164u
 
 #define CG_PPS_CTRL_ENABLE (1u << 0)
 #define CG_PPS_CTRL_PHASE_SHIFT 4
 #define CG_PPS_CTRL_PHASE_MASK 0x000000F0u
+#define CG_PPS_STATUS_INVALID (1u << 0)
+#define CG_PPS_STATUS_SKIPPED (1u << 1)
 #define CG_EVENT_INFO_CYCLE_MASK 0x0000000Fu
+#define CG_EVENT_INFO_VALID (1u << 4)
 #define CG_EVENT_INFO_COUNT_SHIFT 16
+
+/* Sample time at the ADC port, in core cycles and samples */
+#define CG_PORT_LATENCY 51u
+#define CG_PPS_LEAD 6u
 
 /* Record ring block, ring n */
 #define CG_RING_BASE 0x00300u
