@@ -14,6 +14,7 @@ module cg_async_fifo #(
     input  logic  rd_rst_n,
     output logic  rd_valid_o,
     output data_t rd_data_o,
+    output logic  [$clog2(Depth):0] rd_count_o,
     input  logic  rd_ready_i
 );
 
@@ -30,6 +31,7 @@ module cg_async_fifo #(
   ptr_t  wr_gray_q;
   ptr_t  wr_gray_sync;
   ptr_t  wr_gray_seen_q;
+  ptr_t  wr_bin_seen;
   ptr_t  wr_bin_next;
   logic  wr_en;
 
@@ -46,6 +48,15 @@ module cg_async_fifo #(
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic ptr_t gray_to_bin(ptr_t gray);
+    ptr_t bin;
+    bin[PtrWidth-1] = gray[PtrWidth-1];
+    for (int bit_index = PtrWidth - 2; bit_index >= 0; bit_index--) begin
+      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
+    end
+    return bin;
   endfunction
 
   // Bridge each reset into the other domain
@@ -134,6 +145,10 @@ module cg_async_fifo #(
       .q_o  (wr_gray_sync)
   );
 
+  // Count the entries the read side shows
+  assign wr_bin_seen = gray_to_bin(wr_gray_seen_q);
+  assign rd_count_o  = wr_bin_seen - rd_bin_q;
+
   // Delay the write pointer one cycle behind the write reset
   // A write reset clears the write pointer at once, and that jump can reach the read side
   // through its synchronizer one cycle before the bridged reset does. With one more stage the
@@ -188,6 +203,13 @@ module cg_async_fifo #(
       rd_bin_q
   ))
   else $error("read pointers disagree");
+
+  // Show no more entries than the FIFO holds, and empty exactly at a count of 0
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_count_o <= PtrWidth'(Depth))
+  else $error("read side shows more entries than the depth");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) empty == (rd_count_o == '0))
+  else $error("read count disagrees with empty");
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -24,6 +24,7 @@ module cg_frontend #(
   localparam int AdcBits = cg_pkg::AdcBits;
   localparam int GainBits = cg_pkg::GainBits;
   localparam int FifoDepth = cg_pkg::CG_CFG.sample_fifo_depth;
+  localparam int FifoCountWidth = $clog2(FifoDepth) + 1;
   localparam int WordBits = cg_pkg::FeWordBits;
   localparam int IndexBits = cg_pkg::SampleWidth;
   localparam int HalfBits = IndexBits / 2;
@@ -43,6 +44,7 @@ module cg_frontend #(
   // Core domain sample path
   logic                                          fifo_valid;
   adc_pair_t                                     fifo_data;
+  logic                     [FifoCountWidth-1:0] fifo_count;
   logic                                          fifo_pop;
   logic                                          active;
   logic                                          commit;
@@ -126,6 +128,7 @@ module cg_frontend #(
       .rd_rst_n  (rst_core_n),
       .rd_valid_o(fifo_valid),
       .rd_data_o (fifo_data),
+      .rd_count_o(fifo_count),
       .rd_ready_i(fifo_pop)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -142,10 +145,13 @@ module cg_frontend #(
   );
 
   // Pace the samples
-  cg_fe_pacer u_pacer (
+  cg_fe_pacer #(
+      .CountWidth(FifoCountWidth)
+  ) u_pacer (
       .clk         (clk_core),
       .rst_n       (rst_core_n),
       .fifo_valid_i(fifo_valid),
+      .fifo_count_i(fifo_count),
       .fifo_pop_o  (fifo_pop),
       .issued_i    (sample_o.valid),
       .active_o    (active),
@@ -374,6 +380,21 @@ module cg_frontend #(
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
                    sample_o.valid |=> !sample_o.valid [* (cg_pkg::CG_CFG.pacer_interval - 1)])
   else $error("samples closer than the pacer interval");
+
+  // Keep the chain latency fixed, which the PPS lead and the mark delay rely on
+  logic [cg_pkg::ChainCycles-1:0] pop_trace_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      pop_trace_q <= '0;
+    end else begin
+      pop_trace_q <= {pop_trace_q[cg_pkg::ChainCycles-2:0], fifo_pop};
+    end
+  end
+
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+                   sample_o.valid == pop_trace_q[cg_pkg::ChainCycles-1])
+  else $error("sample left the chain off its fixed latency");
 
   // Queue every gain change for the crossing
   assert property (@(posedge clk_core) disable iff (!rst_core_n) gain_send |=> gain_busy)

@@ -12,6 +12,7 @@ package cg_pkg;
     int unsigned handoff_refill;
     int unsigned sample_fifo_depth;
     int unsigned pacer_interval;
+    int unsigned pacer_fill;
     int unsigned gap_cycles;
     int unsigned code_words;
     int unsigned overlay_words;
@@ -33,6 +34,7 @@ package cg_pkg;
       handoff_refill: 32,
       sample_fifo_depth: 16,
       pacer_interval: 10,
+      pacer_fill: 2,
       gap_cycles: 32,
       code_words: 320,
       overlay_words: 64,
@@ -453,6 +455,17 @@ package cg_pkg;
   localparam int MarkCycleWidth = 4;
   localparam int MarkCountWidth = 16;
   /* verilator lint_on UNUSEDPARAM */
+
+  // Sample time at the ADC port
+  // The pacer starts a run when the FIFO shows its second sample, so a sample reaches its strobe
+  // two ADC periods, the pointer crossing, the cleaning chain and the timebase after the port.
+  localparam int AdcPeriodCycles = 10;
+  localparam int FifoShowCycles = 3;
+  localparam int ChainCycles = 26;
+  localparam int StrobeCycles = 2;
+  localparam int PortLatency = AdcPeriodCycles * CG_CFG.pacer_fill + FifoShowCycles +
+      ChainCycles + StrobeCycles;
+  localparam int PpsLead = (PortLatency + AdcPeriodCycles - 1) / AdcPeriodCycles;
 
   // Time stamp of one event mark
   typedef struct packed {
