@@ -471,6 +471,7 @@ package cg_pkg;
   typedef struct packed {
     logic [SampleWidth-1:0] sample;
     logic [MarkCycleWidth-1:0] cycle;
+    logic valid;
     logic [MarkCountWidth-1:0] count;
   } cg_mark_t;
 

@@ -452,7 +452,7 @@ module cg_rec_build #(
             EventUnits,
             seq_cur_q,
             {
-              mark_cur_q.count, 4'b0, mark_cur_q.cycle, 7'b0, mark_input_q
+              mark_cur_q.count, 3'b0, mark_cur_q.valid, mark_cur_q.cycle, 7'b0, mark_input_q
             }
           );
         end else if (beat_q == 7'd1) begin
