@@ -4,18 +4,18 @@ module cg_async_fifo #(
     parameter type data_t = logic [15:0],
     parameter int  Depth  = 16
 ) (
-    input  logic  wr_clk,
-    input  logic  wr_rst_n,
-    input  logic  wr_valid_i,
-    input  data_t wr_data_i,
-    output logic  wr_ready_o,
-    output logic  wr_full_o,
-    input  logic  rd_clk,
-    input  logic  rd_rst_n,
-    output logic  rd_valid_o,
+    input logic wr_clk,
+    input logic wr_rst_n,
+    input logic wr_valid_i,
+    input data_t wr_data_i,
+    output logic wr_ready_o,
+    output logic wr_full_o,
+    input logic rd_clk,
+    input logic rd_rst_n,
+    output logic rd_valid_o,
     output data_t rd_data_o,
-    output logic  [$clog2(Depth):0] rd_count_o,
-    input  logic  rd_ready_i
+    output logic [$clog2(Depth):0] rd_count_o,
+    input logic rd_ready_i
 );
 
   localparam int AddrWidth = $clog2(Depth);

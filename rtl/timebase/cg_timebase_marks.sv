@@ -69,63 +69,63 @@ module cg_timebase_marks #(
   typedef logic [MarkDelay-1:0] mark_line_t;
 
   // PPS schedule
-  logic                                 pps_enable_q;
-  logic           [     CycleWidth-1:0] pps_phase_q;
-  half_t                                pps_next_lo_q;
-  half_t                                pps_next_hi_q;
-  logic                                 pps_carry_q;
-  half_t                                pps_period_q;
-  half_t                                pps_width_q;
-  half_t                                pps_next_lo_sum;
-  logic                                 pps_next_lo_carry;
+  logic                                              pps_enable_q;
+  logic             [CycleWidth-1:0]                 pps_phase_q;
+  half_t                                             pps_next_lo_q;
+  half_t                                             pps_next_hi_q;
+  logic                                              pps_carry_q;
+  half_t                                             pps_period_q;
+  half_t                                             pps_width_q;
+  half_t                                             pps_next_lo_sum;
+  logic                                              pps_next_lo_carry;
 
   // Lead counter, PpsLead samples ahead of the sample counter
-  half_t                                lead_lo_q;
-  half_t                                lead_hi_q;
-  logic                                 lead_carry_q;
-  logic                                 lead_lo_borrow;
-  half_t                                lead_hi_diff;
-  half_t                                lead_hi_diff_borrow;
-  logic                                 pps_lo_eq_q;
-  logic                                 pps_hi_eq_q;
-  logic                                 pps_borrow_q;
-  logic                                 pps_sign_q;
-  logic                                 pps_sign_borrow_q;
-  logic                                 pps_hit;
-  logic                                 pps_skip;
+  half_t                                             lead_lo_q;
+  half_t                                             lead_hi_q;
+  logic                                              lead_carry_q;
+  logic                                              lead_lo_borrow;
+  half_t                                             lead_hi_diff;
+  half_t                                             lead_hi_diff_borrow;
+  logic                                              pps_lo_eq_q;
+  logic                                              pps_hi_eq_q;
+  logic                                              pps_borrow_q;
+  logic                                              pps_sign_q;
+  logic                                              pps_sign_borrow_q;
+  logic                                              pps_hit;
+  logic                                              pps_skip;
 
   // PPS pulse
-  logic                                 pps_start_q;
-  rise_t                                rise_pending_q;
-  rise_t                                rise_due;
-  logic                                 pps_rise;
-  logic                                 pps_q;
-  half_t                                width_left_q;
+  logic                                              pps_start_q;
+  rise_t                                             rise_pending_q;
+  rise_t                                             rise_due;
+  logic                                              pps_rise;
+  logic                                              pps_q;
+  half_t                                             width_left_q;
 
   // PPS check
-  logic           [     CycleWidth-1:0] cycle_q;
-  logic                                 gap_q;
-  flight_t                              flight_q;
-  flight_t                              flight_bad_q;
-  flight_t                              flight_bad;
-  logic                                 pps_invalid;
-  logic                                 invalid_q;
-  logic                                 skipped_q;
-  half_t                                invalid_lo_q;
-  half_t                                invalid_hi_q;
-  half_t                                invalid_capture_q;
+  logic             [CycleWidth-1:0]                 cycle_q;
+  logic                                              gap_q;
+  flight_t                                           flight_q;
+  flight_t                                           flight_bad_q;
+  flight_t                                           flight_bad;
+  logic                                              pps_invalid;
+  logic                                              invalid_q;
+  logic                                              skipped_q;
+  half_t                                             invalid_lo_q;
+  half_t                                             invalid_hi_q;
+  half_t                                             invalid_capture_q;
 
   // Event marks
-  logic           [      NumEvents-1:0] event_enable_q;
-  logic           [      NumEvents-1:0] event_prev_q;
-  logic           [      NumEvents-1:0] rise;
-  mark_line_t     [      NumEvents-1:0] mark_line_q;
-  logic           [      NumEvents-1:0] mark_due;
-  logic           [      NumEvents-1:0][CountWidth-1:0] count_q;
-  cg_pkg::cg_mark_t [    NumEvents-1:0] stamp_q;
-  logic           [      NumEvents-1:0] mark_valid_q;
-  half_t          [      NumEvents-1:0] capture_hi_q;
-  logic           [      NumEvents-1:0][DataWidth-1:0] capture_info_q;
+  logic             [ NumEvents-1:0]                 event_enable_q;
+  logic             [ NumEvents-1:0]                 event_prev_q;
+  logic             [ NumEvents-1:0]                 rise;
+  mark_line_t       [ NumEvents-1:0]                 mark_line_q;
+  logic             [ NumEvents-1:0]                 mark_due;
+  logic             [ NumEvents-1:0][CountWidth-1:0] count_q;
+  cg_pkg::cg_mark_t [ NumEvents-1:0]                 stamp_q;
+  logic             [ NumEvents-1:0]                 mark_valid_q;
+  half_t            [ NumEvents-1:0]                 capture_hi_q;
+  logic             [ NumEvents-1:0][ DataWidth-1:0] capture_info_q;
 
   // Count PpsLead samples ahead
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,7 +173,7 @@ module cg_timebase_marks #(
   end
 
   // Start or skip the pulse
-  assign pps_hit = s1_valid_i & pps_enable_q & pps_lo_eq_q & pps_hi_eq_q;
+  assign pps_hit  = s1_valid_i & pps_enable_q & pps_lo_eq_q & pps_hi_eq_q;
   assign pps_skip = s1_valid_i & pps_enable_q & (pps_borrow_q ? pps_sign_borrow_q : pps_sign_q);
 
   // Delay each start by its own phase
