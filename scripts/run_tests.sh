@@ -51,12 +51,13 @@ start_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" 
 start_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
 start_build lock_tb 1 make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
 start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
+start_build time_tb 1 make -s -f dv/time_tb/build.mk TIME_TB_BUILD="$build/time_tb" TIME_TB_JOBS=1 time_tb
 start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
 start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
   ACQ_TOP_TB_JOBS=1 acq_top_tb
 start_build acq_search 1 make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$build/acq_search" ACQ_TB_JOBS=1 \
   acq_search_tb
-pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
+pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb time_tb acq_tb acq_top_tb acq_search"
 
 # List the tests of one built suite, one "suite name [watchdog]" a line
 list_suite() {
@@ -86,6 +87,7 @@ list_suite() {
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
     fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same notch_watch notch_alone ;;
+    time_tb) "$build/time_tb/Vtb_time" --list | awk '{ print "time_tb", $1 }' ;;
   esac
 }
 
@@ -155,6 +157,7 @@ run_one() {
     fe_tb)
       timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
         > "$log" 2>&1 ;;
+    time_tb) timeout "$limit" "$build/time_tb/Vtb_time" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
   esac
   rc=$?
   local line
