@@ -16,11 +16,51 @@ every rising edge of ``clk_adc`` and writes them into the 16-entry sample
 FIFO on the next edge. A sample that finds the FIFO full is dropped and
 gives one ``overflow_evt_o`` pulse in the core domain.
 
-In the core domain the pacer (``cg_fe_pacer``) pops the FIFO when it holds a
-sample and at least ten core cycles have passed since the previous pop. The
-popped pair is widened to the 12-bit chain word (``16 * adc``) and registered,
-and then passes the cleaning chain and the requantizer. ``sample_o`` is
-registered, and the timebase registers it once more into ``strobe_o``.
+In the core domain the pacer (``cg_fe_pacer``) pops the FIFO in runs. The
+FIFO gives the pacer its read-side count (``rd_count_o``), the entries that
+the synchronized write pointer shows. A run starts in the cycle in which that
+count reaches ``pacer_fill`` (2), and from then on the pacer pops once every
+ten cycles. When a pop is due and the FIFO is empty, the run ends and the
+pacer waits for the fill again. Between runs the spacing counter rests at
+ten, so the first pop of a run is never closer than ten cycles to the last
+pop of the previous one. The popped pair is widened to the 12-bit chain word
+(``16 * adc``) and registered, and then passes the cleaning chain and the
+requantizer. ``sample_o`` is registered, and the timebase registers it once
+more into ``strobe_o``.
+
+At 10:1 the ADC writes one entry every ten core cycles and the pacer pops one
+every ten, so every sample of a run spends as long in the FIFO as the first.
+The first pop happens when the second entry shows, two to three core cycles
+after its write (two synchronizer flops and the registered pointer, one cycle
+more when the synchronizer resolves late). A later entry only has to show
+within ten cycles of its pop, so that extra cycle can never empty the FIFO
+within a run. With a fill of 1 it could, and a run would restart one sample later.
+Starting on a count read at some later cycle would make the time in the FIFO
+uncertain by up to one sample, which is why the start takes the exact cycle
+in which the count steps to the fill.
+
+.. list-table:: Latency from the ADC port to the strobe
+   :header-rows: 1
+
+   * - Step
+     - Core cycles
+   * - input register to FIFO write
+     - 10
+   * - FIFO write to the write of the second sample of a run
+     - 10
+   * - write pointer shown on the read side
+     - 3 (less the phase of the ADC edge within a core cycle)
+   * - pop to ``sample_o.valid``
+     - 26
+   * - ``sample_o`` to ``strobe_o``
+     - 2
+   * - total, ``PortLatency`` in ``cg_pkg``
+     - 51
+
+The phase between the clocks and the synchronizer leave the latency between
+50 and 52 cycles, and the specification defines the sample's reference time
+with ``L`` = 51. ``cg_pkg`` derives ``PortLatency`` from ``pacer_fill`` and the
+stage latencies, and ``PpsLead`` (6) from it.
 
 Every stage takes a sample word (``cg_fe_word_t``) with a valid flag and a
 commit flag, and gives one word after a fixed number of cycles. Because
@@ -244,14 +284,16 @@ Resets
      - Sample path
      - ``agc_gain``
    * - ADC reset alone
-     - FIFO emptied from both sides, the core sees no samples, one gap event,
-       the sample counter holds and carries on afterwards, samples already
-       in the cleaning chain still reach a strobe, and the chain keeps its
-       settings and state
+     - FIFO emptied from both sides, the pacer's run ends and it waits for
+       the fill, the core sees no samples, one gap event, the sample counter
+       holds and carries on afterwards, samples already in the cleaning
+       chain still reach a strobe, and the chain keeps its settings and
+       state
      - 32 during the reset, then ``FE_GAIN`` is sent again
    * - Core reset alone
      - FIFO emptied from both sides, ADC samples discarded until the write
-       side is released, core pipeline and counters cleared
+       side is released, core pipeline and counters cleared, the pacer
+       waits for the fill
      - holds its value; ``FE_GAIN`` reads 32 and is sent only when written
 
 The bus synchronizer knows a destination reset from a source reset by a third
@@ -316,8 +358,41 @@ Accesses to read-only registers are ignored and answer without an error, and
 a read of ``MEAS_RELEASE`` returns 0. Undefined offsets in either block answer
 an error.
 
-``pps_o`` is held low and ``event_i`` is not used yet. The PPS generator and
-the event time stamps will be added to ``cg_timebase``.
+PPS output
+~~~~~~~~~~
+
+``cg_timebase_marks`` keeps a lead counter that runs ``PpsLead`` samples
+ahead of the sample counter, in halves like the counter itself. In the cycle
+of ``sample_i.valid`` it compares ``PPS_NEXT`` with the lead for equality and
+forms the sign of ``PPS_NEXT - lead`` from the lower-half borrow and both
+borrow cases of the upper half. In the next cycle an equal compare starts the
+pulse and a negative one skips it and sets ``PPS_STATUS.skipped``. Either one
+advances ``PPS_NEXT`` exactly as an epoch hit advances ``EPOCH_NEXT``.
+
+A start sets one bit in a 25-bit pending vector, at position
+``PpsExtra + phase`` (``PpsExtra = 10 * PpsLead - PortLatency = 9``), and the
+vector shifts down by one every cycle. The output rises when bit 0 is set.
+Each start keeps its own delay, so starts that are closer than their delay,
+with ``PPS_PERIOD`` of 1 or 2, still give one rise each.
+
+Each start also enters a flight register of ``PpsLead`` bits that shifts on
+every strobe, with a bad bit beside it. A strobe that follows its predecessor
+by more than ten cycles sets the bad bit of every pulse in flight. The pulse
+leaves the register with the strobe of its own sample, and if it is bad,
+``PPS_STATUS.invalid`` sets and ``PPS_INVALID`` takes that strobe's index.
+
+Event marks
+~~~~~~~~~~~
+
+The top level synchronizes ``event_in`` with ``cg_sync_2ff``. A rising edge
+of an enabled input enters a delay line of ``PortLatency - 2`` (49) flops per
+input, and the mark is stamped as it leaves, from the index of the last
+strobe and the saturating count of cycles since it. The stamp is valid when
+that count is below ten. The line holds every mark in flight, so marks that
+are closer together than the port latency are all kept. Marks are published
+(``mark_valid_o``, the ``EVENTk_*`` registers and the record writer's waiting
+mark) one cycle after they are stamped, 52 cycles after the edge reached
+``event_in``.
 
 Ports
 -----
@@ -372,8 +447,13 @@ Ports
      - one-cycle event pulse, 32 cycles after the epoch strobe
    * - ``epoch_drop_evt_o``
      - one-cycle event pulse, aligned with the strobe of the dropped epoch
-   * - ``pps_o``, ``event_i``
-     - PPS output (low) and synchronized event marks (unused)
+   * - ``pps_o``
+     - PPS output, registered
+   * - ``event_i``
+     - synchronized event inputs
+   * - ``mark_valid_o``, ``mark_o``, ``mark_evt_o``
+     - published marks with their stamps and valid bits, and their
+       interrupt pulse
 
 .. list-table:: Wrappers
    :header-rows: 1
@@ -399,7 +479,7 @@ Ports
      - ``data_t``, ``Depth``
      - ``wr_clk``, ``wr_rst_n``, ``wr_valid_i``, ``wr_data_i``,
        ``wr_ready_o``, ``wr_full_o``, ``rd_clk``, ``rd_rst_n``,
-       ``rd_valid_o``, ``rd_data_o``, ``rd_ready_i``
+       ``rd_valid_o``, ``rd_data_o``, ``rd_count_o``, ``rd_ready_i``
 
 ``wr_ready_o`` and ``rd_valid_o`` are low while the side is in reset.
 ``wr_full_o`` is high only out of reset, so the front end counts a refused
@@ -422,14 +502,17 @@ Assertions
    * - ``cg_async_fifo``
      - no write when full, no read when empty, each gray pointer and the
        write pointer seen by the read side change at most one bit per cycle,
-       and each gray pointer matches its binary pointer
+       each gray pointer matches its binary pointer, and the read count is
+       at most the depth and 0 exactly when the FIFO is empty
    * - ``cg_bus_sync``
      - the word is stable while it crosses, and a launch waits for the
        acknowledge
    * - ``cg_fe_pacer``, ``cg_frontend``, ``cg_fe_regs``
-     - pops and samples at least ten cycles apart, one gap event per gap,
-       the scale never changes under a sample, staged settings hold still
-       while a commit is pending, register handshake
+     - pops and samples at least ten cycles apart, a run starts on a count
+       of exactly the fill and pops on every interval until the FIFO is
+       empty, each sample leaves the chain exactly 26 cycles after its pop,
+       one gap event per gap, the scale never changes under a sample, staged
+       settings hold still while a commit is pending, register handshake
    * - ``cg_fe_dc``, ``cg_fe_blank``, ``cg_fe_notch``, ``cg_fe_agc``
      - no sample arrives while the previous one is still being processed,
        notch band power within 0 to ``2^31``
@@ -442,3 +525,9 @@ Assertions
        on an epoch cycle, no epoch both taken and dropped, ``MEAS_READY``
        exactly when a bank becomes readable and 32 cycles after its epoch,
        saturating drop count, register handshake
+   * - ``cg_timebase_marks``
+     - lead counter ``PpsLead`` ahead of the sample counter, no pulse both
+       started and skipped, each start rises after ``PpsExtra`` plus its
+       phase, a pulse flagged invalid only behind a strobe gap, each mark
+       published exactly 50 cycles after its edge is detected, valid stamps
+       within the pacer interval, no register write on a strobe cycle
