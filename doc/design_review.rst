@@ -10,7 +10,8 @@ specification, and the test or run that covers it. A covering test that does
 not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
-front-end design added F1 to F6.
+front-end design added F1 to F6. The review of the closure revisions added
+C6, and a review of its fix added T1 to T4.
 
 .. list-table::
    :header-rows: 1
@@ -336,3 +337,73 @@ front-end design added F1 to F6.
        specification states that every field of a state register belongs
        to one sample.
      - ``NOTCH1_Z`` reads of the top-level test ``fe_notch_two_cw``
+   * - C6
+     - A PPS edge or an event mark taken during or just before an ADC reset
+       names a sample index that the first sample after the reset takes
+       again.
+     - low
+     - PPS edges and event marks refer to the sample at the ADC port, and
+       those whose sample never reached a strobe are flagged invalid (T1).
+     - planned top-level test ``time_marks_adc_reset``: marks on both
+       inputs at every cycle from 60 cycles before to 60 cycles after ADC
+       resets of 1 to 40 ADC cycles at random phases, each stamp and valid
+       bit compared with the model, and each valid stamp checked against
+       the ADC edge of its sample within one core cycle
+   * - T1
+     - An event mark one cycle before an ADC reset is published (registers,
+       interrupt, record) a few cycles later, while the sample it names is
+       still in the ADC register or the FIFO and is then lost, so its index
+       is reused and the flag cannot be attached afterwards. The same holds
+       for any reset up to ``L`` cycles after a mark, and for a PPS edge,
+       which cannot be recalled.
+     - high
+     - The timebase holds every mark for ``L`` = 51 cycles and stamps it
+       against the strobes only then, when the strobe of its sample has
+       left. The stamp is valid when it falls less than ten cycles after
+       that strobe. The valid bit is in ``EVENTk_INFO`` bit 4 and event
+       record byte 5 bit 4. A PPS pulse is judged when the strobe of its
+       own sample leaves, and one with a strobe gap behind it sets the
+       sticky ``PPS_STATUS.invalid`` and writes its index to
+       ``PPS_INVALID``. The window is ``L`` cycles before the reset.
+     - ``time_marks_adc_reset`` (planned, C6) and planned top-level test
+       ``time_pps_adc_reset``: PPS with a period of 13 samples across ADC
+       resets at random phases, every edge compared with the model, and
+       ``PPS_STATUS`` and ``PPS_INVALID`` read after each reset
+   * - T2
+     - A pulse referred to the ADC port must start from the strobe ``D``
+       samples earlier. With ``PPS_NEXT`` less than ``D`` samples ahead no
+       strobe ever matches, ``PPS_NEXT`` never advances and PPS stays dead,
+       as with the reset value 0 enabled before the first strobe.
+     - high
+     - A strobe for which ``PPS_NEXT - n - D`` is negative skips the pulse,
+       sets the sticky ``PPS_STATUS.skipped`` and advances ``PPS_NEXT`` by
+       ``PPS_PERIOD`` (or clears the enable with a period of 0), so the
+       schedule never stalls. ``D`` = 6.
+     - planned top-level test ``time_pps_lead``: enable with ``PPS_NEXT``
+       0, then ``PPS_NEXT`` at ``D - 1``, ``D`` and ``D + 1`` samples
+       ahead of a strobe, with periods 0, 1 and 13, every edge and
+       ``PPS_STATUS`` compared with the model
+   * - T3
+     - A FIFO latency measured from the fill count knows the write time of
+       the newest entry only within ten cycles, and with the synchronizer
+       and the clock phase within 13 cycles (31.8 ns), more than a sample.
+     - medium
+     - The latency is not measured. The pacer starts each run in the exact
+       cycle in which the read-side count steps to the fill of 2 and then
+       pops every ten cycles, so every sample of a run has the latency of
+       the first.
+     - planned top-level test ``time_port_latency``: the strobe cycle of
+       every sample against the ADC edge that took it, at 20 clock phases
+       and after core and ADC resets, within the specification's bound
+       ``R(n) <= T(n) < R(n) + 1`` of a simulation without delays
+   * - T4
+     - The review found the fixed fill sound: the residual stays under
+       three cycles (clock phase, the synchronizer's step of two or three
+       cycles, the setup and hold of an event input), and a core or ADC
+       reset while the pacer is filling is sound if the pacer returns to
+       the fill wait whenever the FIFO runs empty.
+     - none
+     - The pacer waits for the fill after a core reset and whenever a pop
+       is due and the FIFO is empty, which includes every ADC reset.
+     - ``time_port_latency`` (planned, T3), with resets of either domain
+       placed inside the fill wait

@@ -57,6 +57,15 @@ Suites
        runs the notch pair of the front-end model, so the bench and the top
        level check the same arithmetic. It also gives every output word,
        ``zs``, band power and locked flag
+   * - ``time_tb``
+     - the front end and the timebase, with the reset and event
+       synchronizers of the top level
+     - both clocks at 10:1 with the ADC edge at each eighth of a core cycle,
+       ADC samples that carry their own number, resets of either domain,
+       event rises and timebase register accesses. Expected stamps, PPS
+       edges and flags come from the rules of the specification applied to
+       the strobes seen, and each one is also checked against the ADC edge
+       that took its sample
 
 The signal synthesizer builds the Galileo E1-C pilot as CBOC('-') and the
 E1-B data as CBOC('+'), and the L1C pilot as TMBOC (BOC(6,1) on chips 0, 4,
@@ -162,6 +171,27 @@ Tests
    * - ``tb/fifo_overflow``
      - an ADC clock faster than one tenth of the core clock: strobes exactly
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
+   * - ``time_tb/latency``
+     - every strobe against the ADC edge of its sample at 27 clock phases,
+       each run crossing three ADC resets and a core reset:
+       ``R(n) <= T(n) < R(n) + 1``
+   * - ``time_tb/marks``
+     - 600 rounds of marks on both inputs at random cycles, ADC resets of 1
+       to 40 ADC cycles with marks inside them, and core resets. Every mark
+       is published ``L + 1`` cycles after its rise with the stamp and valid
+       bit of the rule, a valid mark lies within one cycle of its sample at
+       the ADC port, and an invalid one has no sample at the port that
+       reached a strobe. One stamp is read back through ``EVENT1_*``
+   * - ``time_tb/pps``
+     - pulses every 13 samples across 40 ADC resets: every rise from the
+       strobe ``D`` samples ahead, every pulse with its strobes in step at
+       the port time of its sample, and ``PPS_STATUS.invalid`` and
+       ``PPS_INVALID`` after each reset
+   * - ``time_tb/lead``
+     - the reset ``PPS_NEXT`` enabled before the first strobe is skipped,
+       ``PPS_NEXT`` at ``D - 1``, ``D`` and ``D + 1`` samples beyond the next
+       strobe, and a period of one sample with phase 15, whose starts
+       overlap
    * - ``fe_tb/notch_lobes``
      - two CW interferers at +6.05 and -6.2 MHz, 40 dB above the noise, each
        tracked by its own notch in auto mode over 6,000 samples, notch 1 on
