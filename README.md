@@ -55,8 +55,10 @@ stream and searches one PRN at a time over code phase and Doppler.
 
 These work now and are covered by the tests in `doc/test_plan.rst`:
 
-- ADC port with a 16-entry asynchronous sample FIFO, reset bridges, pacer,
-  sample-gap and overflow flags.
+- ADC port with a 16-entry asynchronous sample FIFO, reset bridges, a pacer
+  that starts each run at a fill of two samples, so a sample reaches its
+  strobe 51 core cycles after the ADC port to within one cycle after any
+  reset (`time_tb/latency`), sample-gap and overflow flags.
 - Front end (`cg_frontend`) on one sample per strobe: DC removal by a
   first-order high-pass per rail, a pulse blanker with hold count, blanked
   count and an automatic threshold, two complex LMS notch filters with
@@ -97,7 +99,9 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   host-set pattern and loss of lock, with state-change and lost interrupts.
 - 64-bit sample counter, measurement epochs, two measurement banks, PPS
   output with a one-core-cycle phase and a set width, two time-stamped
-  event-mark inputs.
+  event-mark inputs. PPS edges and event stamps refer to the sample at the
+  ADC port, and those that an ADC reset leaves without their sample are
+  flagged invalid (`time_tb/marks`, `time_tb/pps`, `time_tb/lead`).
 - Record writer (`cg_rec_writer`): AXI4 INCR bursts of up to 16 beats that
   never cross 4 KB or a ring end, several bursts outstanding, two rings with
   write and read pointers, thresholds, drop counts and a sticky stop on an
@@ -277,9 +281,14 @@ Other:
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
   dump FIFO of four entries drops dump records, and counts them, when many
   channels with dump records enabled dump on one sample.
-- PPS and event time stamps are taken against the sample strobe in the core,
-  so the offset through the sample FIFO crossing and the front-end chain,
-  which can change with each reset, is not removed.
+- PPS edges and event stamps now refer to the sample at the ADC port, but
+  the top-level model and harness still place them against the strobes, so
+  `tb/records_pps_events` fails (a listed known failure): each `pps_out`
+  edge comes 51 cycles before the model's, and each stamp is 51 cycles
+  later with its valid bit set. The rule is checked only by the unit bench
+  `time_tb`, whose clocks have no jitter and whose synchronizers never
+  resolve late, so the late half of the residual is not exercised. The
+  top-level tests of review findings C6 and T1 to T4 are not written.
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
 - Coverage and formal targets are not in CI yet.
