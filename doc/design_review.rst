@@ -344,7 +344,8 @@ C6, and a review of its fix added T1 to T4.
      - low
      - PPS edges and event marks refer to the sample at the ADC port, and
        those whose sample never reached a strobe are flagged invalid (T1).
-     - planned top-level test ``time_marks_adc_reset``: marks on both
+     - ``time_tb/marks`` on the front end and timebase alone, and the
+       planned top-level test ``time_marks_adc_reset``: marks on both
        inputs at every cycle from 60 cycles before to 60 cycles after ADC
        resets of 1 to 40 ADC cycles at random phases, each stamp and valid
        bit compared with the model, and each valid stamp checked against
@@ -365,8 +366,8 @@ C6, and a review of its fix added T1 to T4.
        own sample leaves, and one with a strobe gap behind it sets the
        sticky ``PPS_STATUS.invalid`` and writes its index to
        ``PPS_INVALID``. The window is ``L`` cycles before the reset.
-     - ``time_marks_adc_reset`` (planned, C6) and planned top-level test
-       ``time_pps_adc_reset``: PPS with a period of 13 samples across ADC
+     - ``time_tb/marks`` and ``time_tb/pps``, ``time_marks_adc_reset``
+       (planned, C6) and the planned top-level test ``time_pps_adc_reset``: PPS with a period of 13 samples across ADC
        resets at random phases, every edge compared with the model, and
        ``PPS_STATUS`` and ``PPS_INVALID`` read after each reset
    * - T2
@@ -379,7 +380,8 @@ C6, and a review of its fix added T1 to T4.
        sets the sticky ``PPS_STATUS.skipped`` and advances ``PPS_NEXT`` by
        ``PPS_PERIOD`` (or clears the enable with a period of 0), so the
        schedule never stalls. ``D`` = 6.
-     - planned top-level test ``time_pps_lead``: enable with ``PPS_NEXT``
+     - ``time_tb/lead``, and the planned top-level test ``time_pps_lead``:
+       enable with ``PPS_NEXT``
        0, then ``PPS_NEXT`` at ``D - 1``, ``D`` and ``D + 1`` samples
        ahead of a strobe, with periods 0, 1 and 13, every edge and
        ``PPS_STATUS`` compared with the model
@@ -392,7 +394,8 @@ C6, and a review of its fix added T1 to T4.
        cycle in which the read-side count steps to the fill of 2 and then
        pops every ten cycles, so every sample of a run has the latency of
        the first.
-     - planned top-level test ``time_port_latency``: the strobe cycle of
+     - ``time_tb/latency`` (27 clock phases), and the planned top-level
+       test ``time_port_latency``: the strobe cycle of
        every sample against the ADC edge that took it, at 20 clock phases
        and after core and ADC resets, within the specification's bound
        ``R(n) <= T(n) < R(n) + 1`` of a simulation without delays
@@ -405,5 +408,6 @@ C6, and a review of its fix added T1 to T4.
      - none
      - The pacer waits for the fill after a core reset and whenever a pop
        is due and the FIFO is empty, which includes every ADC reset.
-     - ``time_port_latency`` (planned, T3), with resets of either domain
-       placed inside the fill wait
+     - ``time_tb/latency``, whose ADC and core resets fall at random points
+       including the fill wait, and ``time_port_latency`` (planned, T3),
+       with resets of either domain placed inside the fill wait
