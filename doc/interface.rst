@@ -2340,7 +2340,9 @@ of 0 the enable clears after that strobe. A ``PPS_NEXT`` that is too close
 therefore never stalls the output. With the reset value ``PPS_NEXT`` = 0 and
 a period of 40,920,000, for example, the first strobe skips sample 0 and the
 first pulse is that of sample 40,920,000. To be sure of the first pulse you
-write a ``PPS_NEXT`` at least 64 samples beyond ``SAMPLE_LO``.
+write a ``PPS_NEXT`` at least 64 samples beyond ``SAMPLE_LO``, and you write
+its two halves while the enable is clear, because a strobe between the two
+writes compares a mix of old and new halves and can skip a pulse.
 
 If the strobe that starts the pulse of sample ``n_p`` is on the strobe
 observation point in cycle ``s``, ``pps_out`` is high from cycle
