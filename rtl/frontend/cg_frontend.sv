@@ -24,6 +24,7 @@ module cg_frontend #(
   localparam int AdcBits = cg_pkg::AdcBits;
   localparam int GainBits = cg_pkg::GainBits;
   localparam int FifoDepth = cg_pkg::CG_CFG.sample_fifo_depth;
+  localparam int FifoCountWidth = $clog2(FifoDepth) + 1;
   localparam int WordBits = cg_pkg::FeWordBits;
   localparam int IndexBits = cg_pkg::SampleWidth;
   localparam int HalfBits = IndexBits / 2;
@@ -35,66 +36,67 @@ module cg_frontend #(
   } adc_pair_t;
 
   // ADC domain
-  adc_pair_t                                     adc_pair_q;
-  logic                                          adc_valid_q;
-  logic                                          fifo_full;
-  logic                                          overflow_adc;
+  adc_pair_t                                           adc_pair_q;
+  logic                                                adc_valid_q;
+  logic                                                fifo_full;
+  logic                                                overflow_adc;
 
   // Core domain sample path
-  logic                                          fifo_valid;
-  adc_pair_t                                     fifo_data;
-  logic                                          fifo_pop;
-  logic                                          active;
-  logic                                          commit;
-  cg_pkg::cg_fe_word_t                           raw_q;
-  cg_pkg::cg_fe_word_t                           dc_word;
-  cg_pkg::cg_fe_word_t                           blank_word;
-  cg_pkg::cg_fe_word_t      [         1:0]       notch_word;
-  cg_pkg::cg_fe_peer_t                           notch_peer;
-  cg_pkg::cg_fe_cascade_t                        notch_cascade;
-  cg_pkg::cg_fe_tap_t                            tap_q;
-  logic                     [HalfBits-1:0]       tap_low_q;
-  logic                     [HalfBits-1:0]       tap_high_q;
-  logic                                          tap_carry_q;
-  logic                                          requant_busy;
-  logic                                          commit_done;
-  logic                                          scaled_valid;
-  logic                                          scaled_commit;
-  logic signed              [        19:0]       scaled_i;
-  logic signed              [        19:0]       scaled_q;
+  logic                                                fifo_valid;
+  adc_pair_t                                           fifo_data;
+  logic                     [FifoCountWidth-1:0]       fifo_count;
+  logic                                                fifo_pop;
+  logic                                                active;
+  logic                                                commit;
+  cg_pkg::cg_fe_word_t                                 raw_q;
+  cg_pkg::cg_fe_word_t                                 dc_word;
+  cg_pkg::cg_fe_word_t                                 blank_word;
+  cg_pkg::cg_fe_word_t      [               1:0]       notch_word;
+  cg_pkg::cg_fe_peer_t                                 notch_peer;
+  cg_pkg::cg_fe_cascade_t                              notch_cascade;
+  cg_pkg::cg_fe_tap_t                                  tap_q;
+  logic                     [      HalfBits-1:0]       tap_low_q;
+  logic                     [      HalfBits-1:0]       tap_high_q;
+  logic                                                tap_carry_q;
+  logic                                                requant_busy;
+  logic                                                commit_done;
+  logic                                                scaled_valid;
+  logic                                                scaled_commit;
+  logic signed              [              19:0]       scaled_i;
+  logic signed              [              19:0]       scaled_q;
 
   // Settings and state
-  logic                     [         7:0]       scale;
-  logic                                          dc_enable;
-  logic                     [         3:0]       dc_shift;
-  cg_pkg::cg_fe_blank_cfg_t                      blank_cfg;
-  cg_pkg::cg_fe_agc_cfg_t                        agc_cfg;
-  logic                                          round_sym;
-  logic                                          req_bypass;
-  cg_pkg::cg_fe_notch_cfg_t [         1:0]       notch_cfg;
-  logic                     [        15:0]       separation;
-  logic                                          gain_write;
-  logic                     [GainBits-1:0]       gain_wdata;
-  logic                     [GainBits-1:0]       gain;
-  logic                                          gain_send;
-  logic                                          gain_busy;
-  logic                                          blank_clear;
-  logic                                          clip_clear;
-  logic signed              [        19:0]       dc_i;
-  logic signed              [        19:0]       dc_q;
-  logic                     [        31:0]       blank_count;
-  logic                     [        11:0]       blank_threshold;
-  logic                     [        24:0]       blank_window;
-  logic                     [        24:0]       agc_high;
-  logic                     [        24:0]       agc_low;
-  logic                     [        31:0]       agc_windows;
-  logic                     [        31:0]       clips;
-  logic signed              [         1:0][15:0] notch_z_re;
-  logic signed              [         1:0][15:0] notch_z_im;
-  logic                     [         1:0][31:0] notch_power;
-  logic                     [         1:0]       notch_locked;
-  logic                     [         1:0]       notch_applied;
-  logic                     [         1:0]       notch_lock_evt;
+  logic                     [               7:0]       scale;
+  logic                                                dc_enable;
+  logic                     [               3:0]       dc_shift;
+  cg_pkg::cg_fe_blank_cfg_t                            blank_cfg;
+  cg_pkg::cg_fe_agc_cfg_t                              agc_cfg;
+  logic                                                round_sym;
+  logic                                                req_bypass;
+  cg_pkg::cg_fe_notch_cfg_t [               1:0]       notch_cfg;
+  logic                     [              15:0]       separation;
+  logic                                                gain_write;
+  logic                     [      GainBits-1:0]       gain_wdata;
+  logic                     [      GainBits-1:0]       gain;
+  logic                                                gain_send;
+  logic                                                gain_busy;
+  logic                                                blank_clear;
+  logic                                                clip_clear;
+  logic signed              [              19:0]       dc_i;
+  logic signed              [              19:0]       dc_q;
+  logic                     [              31:0]       blank_count;
+  logic                     [              11:0]       blank_threshold;
+  logic                     [              24:0]       blank_window;
+  logic                     [              24:0]       agc_high;
+  logic                     [              24:0]       agc_low;
+  logic                     [              31:0]       agc_windows;
+  logic                     [              31:0]       clips;
+  logic signed              [               1:0][15:0] notch_z_re;
+  logic signed              [               1:0][15:0] notch_z_im;
+  logic                     [               1:0][31:0] notch_power;
+  logic                     [               1:0]       notch_locked;
+  logic                     [               1:0]       notch_applied;
+  logic                     [               1:0]       notch_lock_evt;
 
   // Register the ADC sample
   always_ff @(posedge clk_adc or negedge rst_adc_n) begin
@@ -126,6 +128,7 @@ module cg_frontend #(
       .rd_rst_n  (rst_core_n),
       .rd_valid_o(fifo_valid),
       .rd_data_o (fifo_data),
+      .rd_count_o(fifo_count),
       .rd_ready_i(fifo_pop)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -142,10 +145,13 @@ module cg_frontend #(
   );
 
   // Pace the samples
-  cg_fe_pacer u_pacer (
+  cg_fe_pacer #(
+      .CountWidth(FifoCountWidth)
+  ) u_pacer (
       .clk         (clk_core),
       .rst_n       (rst_core_n),
       .fifo_valid_i(fifo_valid),
+      .fifo_count_i(fifo_count),
       .fifo_pop_o  (fifo_pop),
       .issued_i    (sample_o.valid),
       .active_o    (active),
@@ -374,6 +380,21 @@ module cg_frontend #(
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
                    sample_o.valid |=> !sample_o.valid [* (cg_pkg::CG_CFG.pacer_interval - 1)])
   else $error("samples closer than the pacer interval");
+
+  // Keep the chain latency fixed, which the PPS lead and the mark delay rely on
+  logic [cg_pkg::ChainCycles-1:0] pop_trace_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      pop_trace_q <= '0;
+    end else begin
+      pop_trace_q <= {pop_trace_q[cg_pkg::ChainCycles-2:0], fifo_pop};
+    end
+  end
+
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+                   sample_o.valid == pop_trace_q[cg_pkg::ChainCycles-1])
+  else $error("sample left the chain off its fixed latency");
 
   // Queue every gain change for the crossing
   assert property (@(posedge clk_core) disable iff (!rst_core_n) gain_send |=> gain_busy)
