@@ -9,6 +9,8 @@
 #include "Vtb_acq.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace acq_tb {
 
 namespace {
@@ -50,7 +52,10 @@ Bench::Bench(uint64_t seed, int argc, char **argv) : seed_(seed), rng_(seed * 79
   tick();
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+  cg_cover::write(*context_);
+}
 
 int Bench::in_width() const { return 16; }
 int Bench::out_width() const { return 24; }

@@ -9,6 +9,8 @@
 #include "search_bench.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace acq_tb {
 
 namespace {
@@ -33,7 +35,10 @@ class RtlTarget : public Target {
     tick();
   }
 
-  ~RtlTarget() override { top_->final(); }
+  ~RtlTarget() override {
+    top_->final();
+    cg_cover::write(*context_);
+  }
 
   bool write(uint32_t address, uint32_t data) override { return access(true, address, data, nullptr); }
 

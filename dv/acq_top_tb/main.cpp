@@ -17,6 +17,8 @@
 #include "synth.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace acq = cg::acq;
 
 namespace {
@@ -71,6 +73,11 @@ class Bench {
     context_->randSeed(static_cast<int>(seed));
     top_ = std::make_unique<Vtb_acq_top>(context_.get());
     reset();
+  }
+
+  ~Bench() {
+    top_->final();
+    cg_cover::write(*context_);
   }
 
   // Hold the core reset for a few cycles

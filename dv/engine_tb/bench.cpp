@@ -8,6 +8,8 @@
 #include "Vtb_engine.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace engine_tb {
 
 namespace {
@@ -83,7 +85,10 @@ Bench::Bench(const std::string &name, uint64_t seed, uint64_t max_cycles, int ar
   };
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+  cg_cover::write(*context_);
+}
 
 uint32_t Bench::random(uint32_t lo, uint32_t hi) {
   return std::uniform_int_distribution<uint32_t>(lo, hi)(rng);

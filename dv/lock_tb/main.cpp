@@ -15,6 +15,8 @@
 #include "cg_loop_model.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace {
 
 constexpr int kStallLimit = 20000;
@@ -51,6 +53,11 @@ class Bench {
     context_->randSeed(static_cast<int>(seed));
     top_ = std::make_unique<Vtb_lock>(context_.get());
     reset();
+  }
+
+  ~Bench() {
+    top_->final();
+    cg_cover::write(*context_);
   }
 
   // Hold the core reset for a few cycles and clear the model with it

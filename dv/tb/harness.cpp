@@ -15,6 +15,8 @@
 #include "regmap.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace tb {
 
 namespace {
@@ -186,7 +188,10 @@ Harness::Harness(const Options &options)
   next_progress_ = kProgressCycles;
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+  cg_cover::write(*context_);
+}
 
 void Harness::eval() {
   context_->time(cycle_);

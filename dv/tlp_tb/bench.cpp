@@ -12,6 +12,8 @@
 #include "Vtb_tlp.h"
 #include "verilated.h"
 
+#include "../cover/coverage_file.h"
+
 namespace tlp_tb {
 
 namespace {
@@ -67,7 +69,10 @@ Bench::Bench(const std::string &name, uint64_t seed, uint64_t max_cycles, int ar
   top_->eval();
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+  cg_cover::write(*context_);
+}
 
 void Bench::error(const char *format, ...) {
   ++errors_;
