@@ -14,6 +14,10 @@ ACQ_TB_JOBS ?= 2
 ACQ_TB_TESTS ?=
 VERILATOR ?= verilator
 
+# The run-once code (constructors and the initial settle) can be compiled
+# without optimization, as the coverage build does, because it runs once.
+SLOW_OPT ?= -O2
+
 ACQ_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
@@ -36,7 +40,8 @@ ACQ_TB_FLAGS := \
   --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(ACQ_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb" \
   --Mdir $(ACQ_TB_BUILD)
 
 ACQ_TB_BIN := $(ACQ_TB_BUILD)/Vtb_acq
@@ -81,7 +86,8 @@ ACQ_SEARCH_FLAGS := \
   --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(ACQ_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 $(ACQ_SEARCH_INCLUDES)" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 $(ACQ_SEARCH_INCLUDES)" \
   --Mdir $(ACQ_SEARCH_BUILD)
 
 ACQ_SEARCH_BIN := $(ACQ_SEARCH_BUILD)/Vtb_acq_search

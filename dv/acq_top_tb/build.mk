@@ -14,6 +14,10 @@ ACQ_TOP_TB_JOBS ?= 2
 ACQ_TOP_TB_TESTS ?= refusals reset
 VERILATOR ?= verilator
 
+# The run-once code (constructors and the initial settle) can be compiled
+# without optimization, as the coverage build does, because it runs once.
+SLOW_OPT ?= -O2
+
 ACQ_TOP_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
@@ -36,7 +40,8 @@ ACQ_TOP_TB_FLAGS := \
   --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(ACQ_TOP_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 -I$(ACQ_TOP_TB_ROOT)/dv/model -I$(ACQ_TOP_TB_ROOT)/dv/tb" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 -I$(ACQ_TOP_TB_ROOT)/dv/model -I$(ACQ_TOP_TB_ROOT)/dv/tb" \
   --Mdir $(ACQ_TOP_TB_BUILD)
 
 ACQ_TOP_TB_BIN := $(ACQ_TOP_TB_BUILD)/Vtb_acq_top

@@ -8,6 +8,10 @@ ENGINE_TB_JOBS ?= 2
 ENGINE_TB_TESTS ?=
 VERILATOR ?= verilator
 
+# The run-once code (constructors and the initial settle) can be compiled
+# without optimization, as the coverage build does, because it runs once.
+SLOW_OPT ?= -O2
+
 ENGINE_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   -f rtl/engine/engine.f \
@@ -39,7 +43,8 @@ ENGINE_TB_FLAGS := \
   --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(ENGINE_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 -I$(ENGINE_TB_ROOT)/dv/model -I$(ENGINE_TB_ROOT)/dv/engine_tb" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 -I$(ENGINE_TB_ROOT)/dv/model -I$(ENGINE_TB_ROOT)/dv/engine_tb" \
   --Mdir $(ENGINE_TB_BUILD)
 
 ENGINE_TB_BIN := $(ENGINE_TB_BUILD)/Vtb_engine

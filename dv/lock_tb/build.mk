@@ -14,6 +14,10 @@ LOCK_TB_JOBS ?= 2
 LOCK_TB_TESTS ?=
 VERILATOR ?= verilator
 
+# The run-once code (constructors and the initial settle) can be compiled
+# without optimization, as the coverage build does, because it runs once.
+SLOW_OPT ?= -O2
+
 LOCK_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
@@ -39,7 +43,8 @@ LOCK_TB_FLAGS := \
   --x-assign unique --x-initial unique \
   -Wno-fatal \
   -j $(LOCK_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 -I$(LOCK_TB_ROOT)/dv/model" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 -I$(LOCK_TB_ROOT)/dv/model" \
   --Mdir $(LOCK_TB_BUILD)
 
 LOCK_TB_BIN := $(LOCK_TB_BUILD)/Vtb_lock

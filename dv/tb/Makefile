@@ -13,6 +13,12 @@ CXX_OPT ?= -O2
 X_ASSIGN ?= unique
 THREADS ?= 1
 
+# Optimization of the run-once code (constructors and the initial settle)
+# The coverage build compiles it with -O0, because some of its files take
+# minutes at -O1 and run only once.
+SLOW_OPT ?= -O1
+CFLAGS_OPT ?= $(CXX_OPT)
+
 # Second build for long runs, still with assertions and random initial values
 # Extra threads only slow the bench down when CI runs a job on every core.
 ifeq ($(VARIANT),fast)
@@ -48,9 +54,9 @@ TB_CFLAGS := -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model
 VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial unique $(THREAD_FLAGS) \
           --top-module tb_top --no-timing -Wno-fatal -Wno-lint -Wno-style \
           --output-split $(OUTPUT_SPLIT) --output-groups 0 \
-          -CFLAGS "$(CXX_OPT) $(PGO_CFLAGS) $(TB_CFLAGS)" \
+          -CFLAGS "$(CFLAGS_OPT) $(PGO_CFLAGS) $(TB_CFLAGS)" \
           $(if $(PGO_LDFLAGS),-LDFLAGS "$(PGO_LDFLAGS)") \
-          -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)" \
+          -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
 .PHONY: build pgo test list clean

@@ -15,6 +15,10 @@ TLP_TB_JOBS ?= 2
 TLP_TB_TESTS ?=
 TLP_TB_FILELIST ?= rtl/tlp/tlp.f
 VERILATOR ?= verilator
+
+# The run-once code (constructors and the initial settle) can be compiled
+# without optimization, as the coverage build does, because it runs once.
+SLOW_OPT ?= -O2
 CXX ?= g++
 
 TLP_TB_RTL := \
@@ -40,7 +44,8 @@ TLP_TB_FLAGS := \
   --output-split 5000 --output-groups 0 \
   -Wno-fatal \
   -j $(TLP_TB_JOBS) \
-  -CFLAGS "-O2 -std=c++20 -I$(TLP_TB_ROOT)/dv/model -I$(TLP_TB_ROOT)/dv/tlp_tb" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++20 -I$(TLP_TB_ROOT)/dv/model -I$(TLP_TB_ROOT)/dv/tlp_tb" \
   --Mdir $(TLP_TB_BUILD)
 
 TLP_TB_BIN := $(TLP_TB_BUILD)/Vtb_tlp
