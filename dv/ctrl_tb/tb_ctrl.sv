@@ -451,6 +451,29 @@ module tb_ctrl;
     finish_test("bump_jump");
   endtask
 
+  // Bump-jump steps toward the very late tap
+  task automatic test_bump_jump_late();
+    cg_update_t u;
+    cg_lock_result_t r;
+    logic [2:0] winner[6] = '{3'd2, 3'd2, 3'd0, 3'd2, 3'd2, 3'd1};
+    $display("bump_jump_late: very late wins three times net");
+    reg_write(TrackCfg, 32'h0000_0302);
+    reg_write(channel_base(34) + 20'(CtrlCfg), 32'h0000_0004);
+    for (int index = 0; index < 6; index++) begin
+      r = result(34, index, CH_LOCK, 2'd3);
+      r.tlp.restart = index == 0;
+      r.tlp.dump_ms = 5'd4;
+      if (winner[index] == 3'd1) r.tlp.info.ve_i = 16'sd3001;
+      if (winner[index] == 3'd2) r.tlp.info.vl_q = -16'sd3001;
+      step(r, u);
+      check("lock state", 64'(u.state), 64'(CH_LOCK));
+      check("code step", 64'($unsigned(u.code_step)), index == 4 ? 64'(8'h18) : 64'(0));
+    end
+    reg_expect(channel_base(34) + 20'(Bump), 32'h0100_0001);
+    reg_write(TrackCfg, 32'h0000_0814);
+    finish_test("bump_jump_late");
+  endtask
+
   // Pull-in times out, the pattern runs out and the channel is lost
   task automatic test_reacquisition();
     cg_update_t u;
@@ -697,6 +720,7 @@ module tb_ctrl;
     test_overlay_ties();
     test_overlay_confirm();
     test_bump_jump();
+    test_bump_jump_late();
     test_reacquisition();
     test_track_period();
     test_no_update();
