@@ -1217,6 +1217,336 @@ the envelope is only roughly resolved.
      - 0.0029
      - 0.0028
 
+Coverage
+--------
+
+You measure coverage with ``make coverage``. It builds each of the nine
+suites of ``make test`` again (``tb``, ``engine_tb``, ``tlp_tb``,
+``ctrl_tb``, ``lock_tb``, ``fe_tb``, ``acq_tb``, ``acq_top_tb`` and
+``acq_search``) with Verilator's ``--coverage-line --coverage-user`` and the
+cover-point checkers of its units, runs the tests listed in
+``dv/cover/runs.txt``, merges the data of every test with
+``verilator_coverage`` and prints lines and branches per ``rtl/`` folder and
+per file (``scripts/coverage_report.py``). A bench built with coverage writes
+the counts of each simulation context to a file of its own in
+``CG_COVERAGE_DIR``. The builds keep every Verilator flag of ``make test``.
+Only the run-once C++ (constructors and the initial settle) is compiled with
+``-O0`` (``SLOW_OPT``), because one of its files takes over three minutes at
+``-O1`` and all of it runs once. The suites run side by side, ``JOBS`` at a
+time, and the top-level build gets half of the jobs.
+
+Only the RTL is counted. The testbenches, the checkers and the memory models
+in ``dv/models`` are not. A source line is covered when every line point that
+Verilator places on it was hit, summed over all instances and suites, and a
+branch is one arm of an ``if``, a ``case`` or a ``?:``. The target is 90 % of
+the lines and 90 % of the branches, with the exclusions below taken out, and
+the report also prints both figures with every point in. The target fails
+with a message when a figure is under 90 %, and it also fails on a build or
+test that fails, a test that leaves no data file, a line of the data that the
+reader does not understand, and a cover point that a checker declares but the
+data does not hold. A missed cover point is listed and does not fail the
+target. Every point that was not hit is written to
+``build/coverage/missed.txt``, and the tests of each suite that were not run
+to ``build/coverage/logs/not_run.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.tsv`` holds every exclusion, each with its reason. A
+rule names a file, the kind of point and a pattern on the source text (one
+line, or a region from one match to the next), so it does not depend on line
+numbers. The report prints how many points each rule took out and warns about
+a rule that takes none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded code
+     - Files
+     - Reason
+   * - constant functions of ROMs and tables
+     - ``cg_tlp_pkg``, ``cg_acq_fft_twiddle``, ``cg_acq_plan``,
+       ``cg_acq_mix``, ``cg_chan_ctrl``
+     - evaluated by Verilator during elaboration, never at run time
+   * - program checks of the TLP package
+     - ``cg_tlp_pkg``
+     - called only by the start-up assertion of ``cg_tlp``
+   * - ``preload_row``
+     - ``cg_acq_snap``
+     - simulation-only hook inside ```ifndef SYNTHESIS``, used by testbenches
+   * - ``default`` arms of five state machines
+     - ``cg_acq``, ``cg_acq_plan``, ``cg_acq_search`` (two),
+       ``cg_host_if``
+     - unreachable, because each reset state register only takes the listed
+       states
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent ``cover property`` statements in checker
+modules under ``dv/cover``, which ``bind`` places into the RTL modules from
+the testbench side, so no RTL file carries them. Verilator counts them with
+``--coverage-user`` and the report reads the counts by name from the data.
+The first six rows are the corner cases of the requirements, and the rest
+are the cover points of the acquisition unit testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Placed in
+     - Condition
+     - Result
+   * - ``nco_write_on_code_epoch``
+     - ``cg_engine_pipe``
+     - an NCO command executes on the sample where a slot opens a code
+       period with a dump
+     - hit by ``engine_tb/update_and_cmd_same_sample``
+   * - ``replica_change_at_dump``
+     - ``cg_engine_pipe``
+     - settings with a new pilot selection or BOC(6,1) blanking or sign are
+       copied at a dump
+     - hit by ``engine_tb/random_mix_tight``
+   * - ``mask_change_at_dump``
+     - ``cg_engine_pipe``
+     - settings with a new TMBOC mask are copied at a dump
+     - hit by ``engine_tb/random_mix_tight``
+   * - ``overlay_bit_transition``
+     - ``cg_engine_pipe``
+     - the overlay bit of a slot's wiped dump differs from that of its
+       previous wiped dump
+     - hit by ``engine_tb/code_step_window`` and four other ``engine_tb`` tests
+   * - ``side_peak_jump_early``, ``side_peak_jump_late``
+     - ``cg_chan_ctrl``
+     - a bump-jump step toward the very early or very late tap in the lock
+       state
+     - both hit by ``ctrl_tb/smoke`` (``bump_jump`` and ``bump_jump_late``)
+   * - ``accumulator_saturation``
+     - ``cg_engine_pipe``
+     - a dump record with its saturated flag
+     - missed. Only ``tb/accum_saturation`` saturates an accumulator, and it is not run (190 s on an idle core without coverage)
+   * - ``coherent_sum_saturated``
+     - ``cg_acq_corr``
+     - the sum of the lanes is beyond the range of the coherent sum
+     - hit by ``acq_tb/product_sum``
+   * - ``spectrum_bin_saturated``
+     - ``cg_acq_store``
+     - a scaled spectrum value beyond 127 in size
+     - hit by ``acq_tb/fft_impulse``, ``acq_tb/fft_full_scale`` and three more tests
+   * - ``candidate_equal_value``
+     - ``cg_acq_cand``
+     - a cell equal in value to a listed entry
+     - hit by ``acq_tb/candidates`` and ``acq_top_tb/preload``
+   * - ``candidate_neighbour_across_period_end``
+     - ``cg_acq_cand``
+     - a cell that is a neighbour of an entry only across the end of the
+       code period
+     - hit by ``acq_tb/candidates``
+   * - ``candidate_replaces_two``
+     - ``cg_acq_cand``
+     - a kept cell that removes two neighbouring entries
+     - missed by every test run
+   * - ``windows_with_different_exponents``
+     - ``cg_acq_search``
+     - a window exponent that differs from an earlier window of the same
+       search
+     - missed by every test run
+
+Runs
+~~~~
+
+The whole of ``make coverage`` must stay within 1,200 processor seconds,
+builds included, so that CI fits 10,000 processor seconds on a two-core
+machine. The builds take most of it, so the runs are chosen by the lines and
+branches each test adds over the others, measured on per-test data. The
+long closed-loop, accuracy, acquisition trial and SNR-loss runs add almost
+nothing to the line and branch figures and would each take several times the
+budget on a coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Tests run
+     - Tests not run, and why
+   * - ``tb``
+     - ``reg_smoke``, ``axil_random``, ``axi_mem_check``,
+       ``records_irq_quiet``, ``records_pps_events``,
+       ``records_stall_state``, ``records_ring_full``,
+       ``records_error_restart``, ``fe_adc_reset_overflow``
+     - The closed-loop, accuracy and handoff runs (``loops_*``,
+       ``acq_handoff``) take 4 to 35 minutes each on the fast build without
+       coverage. ``replica_snr_loss``, ``accum_saturation``,
+       ``multipath_discriminators``, ``dump_periods``, ``rotation_access``,
+       ``dual_combination``, ``commit_protocol`` and ``handoff_running``
+       take 43 to 450 s each on an idle core without coverage. Of the other
+       short tests (``open_loop_one``, ``open_loop_all40``,
+       ``replica_kinds``, ``code_lengths``, ``overlay``,
+       ``code_step_minus2``, ``cmd_on_epoch``, ``code_load_while_running``,
+       ``reset_adc_mid``, ``reset_core_mid``, ``cmd_apply_passed``,
+       ``handoff_new_length``, ``measurements``, ``epoch_drop``,
+       ``meas_read_during_stall``, ``fifo_overflow``, the other
+       ``records_*`` and ``fe_*`` tests), those timed on the coverage build
+       took 13 to 143 processor seconds each, and those with per-test data
+       (``cmd_on_epoch``, ``epoch_drop``, ``meas_read_during_stall``) added
+       8 points (``cmd_on_epoch``, 125 processor seconds) or none. The others
+       were not measured.
+   * - ``engine_tb``
+     - every test but two
+     - ``random_mix`` and ``reset_mid_traffic`` added no point over the
+       other measured tests
+   * - ``tlp_tb``, ``ctrl_tb``, ``lock_tb``, ``fe_tb``, ``acq_tb``
+     - every test
+     - none
+   * - ``acq_top_tb``
+     - ``refusals``, ``preload``
+     - ``reset`` added no point, and ``galileo`` and ``l1c`` are search
+       trials of 60 and 130 s on an idle core without coverage
+   * - ``acq_search``
+     - ``search_start_checks``
+     - ``search_silent``, ``search_snapshot_length``, ``search_peak_wrap``
+       and ``search_reset_mid_capture`` added 2 points or none each over the
+       other measured tests. The trials, review cases and the other searches
+       (``search_trials_*``, ``search_review_*``, ``search_record_hold``, ``search_reset_mid_search``, ``search_time``,
+       ``search_strong``, ``search_epoch_in_span``, ``search_l1c_*``) take
+       15 to 1,000 s each on an idle core without coverage and were not
+       measured
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage JOBS=4`` on a clean
+build folder, with an empty compiler cache, at a load average of 25 to 32 on
+8 cores. ``make coverage`` prints the same table per file as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Lines, exclusions out
+     - Branches, exclusions out
+   * - ``rtl/acq``
+     - 93.6 % (633 of 676)
+     - 94.7 % (432 of 456)
+     - 98.3 % (625 of 636)
+     - 96.0 % (432 of 450)
+   * - ``rtl/code_mem``
+     - 97.1 % (66 of 68)
+     - 100.0 % (48 of 48)
+     - 97.1 % (66 of 68)
+     - 100.0 % (48 of 48)
+   * - ``rtl/common``
+     - 100.0 % (30 of 30)
+     - 100.0 % (28 of 28)
+     - 100.0 % (30 of 30)
+     - 100.0 % (28 of 28)
+   * - ``rtl/engine``
+     - 99.8 % (402 of 403)
+     - 97.4 % (187 of 192)
+     - 99.8 % (402 of 403)
+     - 97.4 % (187 of 192)
+   * - ``rtl/frontend``
+     - 78.7 % (277 of 352)
+     - 78.3 % (155 of 198)
+     - 78.7 % (277 of 352)
+     - 78.3 % (155 of 198)
+   * - ``rtl/host``
+     - 98.9 % (86 of 87)
+     - 100.0 % (48 of 48)
+     - 100.0 % (86 of 86)
+     - 100.0 % (48 of 48)
+   * - ``rtl/loop``
+     - 96.8 % (509 of 526)
+     - 97.5 % (197 of 202)
+     - 98.1 % (509 of 519)
+     - 97.5 % (197 of 202)
+   * - ``rtl/record``
+     - 71.4 % (197 of 276)
+     - 94.9 % (129 of 136)
+     - 71.4 % (197 of 276)
+     - 94.9 % (129 of 136)
+   * - ``rtl/replica``
+     - 97.8 % (177 of 181)
+     - 100.0 % (82 of 82)
+     - 97.8 % (177 of 181)
+     - 100.0 % (82 of 82)
+   * - ``rtl/timebase``
+     - 100.0 % (89 of 89)
+     - 96.2 % (75 of 78)
+     - 100.0 % (89 of 89)
+     - 96.2 % (75 of 78)
+   * - ``rtl/tlp``
+     - 77.0 % (389 of 505)
+     - 92.1 % (164 of 178)
+     - 96.8 % (363 of 375)
+     - 98.1 % (157 of 160)
+   * - ``rtl/top``
+     - 100.0 % (45 of 45)
+     - 79.2 % (19 of 24)
+     - 100.0 % (45 of 45)
+     - 79.2 % (19 of 24)
+   * - all of ``rtl``
+     - 89.6 % (2,900 of 3,238)
+     - 93.7 % (1,564 of 1,670)
+     - 93.7 % (2,866 of 3,060)
+     - 94.6 % (1,557 of 1,646)
+
+Both targets are met with the exclusions out (93.7 % of lines and 94.6 % of
+branches), and the branch target is met with every point in. Some units are
+below 90 % on their own: the front end outside the notch (``cg_fe_agc``,
+``cg_fe_blank``, ``cg_fe_dc``, ``cg_fe_regs``, ``cg_fe_requant``), whose
+tests with dumps are not run, the record builder's lines (``cg_rec_build``
+44 %, the acquisition and dump record layouts), and the branches of
+``rtl/top`` (``cg_dump_arb`` and ``cg_dump_fifo`` under many dumps on one
+sample). ``build/coverage/missed.txt`` lists every point that was not hit.
+
+The whole run took 1,147 processor seconds (``/usr/bin/time`` around
+``make coverage``), against the budget of 1,200, and 1,375 s of wall time.
+The builds took 900 of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Build, processor seconds
+     - Tests, processor seconds
+   * - ``tb``
+     - 393
+     - 60
+   * - ``engine_tb``
+     - 109
+     - 112
+   * - ``tlp_tb``
+     - 91
+     - 3
+   * - ``ctrl_tb``
+     - 77
+     - 0
+   * - ``lock_tb``
+     - 37
+     - 0
+   * - ``fe_tb``
+     - 9
+     - 0
+   * - ``acq_tb``
+     - 57
+     - 6
+   * - ``acq_top_tb``
+     - 65
+     - 19
+   * - ``acq_search``
+     - 62
+     - 35
+
+A first top-level coverage build, without the checkers and with the C++
+optimization of ``make test``, took 714 processor seconds, and the same
+build with the run-once code at ``-O0`` took 406. The builds share the
+compiler cache of the build folder, and 47 of the 331 compiles of the run
+(the Verilator runtime and the model sources that several suites use) came
+from it.
+
 Planted test bugs
 -----------------
 

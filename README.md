@@ -126,6 +126,7 @@ make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # model self-tests, engine, TLP, controller, lock estimator, notch, acquisition, whole-search and top-level benches
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
+make coverage  # line, branch and cover-point coverage of the RTL from coverage builds of every suite
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
 ```
@@ -159,6 +160,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), 89.6 % and 93.7 % with every point in; 10 of 13 cover points hit; 1,147 processor seconds (budget 1,200) | `make coverage` |
 
 ## Known issues
 
@@ -283,6 +285,13 @@ Other:
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
 - Coverage and formal targets are not in CI yet.
+- `make coverage` runs a short subset of the tests to stay within its
+  budget of 1,200 processor seconds, so the front end outside the notch
+  (about 78 % of lines and branches), the record builder's lines (44 %) and
+  the branches of the dump arbiter and queue (79 %) stay under 90 % on
+  their own. The cover points of accumulator saturation, a candidate that
+  replaces two entries and windows with different exponents are missed by
+  the tests it runs.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
