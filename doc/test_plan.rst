@@ -1233,7 +1233,8 @@ the counts of each simulation context to a file of its own in
 Only the run-once C++ (constructors and the initial settle) is compiled with
 ``-O0`` (``SLOW_OPT``), because one of its files takes over three minutes at
 ``-O1`` and all of it runs once. The suites run side by side, ``JOBS`` at a
-time, and the top-level build gets half of the jobs.
+time, and the top-level build gets half of the jobs. A test is stopped, and
+fails, after ``COVERAGE_TEST_TIMEOUT`` seconds (900 by default).
 
 Only the RTL is counted. The testbenches, the checkers and the memory models
 in ``dv/models`` are not. A source line is covered when every line point that

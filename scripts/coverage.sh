@@ -11,9 +11,9 @@ case $build in
 esac
 out="$build/coverage"
 logs="$out/logs"
-runs_file=${COVERAGE_RUNS:-dv/cover/runs.txt}
+runs_file=dv/cover/runs.txt
 test_limit=${COVERAGE_TEST_TIMEOUT:-900}
-suites=${COVERAGE_SUITES:-tb engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search}
+suites="tb engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
 rm -rf "$out/data" "$logs"
 mkdir -p "$out/data" "$logs"
 source scripts/build_env.sh
