@@ -42,7 +42,7 @@ RTL_SRC := $(wildcard $(RTL_ROOT)/rtl/*.f $(RTL_ROOT)/rtl/*/*.f $(RTL_ROOT)/rtl/
 MODEL_SRC := $(sort $(wildcard $(ROOT)/dv/model/cg_*.cpp))
 TB_SRC := $(sort $(wildcard $(ROOT)/dv/tb/*.cpp)) \
           $(sort $(wildcard $(ROOT)/dv/tests/*.cpp))
-TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h)
+TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h $(ROOT)/dv/cover/*.h $(ROOT)/dv/cover/*.sv)
 BIN := $(BUILD)/cg_tb
 TB_CFLAGS := -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model
 

@@ -160,7 +160,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), 89.6 % and 93.7 % with every point in; 10 of 13 cover points hit; 1,147 processor seconds (budget 1,200) | `make coverage` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), or 89.6 % and 93.7 % with every point in, 10 of 13 cover points hit, in 1,147 processor seconds (budget 1,200) | `make coverage` |
 
 ## Known issues
 
