@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TOP := cg_top
 
-.PHONY: all lint lint-verilator lint-slang lint-acq elab test model-test tb engine-tb mutants clean model
+.PHONY: all lint lint-verilator lint-slang lint-acq elab test model-test tb engine-tb mutants formal clean model
 
 all: lint elab test
 
@@ -43,6 +43,10 @@ elab:
 # Self-checking tests
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh
+
+# Proofs of the dump path, sample FIFO, engine commands, TLP contexts and record writer
+formal:
+	OUT=$(BUILD)/formal scripts/formal.sh
 
 # Protocol models of the record rings, outside CI
 model:

@@ -54,6 +54,7 @@ module cg_fv_dump #(
   logic pop;
   logic in_order;
   logic mark_ok;
+  logic rearm;
 
   // Pick the watched engine in reset
   always_ff @(posedge clk) begin
@@ -61,6 +62,9 @@ module cg_fv_dump #(
       watch_q <= watch_i;
     end
   end
+
+  // Start over once both marks are out
+  assign rearm = marks_sent_q == MarkSecond && marks_seen_q == MarkSecond;
 
   // Mark two of the watched engine's dumps on request
   assign next_mark = mark_i && marks_sent_q != MarkSecond ? marks_sent_q + 1'b1 : MarkNone;
@@ -70,6 +74,8 @@ module cg_fv_dump #(
       marks_sent_q <= MarkNone;
     end else if (in_valid[watch_q] && in_ready[watch_q] && in_item[watch_q].mark != MarkNone) begin
       marks_sent_q <= in_item[watch_q].mark;
+    end else if (rearm) begin
+      marks_sent_q <= MarkNone;
     end
   end
 
@@ -166,6 +172,8 @@ module cg_fv_dump #(
       marks_seen_q <= MarkNone;
     end else if (pop && out_item.mark != MarkNone) begin
       marks_seen_q <= out_item.mark;
+    end else if (rearm) begin
+      marks_seen_q <= MarkNone;
     end
   end
 

@@ -1,3 +1,4 @@
+# cpu limit 60
 [options]
 mode prove
 

@@ -1,3 +1,4 @@
+# cpu limit 180
 [options]
 mode prove
 multiclock on

@@ -1,3 +1,4 @@
+# cpu limit 40
 [options]
 mode prove
 depth 3

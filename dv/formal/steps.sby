@@ -1,3 +1,4 @@
+# cpu limit 20
 [options]
 mode prove
 depth 1
