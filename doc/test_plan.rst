@@ -1950,6 +1950,191 @@ channel left lock 24 ms after entering it, and the cause has not been
 studied. Without a Doppler rate in
 the synthesizer the pull-in range beyond one bin was not measured.
 
+Formal proofs
+-------------
+
+``make formal`` proves the parts of the design that random simulation
+reaches least often: the dump path, the sample FIFO crossing, the engine's
+command and update order, the TLP contexts and the record writer's bursts
+and ring. Each proof has a harness in ``dv/formal`` that instantiates the
+unit and drives it only with legal stimulus, so the proofs need no
+assumptions beyond a reset at the start and, for the FIFO, a ratio of the
+two clocks. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS``
+defined, so the design's own concurrent assertions are left out of the
+proofs.
+
+Every property is written twice in its harness. Under ``FORMAL`` it is a
+clocked ``assert property`` of one expression, which is the form Yosys
+accepts. Otherwise it is a concurrent SVA assertion with ``disable iff``
+and an implication, which Verilator checks. The bench ``tb_formal``
+(``dv/formal/build.mk``) runs all harnesses together for 200,000 core
+cycles from random inputs, with random resets of the two FIFO sides. It
+fails unless every harness met the cases its properties are about: FIFO
+reads across resets, dumps, shared samples, refused commands, TLP results,
+ring pointer moves, drops and stops, and records of several bursts. ``make formal`` runs the
+bench first and then each proof under its own processor-time limit (the
+``# cpu limit`` line of its ``.sby`` file). A proof that ends in anything
+but a pass, a time-out included, fails the target, as does a missing tool
+or a total over 400 processor seconds.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and sizes
+     - Property
+   * - ``dump``
+     - ``cg_dump_arb`` with four engines and ``cg_dump_fifo`` of depth 4
+     - Two marked dumps of one engine, chosen freely in reset, leave the
+       queue once each and in the order sent. A marked dump leaves within
+       24 cycles, an offered dump is taken within 20 cycles, and no
+       engine waits through more than three grants to other engines,
+       while the queue is drained at least every fourth cycle. Order per
+       slot follows from order per engine.
+   * - ``fifo``
+     - ``cg_async_fifo`` of depth 4, two free clocks, both resets free
+     - Samples carry a generation, which a reset of either side starts
+       anew, and a number. Within a generation the reader gets every
+       number once and in order, and a new generation starts at zero.
+       ``wr_full_o`` never meets ``wr_ready_o``. A write over an unread
+       sample shows as a gap and a read of an empty FIFO as a repeat, so
+       full and empty are checked through the order.
+   * - ``steps``
+     - ``cg_engine_steps`` (combinational)
+     - On a sample with an applicable loop update and a host NCO command,
+       the frequencies are the host's, both carrier steps and both code
+       steps are added, the state, lock and C/N0 are the update's,
+       ``cmd_seq`` steps and the staged period is the command's when it
+       stages one. With a stop instead, the slot idles and keeps the
+       update's frequencies.
+   * - ``regs``
+     - ``cg_engine_regs`` with its ten slots
+     - A write to ``CMD_ISSUE`` of a slot with a pending command answers
+       SLVERR and leaves the command as it was. One to a slot without a
+       command answers SLVERR or stores the written kind.
+   * - ``tlp``
+     - ``cg_tlp`` with its two contexts
+     - A dump is taken only into a free context, the busy contexts equal
+       the dumps in flight and never exceed two, a context retires only
+       while busy and not done, and two marked results leave once each
+       and in order.
+   * - ``rec_axi``
+     - ``cg_rec_axi`` with two bursts outstanding, ring of up to 32 units
+       placed anywhere in a 4 KB page
+     - No two-unit burst crosses 4 KB and no burst passes the ring end. A
+       record ends with the response of its last unit, with the units it
+       was given, and ends OKAY only when every response was OKAY.
+   * - ``rec``
+     - ``cg_rec_writer`` with two bursts outstanding, ring 1 of 2 to 5
+       units, dump records only
+     - The write pointer passes only units whose response came back OKAY.
+       No burst crosses 4 KB or the ring end or writes a unit the host has
+       not read. Every drop adds one to ``RING1_DROPS``. After an error
+       response the ring stays disabled, reserves nothing and keeps its
+       pointer until the host enables it again.
+
+The ``rec`` harness sets up the ring through the register port and reaches
+the writer's internal ring and pointer state (``u_regs``) by hierarchical
+names. It uses no signal of the dump FIFO, so the proof does not depend on
+how dump records are buffered.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make formal`` at a load average of
+about 31 on the shared machine, which raises processor time. The same
+proofs took 24 to 31 s (``dump``), 77 to 117 s (``fifo``) and 121 to 152 s
+(``tlp``) in other runs, so the total of 365.1 processor seconds can
+approach the 400 s budget when the machine is busy. The bench was built
+without a compiler cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Depth
+     - Result
+     - Processor seconds
+   * - ``bench``
+     - Verilator, 200,000 core cycles
+     - build and run
+     - pass
+     - 53.6
+   * - ``dump``
+     - ``abc pdr``
+     - unbounded
+     - pass
+     - 30.7
+   * - ``fifo``
+     - ``abc pdr``, two clocks (``multiclock on``)
+     - unbounded
+     - pass
+     - 100.5
+   * - ``steps``
+     - ``smtbmc yices``, k-induction
+     - unbounded (k = 1)
+     - pass
+     - 0.7
+   * - ``regs``
+     - ``smtbmc yices``, k-induction
+     - unbounded (k = 3)
+     - pass
+     - 6.2
+   * - ``tlp``
+     - ``abc pdr``
+     - unbounded
+     - pass
+     - 151.5
+   * - ``rec_axi``
+     - ``smtbmc yices``, BMC
+     - bounded, 13 cycles
+     - pass
+     - 7.8
+   * - ``rec``
+     - ``smtbmc yices``, BMC
+     - bounded, 21 cycles
+     - pass
+     - 14.1
+   * - total
+     -
+     -
+     - pass
+     - 365.1
+
+Limits
+~~~~~~
+
+The proofs of the record writer are bounded. The ``rec`` harness needs 8
+cycles to set up the ring and a dump record takes 16 beats, so no pointer
+move and at most the first burst's response fall within its 21 cycles.
+Within that depth it checks the drop count, the 4 KB and ring-end rules
+and the unread units on the first bursts. The ``rec_axi`` depth of 13 cycles
+lets at most one single-burst record finish. Both reached depths are set by the
+processor-time budget (``rec`` took about 40 s to reach depth 23, and
+``rec_axi`` over a minute to reach depth 15), and unbounded runs of both
+with ``abc pdr`` did not close within 150 s. The bench checks every ``rec`` and ``rec_axi`` property over the
+whole run.
+
+The FIFO proof assumes that the read clock has at least two edges between
+two write edges (the core clock is ten times the ADC clock). With the read
+clock stopped, a write reset that comes and goes before the read side sees
+it lets the reader pop a sample of the new generation from the old read
+position followed by a stale sample. The reader's own checking state
+restarts with the FIFO's read-side reset, and a stale sample that carries
+number zero is taken for the start of a new generation, so it is not
+caught.
+
+The ``dump`` and ``tlp`` proofs follow two marked items of one stream at a
+time instead of numbering every item, because numbering made the solvers
+count and left the proof open after several minutes. The ``tlp`` proof
+follows the first two marks only, while the bench starts over after each
+pair, and it leaves the datapath out (Yosys removes it, since no checked signal depends
+on it), so it covers the context control only.
+
 Run time of the checks
 ----------------------
 

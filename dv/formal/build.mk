@@ -32,6 +32,7 @@ FORMAL_TB_RTL := \
   dv/formal/cg_fv_regs.sv \
   dv/formal/cg_fv_tlp.sv \
   dv/formal/cg_fv_rec.sv \
+  dv/formal/cg_fv_rec_axi.sv \
   dv/formal/tb_formal.sv
 
 FORMAL_TB_FLAGS := \

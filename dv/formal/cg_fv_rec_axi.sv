@@ -31,6 +31,8 @@ module cg_fv_rec_axi #(
   unit_addr_t base_q;
   ptr_t last_q;
   logic held_q;
+  logic beat_held_q;
+  logic beat_valid;
   logic rec_valid;
   logic rec_ready;
   logic rec_ring;
@@ -103,6 +105,17 @@ module cg_fv_rec_axi #(
     end
   end
 
+  // Hold a beat until it is taken, as the record builder does
+  assign beat_valid = beat_held_q || beat_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_held_q <= 1'b0;
+    end else begin
+      beat_held_q <= beat_valid && !beat_ready;
+    end
+  end
+
   // Answer bursts in order, each after its address and last beat
   assign axi_rsp.awready = awready_i;
   assign axi_rsp.wready = wready_i;
@@ -122,7 +135,7 @@ module cg_fv_rec_axi #(
       .rec_units_i (rec_units),
       .base_i      ({base_q, base_q}),
       .last_i      ({last_q, last_q}),
-      .beat_valid_i(beat_i),
+      .beat_valid_i(beat_valid),
       .beat_data_i ('0),
       .beat_ready_o(beat_ready),
       .m_axi_req_o (axi_req),

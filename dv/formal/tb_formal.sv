@@ -63,6 +63,19 @@ module tb_formal;
   logic rec_bvalid;
   logic rec_berror;
 
+  // Record burst engine
+  logic [5:0] axi_base;
+  logic [4:0] axi_last;
+  logic axi_offer;
+  logic axi_ring;
+  logic [4:0] axi_start;
+  logic [4:0] axi_units;
+  logic axi_beat;
+  logic axi_awready;
+  logic axi_wready;
+  logic axi_bvalid;
+  logic axi_berror;
+
   int fifo_pops = 0;
   int fifo_resets = 0;
   int dump_pops = 0;
@@ -72,6 +85,7 @@ module tb_formal;
   int ring_moves = 0;
   int ring_drops = 0;
   int ring_stops = 0;
+  int split_records = 0;
 
   cg_fv_dump u_dump (
       .clk    (clk),
@@ -142,6 +156,22 @@ module tb_formal;
       .berror_i (rec_berror)
   );
 
+  cg_fv_rec_axi u_rec_axi (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .base_i   (axi_base),
+      .last_i   (axi_last),
+      .offer_i  (axi_offer),
+      .ring_i   (axi_ring),
+      .start_i  (axi_start),
+      .units_i  (axi_units),
+      .beat_i   (axi_beat),
+      .awready_i(axi_awready),
+      .wready_i (axi_wready),
+      .bvalid_i (axi_bvalid),
+      .berror_i (axi_berror)
+  );
+
   // Fill a packed value with random words
   function automatic logic [1023:0] random_bits();
     logic [1023:0] value;
@@ -195,6 +225,16 @@ module tb_formal;
     rec_wready        <= ($urandom % 4) != 0;
     rec_bvalid        <= $urandom % 2;
     rec_berror        <= ($urandom % 512) == 0;
+
+    axi_offer         <= ($urandom % 8) == 0;
+    axi_ring          <= $urandom % 2;
+    axi_start         <= 5'($urandom);
+    axi_units         <= ($urandom % 2) == 0 ? 5'($urandom % 4) : 5'($urandom);
+    axi_beat          <= ($urandom % 4) != 0;
+    axi_awready       <= $urandom % 2;
+    axi_wready        <= ($urandom % 4) != 0;
+    axi_bvalid        <= $urandom % 2;
+    axi_berror        <= ($urandom % 64) == 0;
   end
 
   // Push and pop samples, and reset either side now and then
@@ -234,6 +274,7 @@ module tb_formal;
       ring_moves += int'(u_rec.moved);
       ring_drops += int'(u_rec.drop);
       ring_stops += int'(u_rec.b_fire && u_rec.axi_rsp.bresp != AxiRespOkay);
+      split_records += int'(u_rec_axi.done && u_rec_axi.acked_q != '0);
     end
   end
 
@@ -241,6 +282,8 @@ module tb_formal;
   initial begin
     rec_base = 6'($urandom);
     rec_size = 3'($urandom);
+    axi_base = 6'($urandom);
+    axi_last = 5'($urandom);
     $display("formal_tb: running %0d core cycles", Cycles);
 
     // Give the resets a falling edge, because the flops start unknown
@@ -257,9 +300,11 @@ module tb_formal;
     end
     $display("formal_tb: dumps %0d, shared samples %0d, refused commands %0d, TLP results %0d",
              dump_pops, shared_samples, refusals, tlp_results);
-    $display("formal_tb: ring moves %0d, drops %0d, stops %0d", ring_moves, ring_drops, ring_stops);
+    $display("formal_tb: ring moves %0d, drops %0d, stops %0d, records of several bursts %0d",
+             ring_moves, ring_drops, ring_stops, split_records);
     if (fifo_pops == 0 || fifo_resets == 0 || dump_pops == 0 || shared_samples == 0 ||
-        refusals == 0 || tlp_results == 0 || ring_moves == 0 || ring_drops == 0 || ring_stops == 0)
+        refusals == 0 || tlp_results == 0 || ring_moves == 0 || ring_drops == 0 || ring_stops == 0 ||
+        split_records == 0)
     begin
       $fatal(1, "formal_tb: a check was never exercised");
     end

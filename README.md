@@ -126,6 +126,7 @@ make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # model self-tests, engine, TLP, controller, lock estimator, notch, acquisition, whole-search and top-level benches
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
+make formal    # SymbiYosys proofs of the dump path, sample FIFO, engine commands, TLP contexts and record writer
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
 ```
@@ -159,6 +160,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (21 and 13 cycles) pass, harness bench passes, 365.1 processor seconds in all (budget 400) | `make formal` |
 
 ## Known issues
 
@@ -282,7 +284,14 @@ Other:
   which can change with each reset, is not removed.
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
-- Coverage and formal targets are not in CI yet.
+- Coverage is not measured, and `make formal` is not a stage of `.ci/run`
+  yet.
+- The proofs of the record writer are bounded (21 cycles for the whole
+  writer and 13 for its burst engine), too short for a pointer move or a
+  record of two bursts, so the write-pointer, stop and multi-burst rules
+  are checked by the harness bench only. The sample FIFO is proved only
+  with at least two read-clock edges between write-clock edges, and a
+  stale sample that carries number zero would not be caught.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
