@@ -2045,11 +2045,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make formal`` at a load average of
-about 31 on the shared machine, which raises processor time. The same
-proofs took 24 to 31 s (``dump``), 77 to 117 s (``fifo``) and 121 to 152 s
-(``tlp``) in other runs, so the total of 365.1 processor seconds can
-approach the 400 s budget when the machine is busy. The bench was built
-without a compiler cache.
+about 31 on the shared machine, which raises processor time. A second run
+at the same load took 383.2 processor seconds in all, and across all runs
+the three long proofs took 18 to 31 s (``dump``), 77 to 117 s (``fifo``)
+and 121 to 168 s (``tlp``). On a busy machine the total can therefore come
+close to the 400 s budget. The bench was built without a compiler cache.
 
 .. list-table::
    :header-rows: 1

@@ -160,7 +160,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (21 and 13 cycles) pass, harness bench passes, 365.1 processor seconds in all (budget 400) | `make formal` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (21 and 13 cycles) pass, harness bench passes, 365.1 and 383.2 processor seconds in all in two runs (budget 400) | `make formal` |
 
 ## Known issues
 
@@ -291,7 +291,10 @@ Other:
   record of two bursts, so the write-pointer, stop and multi-burst rules
   are checked by the harness bench only. The sample FIFO is proved only
   with at least two read-clock edges between write-clock edges, and a
-  stale sample that carries number zero would not be caught.
+  stale sample that carries number zero would not be caught. The dump
+  service bound is proved with the queue drained every fourth cycle, not
+  at the TLP's one dump per 64 cycles. At a load average of 31 the whole
+  `make formal` took 365 and 383 of its 400 processor seconds.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
