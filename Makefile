@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TOP := cg_top
 
-.PHONY: all lint lint-verilator lint-slang lint-acq elab test coverage model-test tb engine-tb mutants clean model
+.PHONY: all lint lint-verilator lint-slang lint-acq elab test coverage model-test tb engine-tb mutants formal clean model
 
 all: lint elab test
 
@@ -47,6 +47,9 @@ test:
 # Line, branch and cover-point coverage of the RTL from coverage builds of the suites
 coverage:
 	BUILD=$(BUILD) JOBS=$(JOBS) scripts/coverage.sh
+# Proofs of the dump path, sample FIFO, engine commands, TLP contexts and record writer
+formal:
+	OUT=$(BUILD)/formal scripts/formal.sh
 
 # Protocol models of the record rings, outside CI
 model:
