@@ -603,6 +603,10 @@ every strobe, in slot order, and the result equals the algorithm in
    * - ``dump_due``
      - 1
      - the next sample is a dump sample
+   * - ``rewound``
+     - 1
+     - a code step has moved the prompt back across a millisecond boundary
+       that was already counted, and the prompt has not crossed it again
    * - ``dump_ms``, ``overlay_wipe``
      - 5, 1
      - dump period in ms and overlay wipe of the running integration
@@ -797,13 +801,16 @@ results of the steps before it.
 3. Host command. A pending host command whose apply sample is ``n`` is
    executed and leaves the pending register. A pending handoff whose apply
    sample is ``n + 32`` starts arming instead and stays pending.
-4. Measurement. If the strobe carries the epoch flag, the slot writes its
+4. Step boundary. If ``active`` is set and ``arming`` is clear, the slot
+   checks whether the code steps of steps 2 and 3 carried the prompt across
+   a millisecond boundary, and may emit a step dump (see `Step boundaries`_).
+5. Measurement. If the strobe carries the epoch flag, the slot writes its
    measurement latch (see `Measurements`_).
-5. Correlation. If ``active`` is set and ``arming`` is clear, the nine
+6. Correlation. If ``active`` is set and ``arming`` is clear, the nine
    replica values are formed from the current position and each
    accumulator adds its product with the wiped-off sample. The overlay bit
    ``overlay_index`` is copied into ``prompt_overlay``.
-6. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
+7. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
 
    .. code-block:: text
 
@@ -812,12 +819,16 @@ results of the steps before it.
       if carry:
           chip += 1, mod33 += 1 (wrap at 33), chip_in_ms += 1
           if chip_in_ms == 1023:                       (millisecond boundary)
-              chip_in_ms = 0, mod33 = 0, ms_in_code += 1, ms_count += 1
+              chip_in_ms = 0, mod33 = 0, ms_in_code += 1
               epoch = (ms_in_code == code_ms)
               if epoch:
                   ms_in_code = 0, chip = 0, period_count += 1
                   overlay_index += 1 (wrap at overlay_len)
-              dump_due = (ms_count >= dump_ms) or (epoch and dump_ms <= code_ms)
+              if rewound:
+                  rewound = 0
+              else:
+                  ms_count += 1
+                  dump_due = (ms_count >= dump_ms) or (epoch and dump_ms <= code_ms)
 
 ``ms_count`` saturates at 31. A dump is therefore on the first sample of a
 millisecond, the sample on which the prompt has just crossed the boundary,
@@ -839,8 +850,9 @@ chip: ``code_frac[31:26]`` takes the low six bits of
 ``code_frac[31:26] + s`` and the chip counters move by the carry, which is
 -2 to 2 chips. ``chip``, ``chip_in_ms``, ``mod33``, ``ms_in_code``,
 ``period_count`` and ``overlay_index`` all wrap in both directions as they
-do when the NCO advances. A step is not a millisecond boundary: it never
-changes ``ms_count`` or ``dump_due``.
+do when the NCO advances. A step never sets ``dump_due``. Whether it
+counts a millisecond or ends an integration is decided in step 4, as
+`Step boundaries`_ describes.
 
 An overlay step ``v`` (11 bits, unsigned, below ``overlay_len``) sets
 ``overlay_index = (overlay_index + v) mod overlay_len``. It is applied
@@ -856,6 +868,79 @@ while ``overlay_wipe`` is clear. The channel controller issues a non-zero
 step only while ``overlay_wipe`` is clear, together with a staged
 ``next_wipe`` of 1, so the wipe starts at the next dump, at least 1 ms
 later.
+
+Step boundaries
+~~~~~~~~~~~~~~~
+
+A slot counts every millisecond boundary of its code phase once and dumps
+at most once for it. The NCO crosses a boundary in step 7, and a code step
+can cross one in step 4.
+
+Step 4 runs when ``active`` is set and ``arming`` is clear after step 3,
+and a sample on which a handoff executes is skipped. It takes the code steps
+that steps 2 and 3 applied on the sample as one move. A discarded update
+and a command other than an NCO command contribute no step. Let ``f`` be
+``code_frac[31:26]`` and ``u`` be ``chip_in_ms``, both as they stood before
+step 2, and ``s2`` and ``s3`` the two steps in 1/64 chip (0 when absent).
+The move in chips and its crossing are:
+
+.. code-block:: text
+
+   c = (f + s2 + s3) >>> 6                   (-4 to 4)
+   forward = (u + c >= 1023)
+   back    = (u + c < 0)
+
+Step 4 then acts as follows. At most one of the two crossings occurs,
+because a millisecond is 1,023 chips long.
+
+* ``back``: ``rewound`` is set. ``ms_count`` and ``dump_due`` do not change,
+  and the samples up to the second crossing of the boundary go into the
+  running integration.
+* ``forward`` with ``rewound`` set: ``rewound`` is cleared and nothing else
+  changes, because the boundary was counted before.
+* ``forward`` with ``rewound`` clear: the boundary is counted.
+  ``ms_count`` is incremented (saturating at 31). The crossing is an epoch
+  when ``ms_in_code`` before step 2 was ``code_ms - 1``. If ``ms_count >=
+  dump_ms``, or the crossing is an epoch and ``dump_ms <= code_ms``, the slot
+  emits a step dump on sample ``n``. ``ms_count``, ``dump_ms`` and
+  ``code_ms`` are taken as they stood before step 2.
+
+A step dump ends the integration on sample ``n - 1``, so it holds only
+samples correlated before the steps of sample ``n``, and sample ``n`` is the
+first sample of the next integration. Its record takes every field as a dump
+of step 1 on sample ``n`` would (as the slot stood after step 1 and before
+step 2), except ``period_count``, ``ms_in_code`` and ``overlay_index``,
+which are taken after step 3. In particular it carries the ``cmd_seq`` and
+``restart`` from before the host command of sample ``n``. After the record
+is emitted:
+
+.. code-block:: text
+
+   acc = 0, saturated = 0, ms_count = 0
+   restart = 1 if a host command was executed in step 3 of sample n, else 0
+   if committed:  active_set = shadow_set, committed = 0
+   if next_valid: dump_ms = next_dump_ms, overlay_wipe = next_wipe, next_valid = 0
+
+The copy and the staged period therefore take effect after the steps of the
+sample. The steps wrap their counters with the set in force before the
+copy, and a period staged by the update or the command of sample ``n``
+applies from the step dump on.
+
+A dump of step 1 and a step dump never fall on one sample. On a dump sample
+the prompt is in chip 0 of its millisecond, and a forward crossing needs
+``u`` of at least 1,019. The dump of step 1 is decided on the phase before
+the steps. A step back on the same sample crosses the boundary that has just
+dumped and sets ``rewound``, so the NCO's next crossing of that boundary
+does not dump again.
+
+``rewound`` is one bit. A back crossing while it is set leaves it set, so
+after two back crossings the first forward crossing is not counted and the
+second is. Reaching a second boundary back takes more than 1,019 chips of
+steps with the code NCO nearly stopped. A handoff clears ``rewound``, so a
+step back from the handoff position treats the boundary behind it as
+counted. A stop leaves ``rewound`` as it is.
+
+A step therefore never makes two dumps of one slot within a millisecond.
 
 Channel settings
 ----------------
@@ -905,7 +990,8 @@ processes a dump with the settings that match its replica.
      - discriminator and loop mode used by the TLP
    * - ``coef_bank``
      - 1
-     - coefficient bank used by the TLP
+     - coefficient bank used by the TLP, which refuses writes to it while
+       it is busy (see `Loop coefficients`_)
 
 The reset value of both sets is all zeros except ``code_ms`` = 4 and
 ``overlay_len`` = 25.
@@ -947,7 +1033,8 @@ command increments ``cmd_seq`` and sets ``restart``.
      - NCO
      - ``carr_freq`` and ``code_freq`` take ``CMD_CARR_FREQ`` and
        ``CMD_CODE_FREQ``. The carrier step ``CMD_CARR_PHASE`` and the code
-       step ``CMD_CODE_STEP`` are added as phase steps. If
+       step ``CMD_CODE_STEP`` are added as phase steps, and a code step
+       across a millisecond boundary is handled in step 4. If
        ``CMD_DUMP.stage`` is set, ``next_dump_ms`` and ``next_wipe`` take
        ``CMD_DUMP`` and ``next_valid`` is set.
    * - 3
@@ -975,7 +1062,7 @@ sample ``a`` the handoff sets:
    chip = 1023 * ms_in_code + chip_in_ms, mod33 = chip_in_ms mod 33
    period_count = CMD_PERIOD, overlay_index = CMD_OVERLAY
    dump_ms, overlay_wipe = CMD_DUMP, next_valid = 0
-   ms_count = 0, dump_due = 0
+   ms_count = 0, dump_due = 0, rewound = 0
    acc = 0, saturated = 0, restart = 1
    state = 2 (pull-in), lock = 0, cn0 = 0
 
@@ -1015,7 +1102,19 @@ sticky ``LATE_UPDATE`` flag of the channel and of ``IRQ_STATUS``. An update
 that arrives while another is pending replaces it and raises
 ``UPDATE_OVERRUN``. When an update and a host command fall on one sample the
 update is applied first, so frequencies from the host replace the loop's and
-phase steps add.
+phase steps add. Their code steps make one move, and step 4 makes at most one
+step dump for it.
+
+A host command whose code step carries the prompt forward across a boundary
+that ends the integration makes a step dump on its apply sample ``a``. That
+dump holds only samples from before the command and carries the
+``cmd_seq`` from before it, which is one less (modulo 16) than the slot's
+``cmd_seq`` from step 3 of sample ``a`` on. The update computed from it
+names the apply sample ``a + 512`` and is dropped there with
+``UPDATE_DISCARD``, so it never replaces the words of the command. The dump
+after it carries the new ``cmd_seq`` and ``restart`` set, and its update is
+applied. A forward step of a loop update makes the same step dump, and its
+update is applied as usual unless a host command came in between.
 
 Records
 -------
@@ -1041,7 +1140,8 @@ engine emitted them.
      - the dump sample ``n``, the first sample of the next integration
    * - ``period_count``, ``ms_in_code``, ``overlay_index``
      - 32, 4, 11
-     - prompt counters at the start of sample ``n``
+     - prompt counters at the start of sample ``n``, or after step 3 for a
+       step dump
    * - ``carr_freq``, ``code_freq``
      - 32 each
      - NCO words in force on sample ``n - 1``
@@ -1070,6 +1170,9 @@ engine emitted them.
      - 2 x 26 each
      - VE, E, P, L, VL, E6, P6, L6 and data prompt, ``i`` then ``q``
 
+Every field above is the same for a dump of step 1 and a step dump, except
+where the table says otherwise (see `Step boundaries`_).
+
 An engine holds one dump per slot. A slot that dumps while its previous
 dump has not been taken drops the new dump and raises the sticky
 ``DUMP_OVERRUN`` flag of the channel and of ``IRQ_STATUS``.
@@ -1079,9 +1182,11 @@ TLP, so a dump leaves its engine within a few cycles while the queue has
 room. The TLP takes at most one dump every 64 cycles and holds a second dump
 of a channel until the first has left its pipeline. A dump is therefore
 dropped only when the queue stays full from one dump of a slot to the next.
-This can happen when many channels dump on one sample and one of them dumps
-again soon after, for example after a code step back across a millisecond
-boundary, which gives a dump on two consecutive samples.
+Forty dumps on one sample leave the queue within 40 x 64 cycles (256
+samples). Two dumps of one slot are more than 900 samples apart, because
+they are at least 1,019 chips of prompt movement apart, the code NCO moves
+the prompt by less than a chip per sample, and host commands add at most
+1.98 chips per 64 samples. ``DUMP_OVERRUN`` therefore never occurs.
 
 Update record
 ~~~~~~~~~~~~~
@@ -1127,9 +1232,9 @@ Measurements
 ~~~~~~~~~~~~
 
 The timebase raises the epoch flag on one strobe. Every slot, idle or
-active, then writes its measurement latch in step 4 with ``active``,
+active, then writes its measurement latch in step 5 with ``active``,
 ``state``, ``lock``, ``cn0``, ``period_count``, ``chip``, ``code_frac``,
-``carr_cycles`` and ``carr_phase`` as they stand after steps 1 to 3. The
+``carr_cycles`` and ``carr_phase`` as they stand after steps 1 to 4. The
 latches have two banks. An epoch fills a free bank for all 40 channels at
 once and marks it full. An epoch that finds both banks full is dropped
 whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
@@ -2534,11 +2639,45 @@ Dump records
 
 Every dump that passes the dump stream observation point (valid and ready
 high in one cycle) for a channel whose bit is set in ``DUMP_REC`` is copied
-into the writer's dump FIFO, which holds four records. The copy never
-stalls the dump stream. A dump that finds the FIFO full is lost, increments
-the dump count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``. Records leave
-the FIFO in order and are offered to ring 1. A ``DUMP_REC`` write applies to
-every dump that passes after its B response.
+into the writer's dump buffer in that cycle. The buffer holds 40 records,
+one for every channel, so the dumps of all channels on one sample fit in it
+together. The copy never stalls the dump stream. Records leave the buffer in
+the order of the dump stream and are offered to ring 1 as in `Writing a
+record`_. A record keeps its place in the buffer from the cycle its dump
+passes until the writer has queued the last beat of the record for the W
+channel, or until ring 1 has dropped it. The writer queues at most two beats
+ahead of the W handshake. A ``DUMP_REC`` write applies to every dump that
+passes after its B response.
+
+A dump record can be lost in two places, and each place has its own count.
+Both raise ``RECORD_DROP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Cause
+     - Count
+     - Sequence number
+   * - ring 1
+     - the ring is disabled, stopped by an error response or has no room,
+       see `Writing a record`_
+     - ``RING1_DROPS``
+     - taken, so the ring shows a gap
+   * - dump buffer
+     - the dump passes while the buffer holds 40 records, one that leaves in
+       the same cycle included
+     - dump count of ``SOURCE_DROPS``
+     - not taken
+
+A record waits in the buffer only while earlier records of either ring are
+being written, because ring 1 takes or drops each record as soon as the
+writer offers it. The buffer therefore fills only when memory has accepted
+too few beats. For example, when ``wready`` is held low from a time when the
+buffer is empty, the first record queues two beats and then waits, so the
+buffer keeps the first 40 dump records and the 41st is lost. Forty channels
+that dump on one sample lose no record as long as ring 1 has room, even if
+memory accepts no beat until the last of the 40 has passed.
 
 Event records
 ~~~~~~~~~~~~~
@@ -2548,7 +2687,7 @@ While ``REC_CTRL.event`` is set, every mark gives an event record for ring
 the previous mark of its input is still waiting is lost as a record: it
 increments the event count of ``SOURCE_DROPS`` and raises ``RECORD_DROP``,
 and its ``EVENTk_*`` registers and ``EVENT_MARK`` are still updated. A
-waiting mark, and a dump in the FIFO, are written even if their enable is
+waiting mark, and a dump in the buffer, are written even if their enable is
 cleared in the meantime.
 
 Record formats
@@ -2707,7 +2846,7 @@ Reset of the memory port
 burst in flight. While the core is in reset ``awvalid``, ``wvalid`` and
 ``bready`` are low, and the writer forgets its outstanding bursts. Every
 ring register returns to its reset value, so both rings are disabled with
-their pointers at 0, the dump FIFO is empty and waiting marks are lost. The
+their pointers at 0, the dump buffer is empty and waiting marks are lost. The
 interconnect and the memory on the port must be reset with the core, so
 that no beat or response is owed after the reset, because AXI has no way to
 abandon a burst. Units written in part before the reset are not covered by
@@ -3214,9 +3353,9 @@ The common registers of the block follow the rings. They also reset to 0.
    * - ``0x38C``
      - ``SOURCE_DROPS``
      - RW
-     - [15:0] dumps lost at the full dump FIFO, [31:16] marks lost while
-       the previous mark of the input waited, each saturating; any write
-       clears both
+     - [15:0] dump records lost at the full dump buffer, [31:16] marks
+       lost while the previous mark of the input waited, each saturating;
+       any write clears both
    * - ``0x390``
      - ``REC_STATUS``
      - RO
@@ -3375,7 +3514,8 @@ offset outside -96 to 96.
    * - ``0x18``
      - ``SET_TLP``
      - RW
-     - [7:0] ``tlp_mode``, [8] ``coef_bank``
+     - [7:0] ``tlp_mode``, [8] ``coef_bank``; a bank in use is busy, see
+       `Loop coefficients`_
    * - ``0x1C``
      - ``SET_COMMIT``
      - RW
@@ -3482,14 +3622,14 @@ Loop coefficients
 
 Each channel has two banks of two coefficient sets. Word ``k`` of set ``t``
 in bank ``b`` lies at offset ``0x40 * b + 0x20 * t + 4 * k``, with [15:0]
-the mantissa and [21:16] the shift. The host writes the bank that the
-channel does not use and switches ``coef_bank`` with a commit. An access
-waits at most seven cycles while the TLP reads its coefficients. A slot of
-10 to 15 or an offset above ``0x7C`` answers SLVERR. The coefficient memory
-is an SRAM and, like the code memory, is not reset. You must write every
-word of the set and bank that a channel will use, zeros included, before
-its handoff, because the TLP processes every dump with the words it finds,
-whether the loop is closed or not.
+the mantissa and [21:16] the shift. The TLP reads the set of every dump
+from the bank named by the dump's ``coef_bank``. An access waits at most
+seven cycles while the TLP reads its coefficients. A slot of 10 to 15, or
+an offset above ``0x7C`` other than ``COEF_STATUS`` at ``0x80``, answers
+SLVERR. The coefficient memory is an SRAM and, like the code memory, is not
+reset. You must write every word of the set and bank that a channel will
+use, zeros included, before its handoff, because the TLP processes every
+dump with the words it finds, whether the loop is closed or not.
 
 .. list-table::
    :header-rows: 1
@@ -3521,6 +3661,68 @@ whether the loop is closed or not.
    * - 7
      - reserved
      -
+
+A bank that a channel is using, or that a dump still needs, is busy. A
+write to any word of a busy bank, the reserved word included, answers SLVERR
+and changes nothing. A read of a busy bank is answered as usual with the
+stored word. Bank ``b`` of a channel is busy while at least one of these
+holds:
+
+* The slot is active or arming (``CH_STATUS`` [0] or [1]) and ``b`` is the
+  ``coef_bank`` of its active set (``ACT_TLP`` [8]). This starts on the
+  sample that sets ``arming`` or ``active``, or that copies a set with bank
+  ``b`` into the active set, and ends on the sample that clears both or
+  copies a set with the other bank.
+* A dump of the channel with ``coef_bank`` = ``b`` is in flight. A dump is
+  in flight from its dump sample, when the slot emits it in step 1, until
+  its loop result has left the TLP for the lock estimators. A dump lost with
+  ``DUMP_OVERRUN`` is not emitted and holds no bank.
+
+The copy of a committed set and the dump that closes the old integration
+fall on the same sample, so the bank that a channel leaves passes from the
+first condition to the second without a free cycle. Every change of the busy
+state takes effect at the end of the core cycle in which the engine
+processes the slot's sample, or in which the result leaves the TLP. A
+register read that shows the change (``SET_COMMIT`` reading 0, a new
+``ACT_TLP`` or ``CH_STATUS``) is always answered after the busy state has
+taken it in. A coefficient access is checked against the busy state of the
+cycle in which it is served, which is the cycle before its answer.
+
+The TLP finishes a dump before the update computed from it can reach the
+slot. In normal operation a bank held only by dumps is therefore free
+before the apply sample of the last one's update (the dump sample plus
+512). An update that reaches the slot later raises ``LATE_UPDATE``.
+
+``COEF_STATUS`` shows the busy state of the channel's two banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x80``
+     - ``COEF_STATUS``
+     - RO
+     - [0] bank 0 busy, [1] bank 1 busy
+
+A bank that reads free stays free until a copy makes it the active bank of
+the channel again, or until the slot arms for a handoff with that bank in
+its active set. Only your own commits and commands cause either. To change
+the gains of a running channel:
+
+#. Write the new set or sets into the bank that the channel does not use.
+#. Write ``SET_TLP`` with that ``coef_bank`` and commit it. The switch
+   happens at the channel's next dump.
+#. Wait until ``SET_COMMIT`` reads 0. From then on the new bank is busy.
+#. Before you write the old bank again, wait until its bit in
+   ``COEF_STATUS`` reads 0.
+
+An idle slot uses no bank, so its two banks are free once its last dump has
+left the TLP. After a core reset no bank is busy. For a handoff, every
+coefficient write must be answered before the arming sample (``a - 32``),
+from which the bank of the active set is busy.
 
 Lock estimators and channel controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -180,6 +180,7 @@ Harness::Harness(const Options &options)
   loops_.set_enabled(options.closed_loops && top_->loop_chain);
   loops_.set_post_updates(false);
   model_.attach_loops(&loops_);
+  model_.track_coef_results(true);
   model_.attach_block(&acq_);
 
   start_time_ = now_seconds();
@@ -292,6 +293,7 @@ void Harness::step() {
 
     if (core_rise) {
       ++cycle_;
+      free_coef_banks();
       on_axi(sampled);
       on_memory(sampled);
       on_strobe(sampled);
@@ -323,6 +325,17 @@ void Harness::step() {
   }
   if (cycle_ > options_.watchdog_cycles) {
     throw TestAbort("watchdog expired after " + std::to_string(cycle_) + " core cycles");
+  }
+}
+
+// A result frees the coefficient bank of its dump at the end of the cycle
+// it leaves the TLP, and an access is served in the cycle before its answer,
+// so the model frees the bank ahead of accesses answered two cycles later
+void Harness::free_coef_banks() {
+  while (!coef_frees_.empty() && coef_frees_.front().first + 2 <= cycle_) {
+    const int channel = coef_frees_.front().second;
+    coef_frees_.pop_front();
+    post_model_event([channel](cg::Model &model) { model.coef_result_left(channel); });
   }
 }
 
@@ -405,6 +418,7 @@ void Harness::set_core_reset(bool asserted) {
     drop_pending_host();
     memory_.reset();
     marks_pending_.clear();
+    coef_frees_.clear();
     top_->m_awready = 0;
     top_->m_wready = 0;
     top_->m_bvalid = 0;
@@ -968,6 +982,8 @@ void Harness::on_loop_streams(const Sampled &s) {
     } else {
       dut_results_[channel].push_back({s.tlp, s.info});
       if (result_tap_) result_tap_(s.tlp, s.info);
+
+      coef_frees_.emplace_back(cycle_, channel);
     }
   }
   if (s.lock_fire) {
