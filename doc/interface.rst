@@ -42,9 +42,11 @@ rises.
 A reset of the ADC domain alone empties the sample FIFO. The core sees no
 samples while the ADC domain is in reset, so the engines and the sample
 counter stop, and the core raises the sticky ``SAMPLE_GAP`` flag when no
-sample has arrived for more than 32 core cycles. Samples that were in the FIFO when the reset was asserted
-are lost. The sample index carries on from where it stopped, so no slot
-ever skips or repeats a sample index. ``agc_gain`` returns to its reset
+sample has arrived for more than 32 core cycles. Samples that were in the
+FIFO when the reset was asserted are lost. The sample index carries on from
+where it stopped, so no slot ever skips or repeats a sample index. PPS pulses
+and event marks that name a sample lost in this way are flagged invalid, as
+`PPS output`_ and `Event marks`_ describe. ``agc_gain`` returns to its reset
 value 32 and is updated again from the core register.
 
 A reset of the core domain alone clears every register and slot, empties
@@ -151,13 +153,55 @@ edge. A sample that finds the FIFO full is dropped and raises the sticky
 ``FIFO_OVERFLOW`` flag. The 10:1 clock ratio never fills the FIFO in normal
 operation.
 
-The pacer in the core reads the FIFO. It issues a sample strobe only when
-the FIFO holds a sample and at least ten core cycles have passed since the
-previous strobe, so the engines see at most one sample per ten cycles. Each
-strobe is numbered by the 64-bit sample counter, which counts strobes from 0
-after a core reset. This number is the sample index ``n`` used everywhere
-below. If more than 32 core cycles pass without a strobe after at least one
-strobe since the core reset, the sticky ``SAMPLE_GAP`` flag is raised.
+The pacer in the core takes samples from the FIFO in runs. A run starts in
+the first cycle in which the read side of the FIFO shows two samples (the
+fill), and from then on the pacer takes one sample every ten core cycles.
+When a sample is due and the FIFO shows none, the run ends and the pacer
+waits for the fill again. A core reset also puts the pacer into this wait,
+and an ADC reset empties the FIFO, so the run ends at the next sample due. At
+the 10:1 clock ratio a run ends in no other way, and every sample of a run
+spends the same time in the FIFO. The engines see at most one sample per ten
+cycles.
+
+Each sample the pacer takes becomes one strobe, numbered by the 64-bit sample
+counter, which counts strobes from 0 after a core reset. This number is the
+sample index ``n`` used everywhere below. If more than 32 core cycles pass
+without a strobe after at least one strobe since the core reset, the sticky
+``SAMPLE_GAP`` flag is raised.
+
+Sample time at the ADC port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+PPS edges and event marks refer to the time at which a sample was at the ADC
+port, not to its strobe. Times here are counted in core cycles: rising edge
+``c`` of ``clk_core`` lies at time ``c``, and the strobe of sample ``n`` is on
+the strobe observation point in cycle ``S(n)``. The reference time of sample
+``n`` is
+
+.. code-block:: text
+
+   R(n) = S(n) - L        L = 51 core cycles
+
+``L`` is made up of one ``clk_adc`` period in the input register, one more
+until the second sample of the run is written into the FIFO, three core
+cycles until the read side shows that write, and 28 cycles from the pop to
+the strobe.
+
+While the clocks run at 10:1, the rising edge of ``clk_adc`` on which the
+input register takes sample ``n`` lies at a time ``T(n)`` with
+
+.. code-block:: text
+
+   R(n) - 1 <= T(n) < R(n) + 1
+
+after any reset of either domain. The residual of one core cycle either way
+comes from the phase between the clocks and from the synchronizer of the
+write pointer, which takes two or three cycles. In a simulation without
+delays, where the core sees an ADC edge that coincides with a core edge only
+on its next edge and the synchronizer always takes two cycles,
+``R(n) <= T(n) < R(n) + 1``. At other clock ratios ``R(n)`` is still
+``S(n) - L`` and the rules below still use it, but it need not lie near
+``T(n)``.
 
 Sample front end
 ~~~~~~~~~~~~~~~~
@@ -559,6 +603,10 @@ every strobe, in slot order, and the result equals the algorithm in
    * - ``dump_due``
      - 1
      - the next sample is a dump sample
+   * - ``rewound``
+     - 1
+     - a code step has moved the prompt back across a millisecond boundary
+       that was already counted, and the prompt has not crossed it again
    * - ``dump_ms``, ``overlay_wipe``
      - 5, 1
      - dump period in ms and overlay wipe of the running integration
@@ -753,13 +801,16 @@ results of the steps before it.
 3. Host command. A pending host command whose apply sample is ``n`` is
    executed and leaves the pending register. A pending handoff whose apply
    sample is ``n + 32`` starts arming instead and stays pending.
-4. Measurement. If the strobe carries the epoch flag, the slot writes its
+4. Step boundary. If ``active`` is set and ``arming`` is clear, the slot
+   checks whether the code steps of steps 2 and 3 carried the prompt across
+   a millisecond boundary, and may emit a step dump (see `Step boundaries`_).
+5. Measurement. If the strobe carries the epoch flag, the slot writes its
    measurement latch (see `Measurements`_).
-5. Correlation. If ``active`` is set and ``arming`` is clear, the nine
+6. Correlation. If ``active`` is set and ``arming`` is clear, the nine
    replica values are formed from the current position and each
    accumulator adds its product with the wiped-off sample. The overlay bit
    ``overlay_index`` is copied into ``prompt_overlay``.
-6. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
+7. Advance. If ``active`` is set and ``arming`` is clear, the NCOs advance:
 
    .. code-block:: text
 
@@ -768,12 +819,16 @@ results of the steps before it.
       if carry:
           chip += 1, mod33 += 1 (wrap at 33), chip_in_ms += 1
           if chip_in_ms == 1023:                       (millisecond boundary)
-              chip_in_ms = 0, mod33 = 0, ms_in_code += 1, ms_count += 1
+              chip_in_ms = 0, mod33 = 0, ms_in_code += 1
               epoch = (ms_in_code == code_ms)
               if epoch:
                   ms_in_code = 0, chip = 0, period_count += 1
                   overlay_index += 1 (wrap at overlay_len)
-              dump_due = (ms_count >= dump_ms) or (epoch and dump_ms <= code_ms)
+              if rewound:
+                  rewound = 0
+              else:
+                  ms_count += 1
+                  dump_due = (ms_count >= dump_ms) or (epoch and dump_ms <= code_ms)
 
 ``ms_count`` saturates at 31. A dump is therefore on the first sample of a
 millisecond, the sample on which the prompt has just crossed the boundary,
@@ -795,8 +850,9 @@ chip: ``code_frac[31:26]`` takes the low six bits of
 ``code_frac[31:26] + s`` and the chip counters move by the carry, which is
 -2 to 2 chips. ``chip``, ``chip_in_ms``, ``mod33``, ``ms_in_code``,
 ``period_count`` and ``overlay_index`` all wrap in both directions as they
-do when the NCO advances. A step is not a millisecond boundary: it never
-changes ``ms_count`` or ``dump_due``.
+do when the NCO advances. A step never sets ``dump_due``. Whether it
+counts a millisecond or ends an integration is decided in step 4, as
+`Step boundaries`_ describes.
 
 An overlay step ``v`` (11 bits, unsigned, below ``overlay_len``) sets
 ``overlay_index = (overlay_index + v) mod overlay_len``. It is applied
@@ -812,6 +868,79 @@ while ``overlay_wipe`` is clear. The channel controller issues a non-zero
 step only while ``overlay_wipe`` is clear, together with a staged
 ``next_wipe`` of 1, so the wipe starts at the next dump, at least 1 ms
 later.
+
+Step boundaries
+~~~~~~~~~~~~~~~
+
+A slot counts every millisecond boundary of its code phase once and dumps
+at most once for it. The NCO crosses a boundary in step 7, and a code step
+can cross one in step 4.
+
+Step 4 runs when ``active`` is set and ``arming`` is clear after step 3,
+and a sample on which a handoff executes is skipped. It takes the code steps
+that steps 2 and 3 applied on the sample as one move. A discarded update
+and a command other than an NCO command contribute no step. Let ``f`` be
+``code_frac[31:26]`` and ``u`` be ``chip_in_ms``, both as they stood before
+step 2, and ``s2`` and ``s3`` the two steps in 1/64 chip (0 when absent).
+The move in chips and its crossing are:
+
+.. code-block:: text
+
+   c = (f + s2 + s3) >>> 6                   (-4 to 4)
+   forward = (u + c >= 1023)
+   back    = (u + c < 0)
+
+Step 4 then acts as follows. At most one of the two crossings occurs,
+because a millisecond is 1,023 chips long.
+
+* ``back``: ``rewound`` is set. ``ms_count`` and ``dump_due`` do not change,
+  and the samples up to the second crossing of the boundary go into the
+  running integration.
+* ``forward`` with ``rewound`` set: ``rewound`` is cleared and nothing else
+  changes, because the boundary was counted before.
+* ``forward`` with ``rewound`` clear: the boundary is counted.
+  ``ms_count`` is incremented (saturating at 31). The crossing is an epoch
+  when ``ms_in_code`` before step 2 was ``code_ms - 1``. If ``ms_count >=
+  dump_ms``, or the crossing is an epoch and ``dump_ms <= code_ms``, the slot
+  emits a step dump on sample ``n``. ``ms_count``, ``dump_ms`` and
+  ``code_ms`` are taken as they stood before step 2.
+
+A step dump ends the integration on sample ``n - 1``, so it holds only
+samples correlated before the steps of sample ``n``, and sample ``n`` is the
+first sample of the next integration. Its record takes every field as a dump
+of step 1 on sample ``n`` would (as the slot stood after step 1 and before
+step 2), except ``period_count``, ``ms_in_code`` and ``overlay_index``,
+which are taken after step 3. In particular it carries the ``cmd_seq`` and
+``restart`` from before the host command of sample ``n``. After the record
+is emitted:
+
+.. code-block:: text
+
+   acc = 0, saturated = 0, ms_count = 0
+   restart = 1 if a host command was executed in step 3 of sample n, else 0
+   if committed:  active_set = shadow_set, committed = 0
+   if next_valid: dump_ms = next_dump_ms, overlay_wipe = next_wipe, next_valid = 0
+
+The copy and the staged period therefore take effect after the steps of the
+sample. The steps wrap their counters with the set in force before the
+copy, and a period staged by the update or the command of sample ``n``
+applies from the step dump on.
+
+A dump of step 1 and a step dump never fall on one sample. On a dump sample
+the prompt is in chip 0 of its millisecond, and a forward crossing needs
+``u`` of at least 1,019. The dump of step 1 is decided on the phase before
+the steps. A step back on the same sample crosses the boundary that has just
+dumped and sets ``rewound``, so the NCO's next crossing of that boundary
+does not dump again.
+
+``rewound`` is one bit. A back crossing while it is set leaves it set, so
+after two back crossings the first forward crossing is not counted and the
+second is. Reaching a second boundary back takes more than 1,019 chips of
+steps with the code NCO nearly stopped. A handoff clears ``rewound``, so a
+step back from the handoff position treats the boundary behind it as
+counted. A stop leaves ``rewound`` as it is.
+
+A step therefore never makes two dumps of one slot within a millisecond.
 
 Channel settings
 ----------------
@@ -904,7 +1033,8 @@ command increments ``cmd_seq`` and sets ``restart``.
      - NCO
      - ``carr_freq`` and ``code_freq`` take ``CMD_CARR_FREQ`` and
        ``CMD_CODE_FREQ``. The carrier step ``CMD_CARR_PHASE`` and the code
-       step ``CMD_CODE_STEP`` are added as phase steps. If
+       step ``CMD_CODE_STEP`` are added as phase steps, and a code step
+       across a millisecond boundary is handled in step 4. If
        ``CMD_DUMP.stage`` is set, ``next_dump_ms`` and ``next_wipe`` take
        ``CMD_DUMP`` and ``next_valid`` is set.
    * - 3
@@ -932,7 +1062,7 @@ sample ``a`` the handoff sets:
    chip = 1023 * ms_in_code + chip_in_ms, mod33 = chip_in_ms mod 33
    period_count = CMD_PERIOD, overlay_index = CMD_OVERLAY
    dump_ms, overlay_wipe = CMD_DUMP, next_valid = 0
-   ms_count = 0, dump_due = 0
+   ms_count = 0, dump_due = 0, rewound = 0
    acc = 0, saturated = 0, restart = 1
    state = 2 (pull-in), lock = 0, cn0 = 0
 
@@ -972,7 +1102,19 @@ sticky ``LATE_UPDATE`` flag of the channel and of ``IRQ_STATUS``. An update
 that arrives while another is pending replaces it and raises
 ``UPDATE_OVERRUN``. When an update and a host command fall on one sample the
 update is applied first, so frequencies from the host replace the loop's and
-phase steps add.
+phase steps add. Their code steps make one move, and step 4 makes at most one
+step dump for it.
+
+A host command whose code step carries the prompt forward across a boundary
+that ends the integration makes a step dump on its apply sample ``a``. That
+dump holds only samples from before the command and carries the
+``cmd_seq`` from before it, which is one less (modulo 16) than the slot's
+``cmd_seq`` from step 3 of sample ``a`` on. The update computed from it
+names the apply sample ``a + 512`` and is dropped there with
+``UPDATE_DISCARD``, so it never replaces the words of the command. The dump
+after it carries the new ``cmd_seq`` and ``restart`` set, and its update is
+applied. A forward step of a loop update makes the same step dump, and its
+update is applied as usual unless a host command came in between.
 
 Records
 -------
@@ -998,7 +1140,8 @@ engine emitted them.
      - the dump sample ``n``, the first sample of the next integration
    * - ``period_count``, ``ms_in_code``, ``overlay_index``
      - 32, 4, 11
-     - prompt counters at the start of sample ``n``
+     - prompt counters at the start of sample ``n``, or after step 3 for a
+       step dump
    * - ``carr_freq``, ``code_freq``
      - 32 each
      - NCO words in force on sample ``n - 1``
@@ -1027,6 +1170,9 @@ engine emitted them.
      - 2 x 26 each
      - VE, E, P, L, VL, E6, P6, L6 and data prompt, ``i`` then ``q``
 
+Every field above is the same for a dump of step 1 and a step dump, except
+where the table says otherwise (see `Step boundaries`_).
+
 An engine holds one dump per slot. A slot that dumps while its previous
 dump has not been taken drops the new dump and raises the sticky
 ``DUMP_OVERRUN`` flag of the channel and of ``IRQ_STATUS``.
@@ -1036,9 +1182,11 @@ TLP, so a dump leaves its engine within a few cycles while the queue has
 room. The TLP takes at most one dump every 64 cycles and holds a second dump
 of a channel until the first has left its pipeline. A dump is therefore
 dropped only when the queue stays full from one dump of a slot to the next.
-This can happen when many channels dump on one sample and one of them dumps
-again soon after, for example after a code step back across a millisecond
-boundary, which gives a dump on two consecutive samples.
+Forty dumps on one sample leave the queue within 40 x 64 cycles (256
+samples). Two dumps of one slot are more than 900 samples apart, because
+they are at least 1,019 chips of prompt movement apart, the code NCO moves
+the prompt by less than a chip per sample, and host commands add at most
+1.98 chips per 64 samples. ``DUMP_OVERRUN`` therefore never occurs.
 
 Update record
 ~~~~~~~~~~~~~
@@ -1084,9 +1232,9 @@ Measurements
 ~~~~~~~~~~~~
 
 The timebase raises the epoch flag on one strobe. Every slot, idle or
-active, then writes its measurement latch in step 4 with ``active``,
+active, then writes its measurement latch in step 5 with ``active``,
 ``state``, ``lock``, ``cn0``, ``period_count``, ``chip``, ``code_frac``,
-``carr_cycles`` and ``carr_phase`` as they stand after steps 1 to 3. The
+``carr_cycles`` and ``carr_phase`` as they stand after steps 1 to 4. The
 latches have two banks. An epoch fills a free bank for all 40 channels at
 once and marks it full. An epoch that finds both banks full is dropped
 whole, increments ``EPOCH_DROPS`` and raises ``EPOCH_DROP``. The host reads
@@ -2277,48 +2425,92 @@ because no snapshot is held.
 PPS output
 ----------
 
-``pps_out`` rises on a sample that you set, delayed by a phase of whole
-core cycles (2.44 ns each), and stays high for a set number of core cycles.
-While ``PPS_CTRL.enable`` is set, the strobe whose index equals
-``PPS_NEXT`` starts a pulse, and ``PPS_NEXT`` then advances by
-``PPS_PERIOD``. With a period of 0 the enable clears after that strobe.
+``pps_out`` rises at the reference time of a sample that you set, delayed by
+a phase of whole core cycles (2.44 ns each), and stays high for a set number
+of core cycles. Because that time lies ``L`` cycles before the sample's
+strobe, the pulse is started from the strobe ``D`` samples earlier, with the
+lead ``D = ceil(L / 10) = 6``.
 
-If the strobe of the pulse's sample is on the strobe observation point in
-core cycle ``s``, ``pps_out`` is high from cycle ``s + 1 + phase`` for
-``PPS_WIDTH`` cycles. At the 10:1 clock ratio a phase of 0 to 9 places the
-edge on each core cycle of the sample. A pulse that starts while the output
-is still high keeps it high for ``PPS_WIDTH`` cycles from the new start. A
-second start while the phase delay of the first still runs replaces the
-first. Clearing the enable stops further pulses, and a pulse already
-started completes. For a pulse per second at 40.92 Msps you set
-``PPS_PERIOD`` to 40,920,000.
+While ``PPS_CTRL.enable`` is set, the strobe of every sample ``n`` is compared
+with ``PPS_NEXT``:
+
+* When ``PPS_NEXT = n + D``, the strobe starts the pulse of sample
+  ``PPS_NEXT``.
+* When ``PPS_NEXT - n - D``, taken as a signed 64-bit number, is negative,
+  the pulse can no longer be sent on time. It is skipped and the sticky
+  ``PPS_STATUS.skipped`` is set.
+
+In both cases ``PPS_NEXT`` then advances by ``PPS_PERIOD``, and with a period
+of 0 the enable clears after that strobe. A ``PPS_NEXT`` that is too close
+therefore never stalls the output. With the reset value ``PPS_NEXT`` = 0 and
+a period of 40,920,000, for example, the first strobe skips sample 0 and the
+first pulse is that of sample 40,920,000. To be sure of the first pulse you
+write a ``PPS_NEXT`` at least 64 samples beyond ``SAMPLE_LO``.
+
+If the strobe that starts the pulse of sample ``n_p`` is on the strobe
+observation point in cycle ``s``, ``pps_out`` is high from cycle
+``s + 1 + E + phase`` for ``PPS_WIDTH`` cycles, where ``E = 10 D - L = 9``.
+While the strobes follow each other ten cycles apart,
+``s = S(n_p) - 10 D``, so the output rises in cycle ``R(n_p) + 1 + phase``.
+At the 10:1 clock ratio a phase of 0 to 9 places the edge on each core cycle
+of the sample. Every start raises the output after its own delay, even when
+several starts are under way. A pulse that starts while the output is still
+high keeps it high for ``PPS_WIDTH`` cycles from the new start. Clearing the
+enable stops further pulses, and a pulse already started completes. For a
+pulse per second at 40.92 Msps you set ``PPS_PERIOD`` to 40,920,000.
+
+A pulse is valid when the strobes of samples ``n_p - D`` to ``n_p`` follow
+each other exactly ten cycles apart (the pacer interval). Otherwise an ADC
+reset, or the refill after it, came between them. The sample that was at the
+ADC port when the pulse rose was then discarded or never taken, and its index
+``n_p`` now names a later sample. The pulse has already been sent, so the
+timebase flags it when the strobe of ``n_p`` leaves the timebase: it sets the
+sticky ``PPS_STATUS.invalid`` and writes ``n_p`` into ``PPS_INVALID``. An
+ADC reset never invalidates a pulse whose edge lies more than ``L`` cycles
+before the reset is asserted.
 
 Event marks
 -----------
 
 Each input ``event_in[k]`` passes two synchronizer flops in the core. While
 ``EVENT_CTRL`` bit ``k`` is set, every rising edge that the synchronizer
-shows is a mark. The mark is time-stamped with the core cycle in which
-``event_in`` rose, which is two cycles before the synchronizer shows it, so
-the timebase subtracts this fixed delay. A change inside the setup and hold
-window of a clock edge can be stamped one cycle late. An input must stay
-high and low for at least two core cycles each to give one mark per rising
-edge.
+shows is a mark. The cycle ``c`` of the mark is the core cycle in which
+``event_in`` rose, two cycles before the synchronizer shows it. A change
+inside the setup and hold window of a clock edge can be given a cycle one
+late. An input must stay high and low for at least two core cycles each to
+give one mark per rising edge.
 
-The stamp is the pair (``n``, ``p``). ``n`` is the index of the last strobe
-that was on the strobe observation point in or before the mark's cycle, and
-``p`` is the number of core cycles from that strobe's cycle to the mark's
-cycle, which saturates at 15. A mark in the cycle of a strobe therefore has
-``p`` = 0 and the strobe's index. Before the first strobe after a core
+A mark names the sample that was at the ADC port in its cycle. Its stamp is
+the pair (``n``, ``p``), where ``n`` is the last sample with
+``R(n) <= c`` and ``p = c - R(n)``, saturated at 15. The timebase holds the
+mark for ``L`` cycles and then stamps it against the strobes: ``n`` is the
+index of the last strobe that was on the strobe observation point in or
+before cycle ``c + L``, and ``p`` is the number of core cycles from that
+strobe's cycle to cycle ``c + L``. Before the first strobe after a core
 reset, ``n`` is 0 and ``p`` is 15.
 
-Each mark increments the 16-bit mark count of its input, which wraps, and
-replaces the input's stamp in the ``EVENTk_*`` registers. It raises
-``EVENT_MARK`` and, with event records enabled, offers an event record to
-ring 0. Both inputs can mark on the same cycle, and each is stamped. You
-read a stamp with ``EVENTk_SAMPLE_LO`` first: that read captures the high
-half, the cycle and the count of the same mark, so the three reads form one
-stamp even if a new mark arrives between them.
+A mark is valid when a strobe has been seen since the core reset and ``p``
+is less than 10 (the pacer interval). At 10:1 the stamp of a valid mark
+lies within one core cycle of the sample at the ADC port
+(``c - p - 1 <= T(n) < c - p + 1``), and within two cycles of the input's
+own edge. A mark is invalid when no sample at the ADC port reached a strobe
+in its cycle: during an ADC reset and the refill after it, after a core
+reset before ``R(0)``, and up to ``L`` cycles before an ADC reset is
+asserted when that reset discarded the mark's sample. The ``n`` of such a
+mark is the index of an earlier sample, and the next index is given to the
+first sample after the reset. An ADC reset never invalidates a mark more
+than ``L`` cycles before its assertion.
+
+Every mark is published in cycle ``c + L + 1``, valid or not. It increments
+the 16-bit mark count of its input, which wraps, and replaces the input's
+stamp and valid bit in the ``EVENTk_*`` registers. It raises ``EVENT_MARK``
+and, with event records enabled, offers an event record to ring 0. Both
+inputs can mark on the same cycle, and each is stamped. Marks still held
+when the core is reset are lost, and a held mark is published even if its
+enable bit is cleared in the meantime. You read a stamp with
+``EVENTk_SAMPLE_LO`` first: that read captures the high half, the cycle, the
+valid bit and the count of the same mark, so the three reads form one stamp
+even if a new mark arrives between them.
 
 Record rings
 ------------
@@ -2605,7 +2797,7 @@ All fields come from the dump record of the dump stream.
    * - 4
      - input ``k``
    * - 5
-     - cycle ``p``
+     - [3:0] cycle ``p``, [4] valid
    * - 6 to 7
      - mark count of the input, this mark included
    * - 8 to 15
@@ -2891,7 +3083,22 @@ Timebase and measurements
      - ``EVENT0_INFO``, ``EVENT1_INFO``
      - RO
      - as captured by the last ``SAMPLE_LO`` read: [3:0] cycle ``p``,
-       [31:16] mark count of the input
+       [4] valid, [31:16] mark count of the input
+   * - ``0x15C``
+     - ``PPS_STATUS``
+     - W1C
+     - [0] invalid, a pulse was flagged invalid; [1] skipped, a pulse was
+       skipped
+   * - ``0x160``
+     - ``PPS_INVALID_LO``
+     - RO
+     - sample ``n_p`` of the last invalid pulse [31:0]; the read also
+       captures [63:32]
+   * - ``0x164``
+     - ``PPS_INVALID_HI``
+     - RO
+     - sample ``n_p`` of the last invalid pulse [63:32] as captured by the
+       last ``PPS_INVALID_LO`` read
 
 While ``EPOCH_CTRL.enable`` is set, the strobe whose index equals
 ``EPOCH_NEXT`` carries the epoch flag, and ``EPOCH_NEXT`` then advances by
@@ -2908,7 +3115,9 @@ no bank is full.
 The PPS and event-mark registers and their reset values of 0 are described
 in `PPS output`_ and `Event marks`_. Like the epoch registers, they are
 written between two strobes, so a ``PPS_NEXT`` write is compared with every
-strobe after its response.
+strobe after its response. A write of 1 to a ``PPS_STATUS`` bit clears it,
+and because the bits are set only on strobes, a write never meets a new
+flag.
 
 Front end
 ~~~~~~~~~
