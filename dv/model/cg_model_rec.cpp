@@ -2,6 +2,7 @@
 
 #include "cg_model_rec.h"
 
+#include <algorithm>
 #include <cstddef>
 
 #include "cg_model.h"
@@ -20,7 +21,10 @@ enum : uint32_t {
   kRegEventCtrl = 0x140,
   kRegEvent0 = 0x144,
   kRegEvent1 = 0x150,
-  kRegTimebaseEnd = 0x158,
+  kRegPpsStatus = 0x15C,
+  kRegPpsInvalidLo = 0x160,
+  kRegPpsInvalidHi = 0x164,
+  kRegTimebaseEnd = 0x164,
 };
 
 // Ring block
@@ -116,7 +120,7 @@ std::vector<uint8_t> format_dump(const DumpRecord &d, uint8_t state, bool overla
 std::vector<uint8_t> format_event(int input, const EventStamp &stamp) {
   std::vector<uint8_t> bytes = header(kKindEvent, kEventUnits);
   bytes[4] = static_cast<uint8_t>(input);
-  bytes[5] = static_cast<uint8_t>(stamp.cycle);
+  bytes[5] = static_cast<uint8_t>((stamp.cycle & 15) | (stamp.valid ? 16 : 0));
   put16(bytes, 6, stamp.count);
   put64(bytes, 8, stamp.sample);
   return bytes;
@@ -135,15 +139,25 @@ void RecModel::reset() {
   buffer_blocked_ = false;
   buffer_fill_ = 0;
   buffer_waiting_.clear();
+  marks_waiting_.clear();
+  mark_waiting_.fill(false);
   pps_enable_ = false;
   pps_phase_ = 0;
   pps_next_ = 0;
   pps_period_ = 0;
   pps_width_ = 0;
   pulses_.clear();
+  pps_status_ = 0;
+  pps_invalid_ = 0;
+  pps_invalid_captured_ = 0;
+  pps_pending_.clear();
+  strobe_times_.clear();
+  next_strobe_timed_ = false;
   event_ctrl_ = 0;
   stamps_.fill(EventStamp{});
   captured_.fill(EventStamp{});
+  counts_.fill(0);
+  held_.clear();
 }
 
 uint32_t RecModel::fill(int n) const {
@@ -318,6 +332,12 @@ bool RecModel::write(uint32_t addr, uint32_t data) {
     case kRegEventCtrl:
       event_ctrl_ = data & 3;
       return true;
+    case kRegPpsStatus:
+      pps_status_ &= ~(data & 3);
+      return true;
+    case kRegPpsInvalidLo:
+    case kRegPpsInvalidHi:
+      return true;
     case kRegEvent0:
     case kRegEvent0 + 4:
     case kRegEvent0 + 8:
@@ -370,6 +390,16 @@ bool RecModel::read(uint32_t addr, uint32_t &data) {
     case kRegEventCtrl:
       data = event_ctrl_;
       return true;
+    case kRegPpsStatus:
+      data = pps_status_;
+      return true;
+    case kRegPpsInvalidLo:
+      pps_invalid_captured_ = pps_invalid_;
+      data = static_cast<uint32_t>(pps_invalid_);
+      return true;
+    case kRegPpsInvalidHi:
+      data = static_cast<uint32_t>(pps_invalid_captured_ >> 32);
+      return true;
     case kRegEvent0:
     case kRegEvent1: {
       const int input = addr == kRegEvent0 ? 0 : 1;
@@ -384,7 +414,7 @@ bool RecModel::read(uint32_t addr, uint32_t &data) {
     case kRegEvent0 + 8:
     case kRegEvent1 + 8: {
       const EventStamp &s = captured_[addr == kRegEvent0 + 8 ? 0 : 1];
-      data = (s.cycle & 15) | (static_cast<uint32_t>(s.count) << 16);
+      data = (s.cycle & 15) | (s.valid ? 16u : 0u) | (static_cast<uint32_t>(s.count) << 16);
       return true;
     }
     case kRecCtrl:
@@ -440,29 +470,112 @@ uint32_t RecModel::unpredictable(uint32_t addr, bool &response) const {
 // Timebase
 
 bool RecModel::strobe(uint64_t n) {
-  if (!pps_enable_ || n != pps_next_) return false;
-  pulses_.push_back(PpsPulse{n, pps_phase_, pps_width_ == 0 ? 1 : pps_width_});
+  const uint64_t cycle = next_strobe_timed_         ? next_strobe_cycle_
+                         : strobe_times_.empty()    ? 0
+                                                    : strobe_times_.back().cycle + kPacerInterval;
+  next_strobe_timed_ = false;
+  strobe_times_.push_back(StrobeTime{n, cycle});
+  if (strobe_times_.size() > 32) strobe_times_.pop_front();
+
+  // Check the pulse of this sample against the run it was started in
+  while (!pps_pending_.empty() && pps_pending_.front() <= n) {
+    const uint64_t sample = pps_pending_.front();
+    pps_pending_.pop_front();
+    if (sample == n && !strobe_gap(n - kPpsLead, n)) continue;
+    pps_status_ |= 1;
+    pps_invalid_ = sample;
+  }
+
+  if (!pps_enable_) return false;
+  const int64_t ahead = static_cast<int64_t>(pps_next_ - n - kPpsLead);
+  if (ahead > 0) return false;
+  bool started = false;
+  if (ahead == 0) {
+    pulses_.push_back(PpsPulse{pps_next_, pps_phase_, pps_width_ == 0 ? 1 : pps_width_, cycle});
+    pps_pending_.push_back(pps_next_);
+    started = true;
+  } else {
+    pps_status_ |= 2;
+  }
   pps_next_ += pps_period_;
   if (pps_period_ == 0) pps_enable_ = false;
-  return true;
+  return started;
 }
 
-void RecModel::mark(int input, uint64_t n, uint32_t cycle) {
+// True unless every strobe from first to last was one pacer interval after
+// the one before
+bool RecModel::strobe_gap(uint64_t first, uint64_t last) const {
+  if (first > last) return true;
+  uint64_t expected = 0;
+  bool found = false;
+  for (const StrobeTime &t : strobe_times_) {
+    if (t.index < first || t.index > last) continue;
+    if (found && t.cycle != expected) return true;
+    if (!found && t.index != first) return true;
+    found = true;
+    expected = t.cycle + kPacerInterval;
+  }
+  return !found;
+}
+
+void RecModel::mark(int input, uint64_t cycle) {
   input &= 1;
   if (!((event_ctrl_ >> input) & 1)) return;
-  EventStamp &s = stamps_[input];
-  s.sample = n;
-  s.cycle = cycle > 15 ? 15 : cycle;
-  ++s.count;
-  *irq_ |= kIrqEventMark;
-  if (!event_enabled()) return;
+  held_.emplace_back(input, cycle);
+}
 
-  RingRecord record;
-  record.kind = kKindEvent;
-  record.sample = n;
-  record.source = static_cast<uint8_t>(input);
-  record.bytes = format_event(input, s);
-  offer(0, std::move(record), kEventUnits);
+void RecModel::publish_marks(uint64_t now) {
+  while (!held_.empty() && held_.front().second + kPortLatency + 1 <= now) {
+    const auto [input, c] = held_.front();
+    held_.pop_front();
+
+    // Stamp against the last strobe in or before c + L
+    const uint64_t at = c + kPortLatency;
+    EventStamp &s = stamps_[input];
+    s.sample = 0;
+    s.cycle = 15;
+    for (auto t = strobe_times_.rbegin(); t != strobe_times_.rend(); ++t) {
+      if (t->cycle > at) continue;
+      s.sample = t->index;
+      s.cycle = static_cast<uint32_t>(std::min<uint64_t>(15, at - t->cycle));
+      break;
+    }
+    s.valid = !strobe_times_.empty() && s.cycle < kPacerInterval;
+    s.count = ++counts_[input];
+    marks_.push_back(MarkSeen{input, c, s});
+    *irq_ |= kIrqEventMark;
+    if (!event_enabled()) continue;
+
+    RingRecord record;
+    record.kind = kKindEvent;
+    record.sample = s.sample;
+    record.source = static_cast<uint8_t>(input);
+    record.bytes = format_event(input, s);
+    offer_event(input, std::move(record));
+  }
+}
+
+void RecModel::offer_event(int input, RingRecord record) {
+  if (!writes_held_) {
+    offer(0, std::move(record), kEventUnits);
+    return;
+  }
+
+  // Block the writer with the first record of the hold
+  if (!buffer_blocked_) {
+    offer(0, std::move(record), kEventUnits);
+    if (!offered_[0].back().dropped) buffer_blocked_ = true;
+    return;
+  }
+
+  // Lose a mark behind the waiting one of its input
+  if (mark_waiting_[input]) {
+    if ((source_drops_ >> 16) != 0xFFFF) source_drops_ += 1u << 16;
+    *irq_ |= kIrqRecordDrop;
+    return;
+  }
+  mark_waiting_[input] = true;
+  marks_waiting_.push_back(std::move(record));
 }
 
 // Sources
@@ -521,6 +634,11 @@ void RecModel::dump_passed(int channel, uint64_t sample) {
 void RecModel::hold_writes(bool held) {
   writes_held_ = held;
   if (held) return;
+  while (!marks_waiting_.empty()) {
+    offer(0, std::move(marks_waiting_.front()), kEventUnits);
+    marks_waiting_.pop_front();
+  }
+  mark_waiting_.fill(false);
   while (!buffer_waiting_.empty()) {
     offer(1, std::move(buffer_waiting_.front()), kDumpUnits);
     buffer_waiting_.pop_front();

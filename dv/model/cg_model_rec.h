@@ -54,16 +54,32 @@ struct RingRecord {
   std::vector<uint8_t> bytes;
 };
 
+// Sample time at the ADC port
+constexpr uint64_t kPortLatency = 51;  // L, core cycles from the ADC port to the strobe
+constexpr uint64_t kPpsLead = 6;       // D, strobes between the start and the pulse's sample
+constexpr uint64_t kPpsExtra = 10 * kPpsLead - kPortLatency;  // E
+constexpr uint64_t kPacerInterval = 10;
+
 struct PpsPulse {
   uint64_t sample = 0;
   uint32_t phase = 0;
   uint32_t width = 0;  // core cycles, at least 1
+  uint64_t start = 0;  // cycle of the strobe that started it
+  uint64_t rise() const { return start + 1 + kPpsExtra + phase; }
 };
 
 struct EventStamp {
   uint64_t sample = 0;
   uint32_t cycle = 0;
   uint16_t count = 0;
+  bool valid = false;
+};
+
+// A mark as published, with the cycle of its input edge
+struct MarkSeen {
+  int input = 0;
+  uint64_t cycle = 0;
+  EventStamp stamp;
 };
 
 struct RingState {
@@ -105,11 +121,24 @@ class RecModel {
   // OKAY or SLVERR depends on it too
   uint32_t unpredictable(uint32_t addr, bool &response) const;
 
-  // Timebase, once per strobe; true when a PPS pulse starts on it
+  // Timebase, once per strobe; true when a PPS pulse starts on it. The
+  // cycle of the next strobe is given first when the caller knows it, and
+  // is taken as one pacer interval after the last one otherwise.
+  void time_strobe(uint64_t cycle) {
+    next_strobe_cycle_ = cycle;
+    next_strobe_timed_ = true;
+  }
   bool strobe(uint64_t n);
 
-  // A rising edge shown by the synchronizer of an input, with its stamp
-  void mark(int input, uint64_t n, uint32_t cycle);
+  // A rising edge of an input in cycle c, given when the synchronizer shows
+  // it; the mark is held and then stamped by publish_marks
+  void mark(int input, uint64_t cycle);
+
+  // Publish the held marks due in or before cycle now, after every strobe
+  // up to now has been given
+  void publish_marks(uint64_t now);
+  bool marks_held() const { return !held_.empty(); }
+  std::deque<MarkSeen> &marks() { return marks_; }
 
   // Sources
   bool meas_enabled() const { return (rec_ctrl_ & 1) != 0; }
@@ -125,7 +154,9 @@ class RecModel {
   // Memory timing decides when a record leaves the dump buffer, so the
   // model fills the buffer only while the testbench holds every W beat off.
   // The hold must start while the buffer is empty and no record is being
-  // written. On release the waiting records are offered in order.
+  // written. The first record then blocks the writer, every later dump
+  // waits in the buffer and each input keeps one waiting mark. On release
+  // the waiting records are offered in order.
   void hold_writes(bool held);
   uint32_t dump_buffer_drops() const { return source_drops_ & kDumpDropMask; }
   int dump_buffer_fill() const { return buffer_fill_; }
@@ -164,6 +195,9 @@ class RecModel {
   bool buffer_blocked_ = false;  // a reserved record waits for its W beats
   int buffer_fill_ = 0;
   std::deque<RingRecord> buffer_waiting_;
+  std::deque<RingRecord> marks_waiting_;
+  std::array<bool, 2> mark_waiting_{};
+  void offer_event(int input, RingRecord record);
 
   // PPS
   bool pps_enable_ = false;
@@ -172,11 +206,28 @@ class RecModel {
   uint32_t pps_period_ = 0;
   uint32_t pps_width_ = 0;
   std::deque<PpsPulse> pulses_;
+  uint32_t pps_status_ = 0;
+  uint64_t pps_invalid_ = 0;
+  uint64_t pps_invalid_captured_ = 0;
+  std::deque<uint64_t> pps_pending_;  // samples of started pulses not yet checked
+
+  // Strobes since the core reset, newest last
+  struct StrobeTime {
+    uint64_t index = 0;
+    uint64_t cycle = 0;
+  };
+  std::deque<StrobeTime> strobe_times_;
+  uint64_t next_strobe_cycle_ = 0;
+  bool next_strobe_timed_ = false;
+  bool strobe_gap(uint64_t first, uint64_t last) const;
 
   // Event marks
   uint32_t event_ctrl_ = 0;
   std::array<EventStamp, 2> stamps_{};
   std::array<EventStamp, 2> captured_{};
+  std::array<uint16_t, 2> counts_{};
+  std::deque<std::pair<int, uint64_t>> held_;
+  std::deque<MarkSeen> marks_;
 };
 
 }  // namespace cg

@@ -244,7 +244,7 @@ void test_registers() {
 
   // Undefined addresses answer SLVERR and read 0
   const uint32_t undefined[] = {
-      0x00C,   0x018,   0x0FC,   0x15C,   0x1FC,   0x22C,   0x324,   0x0FFFC,
+      0x00C,   0x018,   0x0FC,   0x168,   0x1FC,   0x22C,   0x324,   0x0FFFC,
       0x1004C, 0x10078, 0x1007C, 0x1009C, 0x100FC, 0x10A00, 0x10F54, 0x13A00,
       0x14000, 0x7FFFC, 0x80500, 0x807FC, 0x80D00, 0x80DFC, 0x80F00, 0x80FFC,
       0x8A000, 0xBA000, 0xC0000, 0xFFFFC, 0x00002, 0x10021,
@@ -1410,32 +1410,99 @@ void test_record_path() {
   CHECK_EQ(bytes[111], 0x01);
   CHECK_EQ(bytes[112], 0);
 
-  // Event stamps are captured by the low read
+  // Marks are held L cycles and stamped against the strobes
   Model marks;
   RecModel &timebase = marks.rec();
-  timebase.mark(0, 5, 2);
-  CHECK_EQ(read_reg(marks, 0x144), 0);
+  timebase.mark(0, 5);
+  timebase.publish_marks(1000);
+  CHECK_EQ(read_reg(marks, 0x14C), 0);
   write_reg(marks, 0x140, 3);
-  timebase.mark(0, 0x100000007ull, 21);
-  CHECK_EQ(read_reg(marks, 0x144), 7);
-  timebase.mark(0, 9, 1);
-  CHECK_EQ(read_reg(marks, 0x148), 1);
+  timebase.mark(0, 3);
+  timebase.publish_marks(3 + kPortLatency);
+  CHECK(timebase.marks_held());
+  timebase.publish_marks(3 + kPortLatency + 1);
+  CHECK(!timebase.marks_held());
+  CHECK_EQ(read_reg(marks, 0x144), 0);
   CHECK_EQ(read_reg(marks, 0x14C), 15u | (1u << 16));
-  CHECK_EQ(read_reg(marks, 0x144), 9);
-  CHECK_EQ(read_reg(marks, 0x14C), 1u | (2u << 16));
+
+  // Strobes 0 to 4 one interval apart from cycle 100, then a gap
+  for (uint64_t n = 0; n < 5; ++n) {
+    timebase.time_strobe(100 + 10 * n);
+    timebase.strobe(n);
+  }
+  timebase.mark(1, 40);
+  timebase.mark(0, 60);
+  timebase.mark(1, 98);
+  timebase.publish_marks(200);
+  CHECK_EQ(timebase.marks().size(), 4u);
+  CHECK_EQ(timebase.marks()[1].stamp.sample, 0);
+  CHECK_EQ(timebase.marks()[1].stamp.cycle, 15);
+  CHECK(!timebase.marks()[1].stamp.valid);
+  CHECK_EQ(timebase.marks()[2].stamp.sample, 1);
+  CHECK_EQ(timebase.marks()[2].stamp.cycle, 1);
+  CHECK(timebase.marks()[2].stamp.valid);
+  CHECK_EQ(timebase.marks()[3].stamp.sample, 4);
+  CHECK_EQ(timebase.marks()[3].stamp.cycle, 9);
+  CHECK(timebase.marks()[3].stamp.valid);
+  CHECK_EQ(read_reg(marks, 0x150), 4);
+  CHECK_EQ(read_reg(marks, 0x158), 9u | 16u | (2u << 16));
+  timebase.mark(1, 100);
+  timebase.publish_marks(300);
+  CHECK_EQ(read_reg(marks, 0x150), 4);
+  CHECK_EQ(read_reg(marks, 0x158), 11u | (3u << 16));
   CHECK_EQ(marks.irq_status() & kIrqEventMark, kIrqEventMark);
   CHECK(timebase.offered(0).empty());
 
-  // A single PPS pulse clears its enable
-  write_reg(marks, 0x130, 4);
-  write_reg(marks, 0x13C, 0);
-  write_reg(marks, 0x12C, 0x31);
-  run_to(marks, 6, 0, 0);
-  CHECK_EQ(timebase.pulses().size(), 1u);
-  CHECK_EQ(timebase.pulses().front().sample, 4);
-  CHECK_EQ(timebase.pulses().front().phase, 3);
-  CHECK_EQ(timebase.pulses().front().width, 1);
-  CHECK_EQ(read_reg(marks, 0x12C), 0x30);
+  // The event record carries the valid bit
+  EventStamp stamp;
+  stamp.sample = 9;
+  stamp.cycle = 3;
+  stamp.count = 2;
+  stamp.valid = true;
+  CHECK_EQ(format_event(1, stamp)[5], 0x13);
+
+  // A pulse starts D strobes ahead and clears a single enable
+  Model pps;
+  RecModel &pacer = pps.rec();
+  write_reg(pps, 0x130, 10);
+  write_reg(pps, 0x13C, 0);
+  write_reg(pps, 0x12C, 0x31);
+  for (uint64_t n = 0; n <= 12; ++n) {
+    pacer.time_strobe(500 + 10 * n);
+    pacer.strobe(n);
+  }
+  CHECK_EQ(pacer.pulses().size(), 1u);
+  CHECK_EQ(pacer.pulses().front().sample, 10);
+  CHECK_EQ(pacer.pulses().front().start, 540);
+  CHECK_EQ(pacer.pulses().front().rise(), 540 + 1 + 9 + 3);
+  CHECK_EQ(pacer.pulses().front().width, 1);
+  CHECK_EQ(read_reg(pps, 0x12C), 0x30);
+  CHECK_EQ(read_reg(pps, 0x15C), 0);
+
+  // A gap between the start and the pulse's sample flags it invalid
+  write_reg(pps, 0x130, 20);
+  write_reg(pps, 0x12C, 1);
+  for (uint64_t n = 13; n <= 22; ++n) {
+    pacer.time_strobe(500 + 10 * n + (n >= 17 ? 35 : 0));
+    pacer.strobe(n);
+  }
+  CHECK_EQ(pacer.pulses().size(), 2u);
+  CHECK_EQ(read_reg(pps, 0x15C), 1);
+  CHECK_EQ(read_reg(pps, 0x160), 20);
+  CHECK_EQ(read_reg(pps, 0x164), 0);
+  write_reg(pps, 0x15C, 1);
+  CHECK_EQ(read_reg(pps, 0x15C), 0);
+
+  // A PPS_NEXT inside the lead is skipped and advances
+  write_reg(pps, 0x130, 25);
+  write_reg(pps, 0x138, 100);
+  write_reg(pps, 0x12C, 1);
+  pacer.time_strobe(1000);
+  pacer.strobe(23);
+  CHECK_EQ(pacer.pulses().size(), 2u);
+  CHECK_EQ(read_reg(pps, 0x15C), 2);
+  CHECK_EQ(read_reg(pps, 0x130), 125);
+  CHECK_EQ(read_reg(pps, 0x12C), 1);
 }
 
 // Speed with every slot active

@@ -268,6 +268,7 @@ void Harness::step() {
     if (core_rise && adc_release_pending_ && cycle_ >= adc_reset_cycle_ + kChainDrainCycles) finish_adc_release();
     if (core_rise) sample_outputs(sampled);
     if (adc_rise && !adc_reset_) {
+      pins_.tick = t;
       adc_queue_.push_back(pins_);
       if (adc_tap_) adc_tap_(pins_);
     }
@@ -418,6 +419,7 @@ void Harness::set_core_reset(bool asserted) {
     drop_pending_host();
     memory_.reset();
     marks_pending_.clear();
+    marks_due_.clear();
     coef_frees_.clear();
     top_->m_awready = 0;
     top_->m_wready = 0;
@@ -1315,7 +1317,9 @@ void Harness::apply_strobe(Event &event) {
   model_.observe_epoch(seen.epoch);
   front_end_before_ = model_.front_end();
   front_end_before_valid_ = true;
+  model_.rec().time_strobe(event.cycle);
   model_.strobe(event.adc.i, event.adc.q);
+  if (port_tap_) port_tap_(PortSample{seen.index, event.cycle, event.adc});
   if (model_strobe_tap_) model_strobe_tap_(seen.index, model_.last_i(), model_.last_q());
 
   // The strobe carries the requantized ADC sample it came from
@@ -1493,24 +1497,27 @@ void Harness::set_event_in(uint32_t bits) {
   top_->event_in = static_cast<uint8_t>(bits);
 }
 
-// A rise driven after edge c shows in cycle c + 1, which is stamped with
-// the last strobe seen in or before that cycle
+// A rise driven after edge c is taken by edge c + 1, which is the mark's
+// cycle here. The synchronizer shows it two cycles later, when the enable
+// is tested, and the model stamps it when it is published.
 void Harness::stamp_marks() {
   for (size_t n = 0; n < marks_pending_.size();) {
     const auto [input, rise] = marks_pending_[n];
-    if (rise > cycle_) {
+    if (rise + 2 > cycle_) {
       ++n;
       continue;
     }
-    uint64_t sample = 0;
-    uint32_t offset = 15;
-    if (strobes_since_reset_ > 0) {
-      sample = last_index_;
-      offset = static_cast<uint32_t>(std::min<uint64_t>(15, rise - last_strobe_cycle_));
-    }
     const int which = input;
-    post_model_event([which, sample, offset](cg::Model &model) { model.rec().mark(which, sample, offset); });
+    const uint64_t at = rise;
+    post_model_event([which, at](cg::Model &model) { model.rec().mark(which, at); });
+    marks_due_.push_back(rise + cg::kPortLatency + 1);
     marks_pending_.erase(marks_pending_.begin() + static_cast<std::ptrdiff_t>(n));
+  }
+
+  while (!marks_due_.empty() && marks_due_.front() <= cycle_) {
+    marks_due_.pop_front();
+    const uint64_t now = cycle_;
+    post_model_event([now](cg::Model &model) { model.rec().publish_marks(now); });
   }
 }
 

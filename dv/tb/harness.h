@@ -192,6 +192,7 @@ class Harness {
     uint64_t k;
     int8_t i;
     int8_t q;
+    uint64_t tick;  // rising edge that took it, in 1/8 core cycle from core edge 0
   };
 
   struct StrobeSeen {
@@ -203,6 +204,16 @@ class Harness {
 
   void set_adc_tap(std::function<void(const AdcSample &)> tap) { adc_tap_ = std::move(tap); }
   void set_strobe_tap(std::function<void(const StrobeSeen &)> tap) { strobe_tap_ = std::move(tap); }
+
+  // Every strobe as the model takes it, with its cycle and the ADC sample
+  // paired with it
+  struct PortSample {
+    uint64_t index;
+    uint64_t cycle;
+    AdcSample adc;
+  };
+  void set_port_tap(std::function<void(const PortSample &)> tap) { port_tap_ = std::move(tap); }
+  static constexpr uint64_t kTicksPerCycle = 8;
 
   // Every dump on the dump stream probe, in stream order, with the loop
   // fields that the model's dump record does not hold
@@ -317,6 +328,7 @@ class Harness {
   uint64_t settle_edges_ = 0;   // ADC edges at 10:1 or slower since a faster ratio
   std::function<void(const AdcSample &)> adc_tap_;
   std::function<void(const StrobeSeen &)> strobe_tap_;
+  std::function<void(const PortSample &)> port_tap_;
   std::function<void(const cg::DumpRecord &, const DumpExtra &)> dump_tap_;
   std::function<void(const cg::TlpResult &, const cg::LoopInfo &)> result_tap_;
 
@@ -324,6 +336,7 @@ class Harness {
   void stamp_marks();
   uint32_t event_in_ = 0;
   std::vector<std::pair<int, uint64_t>> marks_pending_;  // input, cycle of the rise
+  std::deque<uint64_t> marks_due_;  // cycles in which held marks are published
   bool pps_level_ = false;
   std::vector<std::pair<uint64_t, bool>> pps_log_;
 

@@ -119,6 +119,12 @@ constexpr uint32_t kEventCtrl = 0x00140;
 constexpr uint32_t kEventSampleLo[2] = {0x00144, 0x00150};
 constexpr uint32_t kEventSampleHi[2] = {0x00148, 0x00154};
 constexpr uint32_t kEventInfo[2] = {0x0014C, 0x00158};
+constexpr uint32_t kPpsStatus = 0x0015C;
+constexpr uint32_t kPpsInvalidLo = 0x00160;
+constexpr uint32_t kPpsInvalidHi = 0x00164;
+constexpr uint32_t kPpsStatusInvalid = 1u << 0;
+constexpr uint32_t kPpsStatusSkipped = 1u << 1;
+constexpr uint32_t kEventInfoValid = 1u << 4;
 
 // Record rings, ring n at kRingBase + kRingStride * n
 constexpr uint32_t kRingBase = 0x00300;

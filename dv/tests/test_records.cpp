@@ -344,8 +344,6 @@ void test_records_pps_events(Harness &h) {
   RecordChecker check(h);
   check.exact_seq = false;
   fast_host(h);
-  std::map<uint64_t, uint64_t> strobe_cycle;
-  h.set_strobe_tap([&](const Harness::StrobeSeen &seen) { strobe_cycle[seen.index] = h.cycle(); });
   h.check(check.setup_ring(0, kRing0Base, 64, 0), "ring 0 setup refused");
   h.write(reg::kEventCtrl, 3);
   h.write(reg::kRecCtrl, reg::kRecCtrlEvent);
@@ -374,7 +372,7 @@ void test_records_pps_events(Harness &h) {
   h.info("%zu PPS pulses started, %zu pps_out edges seen", h.model().rec().pulses().size(), h.pps_log().size());
   std::vector<std::pair<uint64_t, bool>> expected;
   for (const cg::PpsPulse &pulse : h.model().rec().pulses()) {
-    const uint64_t start = strobe_cycle[pulse.sample] + 1 + pulse.phase;
+    const uint64_t start = pulse.rise();
     expected.emplace_back(start, true);
     expected.emplace_back(start + pulse.width, false);
   }
@@ -422,8 +420,8 @@ void test_records_pps_events(Harness &h) {
   h.run_cycles(300);
   h.read(reg::kEventSampleLo[0]);
   h.read(reg::kEventInfo[0]);
+  h.read(reg::kPpsStatus);
   check.drain(100'000);
-  h.set_strobe_tap(nullptr);
 }
 
 // ADC reset while records flow; no sample index repeats and records go on
@@ -532,7 +530,6 @@ void test_records_reset_core(Harness &h) {
 // Dumps and marks lost before the rings while the memory stalls
 void test_records_source_drops(Harness &h) {
   RecordChecker check(h);
-  check.allow_source_skips = true;
   check.exact_seq = false;
   fast_host(h);
 
@@ -562,6 +559,7 @@ void test_records_source_drops(Harness &h) {
   const uint64_t dump = next_dump_sample(h, 0, h.sample() + 100);
   h.run_until_sample(dump - 50);
   h.memory().hold(true);
+  h.post_model_event([](cg::Model &model) { model.rec().hold_writes(true); });
   for (int mark = 0; mark < 4; ++mark) {
     h.set_event_in(1);
     h.run_cycles(3);
@@ -572,18 +570,22 @@ void test_records_source_drops(Harness &h) {
   h.info("memory held from sample %llu to %llu across the dump of eight channels",
          static_cast<unsigned long long>(dump - 50), static_cast<unsigned long long>(h.sample()));
   h.memory().hold(false);
+  h.post_model_event([](cg::Model &model) { model.rec().hold_writes(false); });
   check.drain(300'000);
+  h.sync_model();
 
-  // Every record lost before a ring is counted in SOURCE_DROPS
+  // The 40-record buffer keeps all eight dumps. The first mark blocks the
+  // writer and the second waits, so the third and fourth are lost.
   const uint32_t drops = h.read(reg::kSourceDrops);
-  h.info("SOURCE_DROPS 0x%08x, %llu dumps and %llu marks missing from the rings", drops,
-         static_cast<unsigned long long>(check.skipped(1)), static_cast<unsigned long long>(check.skipped(0)));
-  h.check((drops & 0xFFFF) == check.skipped(1), "SOURCE_DROPS counts %u dumps, %llu missing", drops & 0xFFFF,
-          static_cast<unsigned long long>(check.skipped(1)));
-  h.check((drops >> 16) == check.skipped(0), "SOURCE_DROPS counts %u marks, %llu missing", drops >> 16,
-          static_cast<unsigned long long>(check.skipped(0)));
-  h.check(check.skipped(1) >= 1, "no dump lost with eight dumps on one sample and the memory held");
-  h.check(check.skipped(0) >= 1, "no mark lost with four marks and the memory held");
+  h.info("SOURCE_DROPS 0x%08x, %llu records in ring 1, %llu in ring 0", drops,
+         static_cast<unsigned long long>(check.written(1)), static_cast<unsigned long long>(check.written(0)));
+  h.check((drops & 0xFFFF) == 0, "SOURCE_DROPS counts %u dumps lost with eight in the buffer", drops & 0xFFFF);
+  h.check((drops >> 16) == 2u, "SOURCE_DROPS counts %u marks lost, 2 expected from four marks on one input", drops >> 16);
+  h.check(h.model().rec().dump_buffer_drops() == 0, "model lost %u dump records", h.model().rec().dump_buffer_drops());
+  h.check(check.written(1) >= 8, "%llu dump records written, eight expected",
+          static_cast<unsigned long long>(check.written(1)));
+  h.check(check.skipped(0) == 0 && check.skipped(1) == 0, "records missing against the model: %llu marks, %llu dumps",
+          static_cast<unsigned long long>(check.skipped(0)), static_cast<unsigned long long>(check.skipped(1)));
   h.check(h.read(reg::kIrqStatus) & reg::kIrqRecordDrop, "RECORD_DROP not raised");
   h.write(reg::kSourceDrops, 0);
   expect_reg(h, reg::kSourceDrops, 0, "SOURCE_DROPS after the clear");
@@ -592,7 +594,6 @@ void test_records_source_drops(Harness &h) {
 
 void test_records_source_drops_both(Harness &h) {
   RecordChecker check(h);
-  check.allow_source_skips = true;
   check.exact_seq = false;
   fast_host(h);
 
@@ -618,12 +619,16 @@ void test_records_source_drops_both(Harness &h) {
   h.write(reg::kRecCtrl, reg::kRecCtrlEvent);
   busy_memory(h, 0.0);
 
-  // Hold the memory across the next dump sample and mark both inputs together four times
+  // Hold the memory across the next dump sample, mark input 1 and then both
+  // inputs together three times. The order in which the writer takes the
+  // waiting marks of the two inputs is not specified, so the first mark
+  // leaves only input 0 waiting when the first pair arrives.
   const uint64_t dump = next_dump_sample(h, 0, h.sample() + 100);
   h.run_until_sample(dump - 50);
   h.memory().hold(true);
+  h.post_model_event([](cg::Model &model) { model.rec().hold_writes(true); });
   for (int mark = 0; mark < 4; ++mark) {
-    h.set_event_in(3);
+    h.set_event_in(mark == 0 ? 2 : 3);
     h.run_cycles(3);
     h.set_event_in(0);
     h.run_cycles(200);
@@ -632,18 +637,22 @@ void test_records_source_drops_both(Harness &h) {
   h.info("memory held from sample %llu to %llu across the dump of eight channels",
          static_cast<unsigned long long>(dump - 50), static_cast<unsigned long long>(h.sample()));
   h.memory().hold(false);
+  h.post_model_event([](cg::Model &model) { model.rec().hold_writes(false); });
   check.drain(300'000);
+  h.sync_model();
 
-  // Every record lost before a ring is counted in SOURCE_DROPS
+  // The 40-record buffer keeps all eight dumps. The first mark blocks the
+  // writer, the first pair waits and the two later pairs are lost.
   const uint32_t drops = h.read(reg::kSourceDrops);
-  h.info("SOURCE_DROPS 0x%08x, %llu dumps and %llu marks missing from the rings", drops,
-         static_cast<unsigned long long>(check.skipped(1)), static_cast<unsigned long long>(check.skipped(0)));
-  h.check((drops & 0xFFFF) == check.skipped(1), "SOURCE_DROPS counts %u dumps, %llu missing", drops & 0xFFFF,
-          static_cast<unsigned long long>(check.skipped(1)));
-  h.check((drops >> 16) == check.skipped(0), "SOURCE_DROPS counts %u marks, %llu missing", drops >> 16,
-          static_cast<unsigned long long>(check.skipped(0)));
-  h.check(check.skipped(1) >= 1, "no dump lost with eight dumps on one sample and the memory held");
-  h.check(check.skipped(0) >= 1, "no mark lost with four marks on both inputs and the memory held");
+  h.info("SOURCE_DROPS 0x%08x, %llu records in ring 1, %llu in ring 0", drops,
+         static_cast<unsigned long long>(check.written(1)), static_cast<unsigned long long>(check.written(0)));
+  h.check((drops & 0xFFFF) == 0, "SOURCE_DROPS counts %u dumps lost with eight in the buffer", drops & 0xFFFF);
+  h.check((drops >> 16) == 4u, "SOURCE_DROPS counts %u marks lost, 4 expected from three pairs behind one mark", drops >> 16);
+  h.check(h.model().rec().dump_buffer_drops() == 0, "model lost %u dump records", h.model().rec().dump_buffer_drops());
+  h.check(check.written(1) >= 8, "%llu dump records written, eight expected",
+          static_cast<unsigned long long>(check.written(1)));
+  h.check(check.skipped(0) == 0 && check.skipped(1) == 0, "records missing against the model: %llu marks, %llu dumps",
+          static_cast<unsigned long long>(check.skipped(0)), static_cast<unsigned long long>(check.skipped(1)));
   h.check(h.read(reg::kIrqStatus) & reg::kIrqRecordDrop, "RECORD_DROP not raised");
   h.write(reg::kSourceDrops, 0);
   expect_reg(h, reg::kSourceDrops, 0, "SOURCE_DROPS after the clear");

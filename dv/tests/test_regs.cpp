@@ -64,7 +64,7 @@ void test_reg_smoke(Harness &h) {
 
   // Probe undefined addresses
   h.info("undefined addresses");
-  for (uint32_t addr : {0x0000Cu, 0x00018u, 0x000FCu, 0x0015Cu, 0x0022Cu, 0x00298u, 0x00324u, 0x0FFFCu,
+  for (uint32_t addr : {0x0000Cu, 0x00018u, 0x000FCu, 0x00168u, 0x0022Cu, 0x00298u, 0x00324u, 0x0FFFCu,
                         reg::channel(0) + 0x4C, reg::channel(5) + 0x78, reg::channel(39) + 0x9C,
                         reg::channel(39) + 0xFC, 0x10A00u, 0x13A00u, 0x14000u, 0x7FFFCu,
                         reg::code_mem(0) + 0x500, reg::code_mem(21) + 0xD00, reg::code_mem(39) + 0xF00,

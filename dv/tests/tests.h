@@ -57,6 +57,11 @@ void test_meas_read_during_stall(Harness &h);
 // Sample FIFO and pacer
 void test_fifo_overflow(Harness &h);
 
+// PPS and event marks at the ADC port
+void test_time_ref_resets(Harness &h);
+void test_time_ref_adc_window(Harness &h);
+void test_time_ref_pps_lead(Harness &h);
+
 // Front end
 void test_fe_adc_reset_overflow(Harness &h);
 
