@@ -3464,9 +3464,48 @@ search ends or a core reset.
      - [7:0] bin ``b``, signed; [8] valid; [9] detected
 
 ``capturing`` is set from the accepted start until the last snapshot sample
-is written, and ``busy`` until the search ends. The snapshot registers
-change when a capture starts, and ``held`` is clear from then until the
-capture ends. To hand a peak to a channel, you take ``(phase + 0.5) / 4``
+is written, and ``busy`` until the search ends. A capture starts at the
+accepted start, the event that sets ``capturing``, and not when sample ``S``
+arrives. In the cycle of the accepted start the snapshot registers take the
+date ``S - 100`` and the length ``ACQ_LENGTH`` of the new snapshot, and
+``held`` clears until the capture ends. A search of the held snapshot leaves
+``held`` and the snapshot registers unchanged.
+
+Between an accepted start and its result ``ACQ_STATUS`` reads as follows.
+The peak flags keep the values of the previous result (0 after a core
+reset) until the new result is written, together with the peak registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - From the accepted start
+     - From the end of the capture
+     - From the result
+   * - [0] ``busy``
+     - 1
+     - 1
+     - 0, or 1 until the record writer has taken the record
+   * - [1] ``capturing``
+     - 1 with ``ACQ_CTRL.capture``, otherwise 0
+     - 0
+     - 0
+   * - [2] ``done``
+     - 0
+     - 0
+     - 1
+   * - [3] ``held``
+     - 0 with ``ACQ_CTRL.capture``, otherwise 1
+     - 1
+     - 1
+   * - [10:4] peak flags
+     - previous result
+     - previous result
+     - new result
+
+``IRQ_STATUS.ACQ_DONE`` is raised in the cycle in which ``done`` is set.
+
+To hand a peak to a channel, you take ``(phase + 0.5) / 4``
 chips as the code phase at receiver time ``S - 100`` and ``f0 + 125 b`` Hz
 as the carrier frequency.
 

@@ -38,12 +38,15 @@ constexpr uint32_t kStatusCapturing = 1u << 1;
 constexpr uint32_t kStatusDone = 1u << 2;
 constexpr uint32_t kStatusHeld = 1u << 3;
 constexpr uint32_t kStatusPeaks = 0x770;
-constexpr uint32_t kRegIrqStatus = 0x010;
 constexpr uint32_t kCodeBase = 0x80000;
 constexpr int kCodeWords = 320;
 
 // Samples kept before a capture start for the filter's history
 constexpr uint64_t kHistory = 256;
+
+// Strobes after the last snapshot sample in which capturing and held may
+// still show the capture
+constexpr int kCaptureSettleStrobes = 3;
 
 // Tap samples held by the register model, 0 outside them
 class TapStream : public InputStream {
@@ -84,6 +87,7 @@ void AcqRegs::reset() {
   code_.clear();
   held_ = false;
   done_ = false;
+  capture_settle_ = 0;
   snap_date_ = 0;
   snap_length_ = 0;
   snapshot_ = Snapshot{};
@@ -256,6 +260,7 @@ bool AcqRegs::start() {
 
 void AcqRegs::strobe(uint64_t n, int32_t tap_i, int32_t tap_q) {
   last_strobe_ = static_cast<int64_t>(n);
+  if (capture_settle_ > 0) --capture_settle_;
   if (taps_.empty()) tap_base_ = n;
   taps_.push_back({tap_i, tap_q});
 
@@ -274,7 +279,15 @@ void AcqRegs::complete_capture() {
   const TapStream input(tap_base_, taps_);
   snapshot_ = capture(input, capture_start_, static_cast<int>(op_length_), op_scale_);
   held_ = true;
+  capture_settle_ = kCaptureSettleStrobes;
   result_ = search(snapshot_, code_, op_settings_);
+}
+
+void AcqRegs::preload(const Snapshot &snapshot) {
+  snapshot_ = snapshot;
+  held_ = true;
+  snap_date_ = snapshot.date;
+  snap_length_ = static_cast<uint32_t>(snapshot.samples.size());
 }
 
 bool AcqRegs::finish() {
@@ -294,10 +307,11 @@ bool AcqRegs::finish() {
 
 uint32_t AcqRegs::unpredictable(uint32_t addr, bool &response) const {
   response = false;
-  if (running_ && addr == kStatus) return kStatusBusy | kStatusCapturing | kStatusDone | kStatusHeld;
-  if (running_ && addr == kRegIrqStatus) return kIrqAcqDone;
-  if (record_pending_ && addr == kStatus) return kStatusBusy;
-  return 0;
+  if (addr != kStatus) return 0;
+  uint32_t open = 0;
+  if (capture_settle_ > 0) open |= kStatusCapturing | kStatusHeld;
+  if (record_pending_) open |= kStatusBusy;
+  return open;
 }
 
 }  // namespace cg::acq

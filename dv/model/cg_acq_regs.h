@@ -22,8 +22,10 @@ constexpr uint32_t kIrqAcqDone = 1u << 18;
 // own strobes, and the search runs on the model once the capture is
 // complete. The end of a search and the time the record writer takes the
 // record depend on the design's timing, so the testbench reports them with
-// finish() and settled(), and until then the status bits and
-// IRQ_STATUS.ACQ_DONE are left open.
+// finish() and settled(). Until finish() the status reads as before the
+// result, and only busy is left open while the record waits. The capturing
+// and held bits are also left open for a few strobes after the last
+// snapshot sample, which the engine writes after its strobe.
 class AcqRegs : public BlockHook {
  public:
   explicit AcqRegs(Model &model) : model_(model) { reset(); }
@@ -49,6 +51,9 @@ class AcqRegs : public BlockHook {
 
   // The record writer has taken or dropped the record, so busy is clear
   void settled() { record_pending_ = false; }
+
+  // A snapshot that the testbench placed in the RAM, held as if captured
+  void preload(const Snapshot &snapshot);
 
   // Settings, snapshot and result of the last accepted operation
   const SearchSettings &settings() const { return op_settings_; }
@@ -92,6 +97,7 @@ class AcqRegs : public BlockHook {
   // Snapshot and results
   bool held_ = false;
   bool done_ = false;
+  int capture_settle_ = 0;  // strobes left in which the capture end is open
   uint64_t snap_date_ = 0;
   uint32_t snap_length_ = 0;
   Snapshot snapshot_;
