@@ -1753,7 +1753,11 @@ Every update whose state differs from ``i.state`` sets the channel's bit in
 ``STATE_CHANGE`` and raises ``IRQ_STATUS.STATE_CHANGE``. An update with
 state 6 also sets the channel's bit in ``CHANNEL_LOST`` and raises
 ``IRQ_STATUS.CHANNEL_LOST``. Both are raised when the update is handed on,
-and both bits are set on the same handshake.
+and both bits are set on the same handshake. The controller counts ``REACQ_ENTRIES`` and
+advances its own state at the same handshake. A slot that later drops the
+update with ``UPDATE_DISCARD`` takes none of it back, so after a host
+command between a dump and its apply sample the channel's ``CHANNEL_LOST``
+bit can be set while the slot stays in state 5.
 
 Lock estimators
 ---------------

@@ -488,6 +488,57 @@ void test_loops_loss_reacq(Harness &h) {
   report_loops(h);
 }
 
+// An update that ends the last reacquisition entry is handed on, so it
+// raises CHANNEL_LOST, even though an NCO command between its dump and its
+// apply sample makes the slot drop it and stay in reacquisition
+void test_loops_stale_lost(Harness &h) {
+  require_loops(h);
+  const int sat = add_galileo(h, 48.0);
+  h.synth().sat(sat).enabled = false;
+
+  // One pull-in dump, one entry of one dump, then lost
+  CommonPlan common = common_plan();
+  common.ctrl.pull_timeout = 1;
+  common.ctrl.reacq_len = 1;
+  common.ctrl.reacq_dwell = 1;
+  program_common(h, 1, &common);
+  constexpr int kChannel = 7;
+  LoopChannel c = prepare_loop(h, kChannel, sat, 4, false);
+  handoff_loop(h, c, h.sample() + 1000);
+  run_to_state(h, kChannel, cg::kStateReacquire, 10);
+  h.write(reg::kIrqStatus, 0x7FFFF);
+
+  // Apply an NCO command 200 samples after the next dump, before its update
+  h.sync_model();
+  const uint64_t dump = next_dump_sample(h, kChannel);
+  NcoCommand command;
+  command.apply = static_cast<uint32_t>(dump + 200);
+  command.carr_freq = h.model().slot(kChannel).carr_freq;
+  command.code_freq = h.model().slot(kChannel).code_freq;
+  h.check(issue_nco(h, kChannel, command), "NCO command refused");
+  h.info("dump on sample %llu, NCO command on %llu, update due on %llu", static_cast<unsigned long long>(dump),
+         static_cast<unsigned long long>(dump + 200), static_cast<unsigned long long>(dump + 512));
+  h.run_until_sample(dump + 800);
+  h.sync_model();
+
+  // Every read is compared with the model; the spec's outcome is checked too
+  const uint32_t lost = h.read(cg::kRegChannelLostLo);
+  const uint32_t changed = h.read(cg::kRegStateChangeLo);
+  const uint32_t status = h.read(reg::channel(kChannel) + reg::kChStatus);
+  const uint32_t flags = h.read(reg::channel(kChannel) + reg::kChFlags);
+  h.read(cg::ctrl_address(kChannel, cg::kRegReacqStatus));
+  h.read(reg::kIrqStatus);
+  h.info("CHANNEL_LOST_LO 0x%08x, STATE_CHANGE_LO 0x%08x, CH_STATUS 0x%08x, CH_FLAGS 0x%08x", lost, changed, status,
+         flags);
+  h.check((lost >> kChannel) & 1, "CHANNEL_LOST not raised by the dropped update");
+  h.check((changed >> kChannel) & 1, "STATE_CHANGE not raised by the dropped update");
+  h.check(h.model().slot(kChannel).state == cg::kStateReacquire, "model slot in state %d, expected 5",
+          h.model().slot(kChannel).state);
+  h.check((flags & (1u << 3)) != 0, "UPDATE_DISCARD not set");
+  run_dumps(h, kChannel, 1);
+  report_loops(h);
+}
+
 // All 40 channels dump on the same sample; no update is late
 void test_loops_all40_latency(Harness &h) {
   require_loops(h);

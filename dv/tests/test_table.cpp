@@ -67,6 +67,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_overlay_search", test_loops_overlay_search, 120'000'000, Build::kFast},
       {"loops_bump_jump", test_loops_bump_jump, 90'000'000, Build::kFast},
       {"loops_loss_reacq", test_loops_loss_reacq, 150'000'000, Build::kFast},
+      {"loops_stale_lost", test_loops_stale_lost, 3'000'000},
       {"loops_all40_latency", test_loops_all40_latency, 8'000'000},
       {"loops_mode_change", test_loops_mode_change, 10'000'000},
       {"loops_accuracy_45", test_loops_accuracy_45, 110'000'000, Build::kFast},

@@ -107,6 +107,7 @@ void test_loops_half_cycle(Harness &h);
 void test_loops_overlay_search(Harness &h);
 void test_loops_bump_jump(Harness &h);
 void test_loops_loss_reacq(Harness &h);
+void test_loops_stale_lost(Harness &h);
 void test_loops_all40_latency(Harness &h);
 void test_loops_mode_change(Harness &h);
 void test_loops_accuracy_45(Harness &h);
