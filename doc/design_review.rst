@@ -11,7 +11,7 @@ not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
 front-end design added F1 to F6. The review of the closure revisions added
-C2.
+C2 and C6, and a review of the channel controller added C7.
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +351,28 @@ C2.
      - engine test ``host_step_stale_dump``, and ``step_boundary_sizes`` and
        ``step_boundary_periods`` for the boundary rule; a top-level test is
        planned
+   * - C6
+     - A PPS edge or an event mark that falls during or just before an ADC
+       reset names a sample index that the first sample after the reset
+       takes again.
+     - low
+     - PPS edges and marks refer to the sample at the ADC port, which lies
+       51 core cycles before its strobe. A mark whose cycle has no strobed
+       sample within ten cycles before it, and a pulse whose run of strobes
+       was broken by the reset, are flagged invalid (event valid bit,
+       ``PPS_STATUS.invalid`` and ``PPS_INVALID``).
+     - top-level tests ``time_ref_adc_window`` (marks 1, 0 and -1 cycles
+       from the assertion and at the edges of the 51-cycle window, pulses
+       across the reset), ``time_ref_resets`` (stamps and edges against the
+       ADC port after resets of either domain) and ``time_ref_pps_lead``
+   * - C7
+     - A channel at its last reacquisition entry gets an NCO command between
+       dump D and D + 512. The controller raises ``CHANNEL_LOST`` and counts
+       the entry when it hands the update on, and the slot then drops the
+       update and stays in state 5.
+     - low
+     - The flags and counts are raised at the handshake, as specified, and
+       the specification now states that a dropped update takes none of
+       them back.
+     - top-level test ``loops_stale_lost``, a known failure because the
+       update of the following dump differs from the model

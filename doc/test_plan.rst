@@ -210,6 +210,22 @@ Tests
    * - ``tb/fifo_overflow``
      - an ADC clock faster than one tenth of the core clock: strobes exactly
        ten cycles apart, dropped samples, ``FIFO_OVERFLOW`` and its W1C
+   * - ``tb/time_ref_resets``
+     - twelve resets of the ADC or core domain alone at ten release phases
+       and FIFO fills raised by up to three samples: every strobe's ADC
+       edge within ``[R(n), R(n) + 1)``, marks at every cycle of two samples
+       stamped as the model gives and within one cycle of their sample at
+       the ADC port, and each pulse rising in ``R(n_p) + 1 + phase``
+   * - ``tb/time_ref_adc_window``
+     - marks 1, 0 and -1 cycles from an ADC reset assertion, at 50 to 52
+       cycles before it and inside the reset, with pulses whose run the
+       reset breaks: valid bits, ``PPS_STATUS`` and ``PPS_INVALID`` against
+       the model, and no mark more than 51 cycles before the reset flagged
+       invalid
+   * - ``tb/time_ref_pps_lead``
+     - ``PPS_NEXT`` at its reset value 0 with a period, and single pulses
+       written 2 to 14 samples ahead while running: every one is sent or
+       skipped with ``PPS_STATUS.skipped``, never held
    * - ``fe_tb/notch_lobes``
      - two CW interferers at +6.05 and -6.2 MHz, 40 dB above the noise, each
        tracked by its own notch in auto mode over 6,000 samples, notch 1 on
@@ -296,20 +312,20 @@ Tests
      - dump records of enabled channels in dump stream order, then DECERR on
        ring 1 while ring 0 carries on
    * - ``tb/records_pps_events``
-     - ``pps_out`` edges for several phases and widths, and event marks at
-       every offset from a strobe on one input and on both
+     - ``pps_out`` edges for several phases and widths, started six strobes
+       ahead as the model gives them, and event marks at every offset from
+       a strobe on one input and on both
    * - ``tb/records_reset_adc``
      - ADC reset while records flow: the next strobe carries an epoch, and
        an access and a mark in the first cycle after the reset
    * - ``tb/records_source_drops``
      - eight dumps on one sample and four marks while the memory is held:
-       the dumps and marks lost before the rings equal ``SOURCE_DROPS``,
-       and every dump still reaches the tracking loops. It also expects a
-       dump to be lost, which the 40-record dump buffer no longer does, so
-       it is a known failure
+       the 40-record dump buffer keeps all eight dump records, the two marks
+       behind the waiting mark are lost and counted in ``SOURCE_DROPS``, and
+       every record is compared with the model
    * - ``tb/records_source_drops_both``
-     - as ``tb/records_source_drops`` with both event inputs marking on the
-       same cycles, so that two marks are lost in one cycle
+     - as ``tb/records_source_drops`` with one mark on input 1 and then three
+       on both inputs, so that four marks are lost
    * - ``tb/records_aw_after_w``
      - measurement records through a memory that raises ``awready`` only
        once a beat of the burst has arrived
@@ -320,10 +336,12 @@ Tests
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
    * - ``tb/records_acq``
-     - two searches of a preloaded snapshot with ``ACQ_CTRL.record`` set:
-       the first record lands in ring 0 byte for byte as the model's
-       acquisition record, the second is dropped by the disabled ring and
-       counted in ``RING0_DROPS``, and ``busy`` clears after each
+     - two searches of a preloaded snapshot on the model's acquisition
+       block with ``ACQ_CTRL.record`` set, with ``ACQ_STATUS`` and
+       ``IRQ_STATUS`` read and compared every 4,000 cycles: the first
+       record holds a measurement and an event record behind it in ring 0
+       and all three are compared byte for byte, the second is dropped by
+       the disabled ring and counted in ``RING0_DROPS``
    * - ``tb/records_tracking_one``
      - measurement records of one Galileo pilot channel with closed loops,
        an epoch every 0.5 ms from the handoff through pull-in until the
@@ -428,6 +446,11 @@ Tests
      - two channels lose their satellites in lock; one runs through the
        reacquisition pattern to lost with ``CHANNEL_LOST``, the other is
        recovered to pull-in when its satellite returns
+   * - ``tb/loops_stale_lost``
+     - a channel with no signal at its last reacquisition entry gets an NCO
+       command between its dump and the update's apply sample: the update
+       is dropped with ``UPDATE_DISCARD``, the slot stays in state 5 and
+       ``CHANNEL_LOST`` is set (known failure on the next update)
    * - ``tb/loops_all40_latency``
      - 40 channels dump on one sample eight times; ``LATE_UPDATE`` stays
        clear and the worst time from the dump sample to the update is

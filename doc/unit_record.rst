@@ -311,10 +311,11 @@ Verification status
 check of ``scripts/elab.sh`` passes with ``cg_rec_writer`` as its top (no
 latch, loop or undriven net, three ``fakeram7_64x256`` cells). The
 top-level record tests were run once on the build with the buffer. Fourteen
-of the sixteen ``tb/records_*`` tests pass. ``tb/records_source_drops`` and
-``tb/records_source_drops_both`` fail on their one check that eight dumps
-on one sample with memory held lose a record, because all eight now fit in
-the buffer, and they are listed as known failures.
+of the sixteen ``tb/records_*`` tests passed in that run.
+``tb/records_source_drops`` and ``tb/records_source_drops_both`` then
+expected a lost record among eight dumps on one sample with memory held.
+They now expect all eight in the buffer, take the waiting marks from the
+model, and pass.
 
 The unit bench ``rec_tb`` drives ``cg_rec_dump_buf`` alone and compares it
 with a queue of its own. It fills the buffer with 45 records on

@@ -286,10 +286,20 @@ Other:
   channel. `tb/integrity_dump_burst` shows 40 channels dumping on one sample
   eight times with no record lost, exactly 160 records dropped by a ring too
   small for the bursts, and exactly 40 lost at the buffer when `wready` is
-  held over two bursts. The two tests that expected a loss among eight
-  dumps with memory held now keep all eight and fail on that one check
-  (`tb/records_source_drops` and `tb/records_source_drops_both`, known
-  failures).
+  held over two bursts. `tb/records_source_drops` and
+  `tb/records_source_drops_both` hold memory across the dumps of eight
+  channels and expect all eight records, with only the marks lost that
+  wait behind a waiting mark of the same input.
+- A slot that drops a loop update with `UPDATE_DISCARD` keeps the
+  `CHANNEL_LOST` and `STATE_CHANGE` bits that the controller raised when it
+  handed the update on (`tb/loops_stale_lost`). In that test the update of
+  the next dump carries a code step of 16, the step of reacquisition entry
+  1, where the model follows the reacquisition rules with `REACQ_LEN` 1
+  and declares the channel lost again with no step, so the test is a known
+  failure until the design or the specification is settled.
+- After a core reset the first mark that the synchronizer can show comes
+  after `R(0)`, so no top-level test gives a mark flagged invalid before the
+  first strobe. The model and the model self-test cover that case.
 - A write to a busy coefficient bank answers SLVERR (`tlp_tb/bank_busy` and
   `tb/integrity_coef_banks`). A host that writes a bank after committing
   the switch to it can have the words written before the copy accepted and
