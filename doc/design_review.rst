@@ -11,7 +11,8 @@ not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
 front-end design added F1 to F6. The review of the closure revisions added
-C2 and C6, and a review of the channel controller added C7.
+C2 and C6, a review of its fix added T1 to T4, and a review of the channel
+controller added C7.
 
 .. list-table::
    :header-rows: 1
@@ -337,34 +338,79 @@ C2 and C6, and a review of the channel controller added C7.
        specification states that every field of a state register belongs
        to one sample.
      - ``NOTCH1_Z`` reads of the top-level test ``fe_notch_two_cw``
-   * - C2
-     - An open-loop NCO command with a +1.5 chip code step applies one chip
-       before a millisecond boundary. The step crosses the boundary and ends
-       the integration, and the update computed from that dump replaces the
-       host's frequency 512 samples later.
-     - high
-     - A forward step across a boundary makes a step dump on the command's
-       sample. The dump holds only samples from before the command and
-       carries the ``cmd_seq`` from before it, so its update is discarded
-       with ``UPDATE_DISCARD``. A slot dumps once per millisecond boundary,
-       and a step back over a boundary that has dumped makes no second dump.
-     - engine test ``host_step_stale_dump``, and ``step_boundary_sizes`` and
-       ``step_boundary_periods`` for the boundary rule; a top-level test is
-       planned
    * - C6
-     - A PPS edge or an event mark that falls during or just before an ADC
-       reset names a sample index that the first sample after the reset
-       takes again.
+     - A PPS edge or an event mark taken during or just before an ADC reset
+       names a sample index that the first sample after the reset takes
+       again.
      - low
-     - PPS edges and marks refer to the sample at the ADC port, which lies
-       51 core cycles before its strobe. A mark whose cycle has no strobed
-       sample within ten cycles before it, and a pulse whose run of strobes
-       was broken by the reset, are flagged invalid (event valid bit,
-       ``PPS_STATUS.invalid`` and ``PPS_INVALID``).
-     - top-level tests ``time_ref_adc_window`` (marks 1, 0 and -1 cycles
-       from the assertion and at the edges of the 51-cycle window, pulses
-       across the reset), ``time_ref_resets`` (stamps and edges against the
-       ADC port after resets of either domain) and ``time_ref_pps_lead``
+     - PPS edges and event marks refer to the sample at the ADC port, and
+       those whose sample never reached a strobe are flagged invalid (T1).
+     - ``time_tb/marks`` on the front end and timebase alone, and the
+       top-level test ``time_ref_adc_window``: marks 1, 0 and -1 cycles from
+       the assertion of ADC resets, at the edges of the ``L``-cycle window
+       and inside the reset, each stamp and valid bit compared with the
+       model, and each valid stamp checked against the ADC edge of its
+       sample within one core cycle
+   * - T1
+     - An event mark one cycle before an ADC reset is published (registers,
+       interrupt, record) a few cycles later, while the sample it names is
+       still in the ADC register or the FIFO and is then lost, so its index
+       is reused and the flag cannot be attached afterwards. The same holds
+       for any reset up to ``L`` cycles after a mark, and for a PPS edge,
+       which cannot be recalled.
+     - high
+     - The timebase holds every mark for ``L`` = 51 cycles and stamps it
+       against the strobes only then, when the strobe of its sample has
+       left. The stamp is valid when it falls less than ten cycles after
+       that strobe. The valid bit is in ``EVENTk_INFO`` bit 4 and event
+       record byte 5 bit 4. A PPS pulse is judged when the strobe of its
+       own sample leaves, and one with a strobe gap behind it sets the
+       sticky ``PPS_STATUS.invalid`` and writes its index to
+       ``PPS_INVALID``. The window is ``L`` cycles before the reset.
+     - ``time_tb/marks`` and ``time_tb/pps``, and the top-level test
+       ``time_ref_adc_window``: single pulses whose run an ADC reset
+       breaks, every edge compared with the model, and ``PPS_STATUS`` and
+       ``PPS_INVALID`` read after each reset
+   * - T2
+     - A pulse referred to the ADC port must start from the strobe ``D``
+       samples earlier. With ``PPS_NEXT`` less than ``D`` samples ahead no
+       strobe ever matches, ``PPS_NEXT`` never advances and PPS stays dead,
+       as with the reset value 0 enabled before the first strobe.
+     - high
+     - A strobe for which ``PPS_NEXT - n - D`` is negative skips the pulse,
+       sets the sticky ``PPS_STATUS.skipped`` and advances ``PPS_NEXT`` by
+       ``PPS_PERIOD`` (or clears the enable with a period of 0), so the
+       schedule never stalls. ``D`` = 6.
+     - ``time_tb/lead``, and the top-level test ``time_ref_pps_lead``:
+       enable with ``PPS_NEXT`` 0 and a period of 300, then single pulses
+       written 2 to 14 samples ahead and a running train moved inside the
+       lead, every edge and ``PPS_STATUS`` compared with the model
+   * - T3
+     - A FIFO latency measured from the fill count knows the write time of
+       the newest entry only within ten cycles, and with the synchronizer
+       and the clock phase within 13 cycles (31.8 ns), more than a sample.
+     - medium
+     - The latency is not measured. The pacer starts each run in the exact
+       cycle in which the read-side count steps to the fill of 2 and then
+       pops every ten cycles, so every sample of a run has the latency of
+       the first.
+     - ``time_tb/latency`` (27 clock phases), and the top-level test
+       ``time_ref_resets``: the strobe cycle of every sample against the
+       ADC edge that took it, after core and ADC resets released at ten
+       phases of the ADC clock, within the specification's bound
+       ``R(n) <= T(n) < R(n) + 1`` of a simulation without delays
+   * - T4
+     - The review found the fixed fill sound: the residual stays under
+       three cycles (clock phase, the synchronizer's step of two or three
+       cycles, the setup and hold of an event input), and a core or ADC
+       reset while the pacer is filling is sound if the pacer returns to
+       the fill wait whenever the FIFO runs empty.
+     - none
+     - The pacer waits for the fill after a core reset and whenever a pop
+       is due and the FIFO is empty, which includes every ADC reset.
+     - ``time_tb/latency``, whose ADC and core resets fall at random points
+       including the fill wait, and ``time_ref_resets``, with resets of
+       either domain after the FIFO fill was raised by up to three samples
    * - C7
      - A channel at its last reacquisition entry gets an NCO command between
        dump D and D + 512. The controller raises ``CHANNEL_LOST`` and counts
