@@ -16,7 +16,7 @@ namespace {
 
 constexpr uint64_t kRingBase = 0x03'0000'0000ull;
 constexpr int64_t kLatency = static_cast<int64_t>(cg::kPortLatency);
-constexpr int64_t kLead = static_cast<int64_t>(cg::kPpsLead);
+constexpr int64_t kTick = static_cast<int64_t>(Harness::kTicksPerCycle);
 
 // Harness cycles count the edge that samples a signal, one after the cycle
 // in which it changed, so every cycle here is taken back by one.
@@ -42,12 +42,12 @@ void watch_port(Harness &h, PortTimes &times) {
     if (!timed) return;
 
     // Simulation rule: R(n) <= T(n) < R(n) + 1
-    const int64_t r = times.reference(s.index) * static_cast<int64_t>(Harness::kTicksPerCycle);
+    const int64_t r = times.reference(s.index) * kTick;
     ++times.checked;
-    if (tick >= r && tick < r + static_cast<int64_t>(Harness::kTicksPerCycle)) return;
+    if (tick >= r && tick < r + kTick) return;
     if (++times.failed <= 5) {
       h.error("sample %llu: ADC edge at %.3f, R(n) = %lld", static_cast<unsigned long long>(s.index),
-              static_cast<double>(tick) / Harness::kTicksPerCycle, static_cast<long long>(r / 8));
+              static_cast<double>(tick) / kTick, static_cast<long long>(r / kTick));
     }
   });
 }
@@ -93,12 +93,18 @@ void judge_marks(Harness &h, const PortTimes &times, size_t &judged, int64_t &va
     const int64_t r = times.reference(s.sample);
     h.check(c - static_cast<int64_t>(s.cycle) == r, "mark in cycle %lld stamped (%llu, %u), R(n) = %lld",
             static_cast<long long>(c), static_cast<unsigned long long>(s.sample), s.cycle, static_cast<long long>(r));
+    const auto next = times.strobes.find(s.sample + 1);
+    if (next != times.strobes.end()) {
+      h.check(times.reference(s.sample + 1) > c, "mark in cycle %lld stamped %llu, R(n + 1) = %lld",
+              static_cast<long long>(c), static_cast<unsigned long long>(s.sample),
+              static_cast<long long>(times.reference(s.sample + 1)));
+    }
 
     // Within one cycle of the sample at the port
     const int64_t t = found->second.tick;
-    const int64_t at = (c - static_cast<int64_t>(s.cycle)) * 8;
-    h.check(t >= at - 8 && t < at + 8, "mark in cycle %lld: sample %llu at the port at %.3f",
-            static_cast<long long>(c), static_cast<unsigned long long>(s.sample), static_cast<double>(t) / 8);
+    const int64_t at = (c - static_cast<int64_t>(s.cycle)) * kTick;
+    h.check(t >= at - kTick && t < at + kTick, "mark in cycle %lld: sample %llu at the port at %.3f",
+            static_cast<long long>(c), static_cast<unsigned long long>(s.sample), static_cast<double>(t) / kTick);
   }
 }
 
