@@ -248,8 +248,8 @@ Tests
        the ADC port, and each pulse rising in ``R(n_p) + 1 + phase``
    * - ``tb/time_ref_adc_window``
      - marks 1, 0 and -1 cycles from an ADC reset assertion, at 50 to 52
-       cycles before it and inside the reset, with pulses whose run the
-       reset breaks: valid bits, ``PPS_STATUS`` and ``PPS_INVALID`` against
+       cycles before it, inside the reset and in the refill after it, with
+       pulses whose run the reset breaks: valid bits, ``PPS_STATUS`` and ``PPS_INVALID`` against
        the model, and no mark more than 51 cycles before the reset flagged
        invalid
    * - ``tb/time_ref_pps_lead``

@@ -17,6 +17,7 @@ namespace {
 constexpr uint64_t kRingBase = 0x03'0000'0000ull;
 constexpr int64_t kLatency = static_cast<int64_t>(cg::kPortLatency);
 constexpr int64_t kTick = static_cast<int64_t>(Harness::kTicksPerCycle);
+constexpr int64_t kResetCycles = 100;  // ADC reset length around the marks
 
 // Harness cycles count the edge that samples a signal, one after the cycle
 // in which it changed, so every cycle here is taken back by one.
@@ -273,6 +274,7 @@ void test_time_ref_adc_window(Harness &h) {
   const std::vector<std::pair<int64_t, int64_t>> offsets = {
       {1, 0},           {-1, 5},          {-kLatency - 1, -kLatency}, {-kLatency + 1, -kLatency + 5},
       {-kLatency - 5, -2}, {-kLatency + 9, 12}, {-20, 40},              {-kLatency + 20, 80},
+      {100, 120},       {140, 160},
   };
   int64_t early_invalid = 0;
   int64_t inside_valid = 0;
@@ -290,15 +292,15 @@ void test_time_ref_adc_window(Harness &h) {
     const auto now = static_cast<int64_t>(h.cycle());
     const int64_t assert_cycle = now + lead + 4;
     const int64_t rise[2] = {assert_cycle + offsets[round].first, assert_cycle + offsets[round].second};
-    for (int64_t k = now; k <= std::max({assert_cycle, rise[0], rise[1]}) + 2; ++k) {
+    const int64_t release = assert_cycle + kResetCycles;
+    for (int64_t k = now; k <= std::max({release, rise[0], rise[1]}) + 2; ++k) {
       if (k == assert_cycle) h.set_adc_reset(true);
+      if (k == release) h.set_adc_reset(false);
       uint32_t bits = 0;
       for (int input = 0; input < 2; ++input) bits |= (k >= rise[input] && k < rise[input] + 2) ? 1u << input : 0u;
       h.set_event_in(bits);
       h.step();
     }
-    h.run_cycles(100);
-    h.set_adc_reset(false);
     h.run_until([&] { return h.sample() > index_before + 20; }, 4000, "strobes after the ADC reset");
     h.run_samples(20);
     read_stamp(h, 0);
@@ -317,7 +319,7 @@ void test_time_ref_adc_window(Harness &h) {
              marks[k].input, static_cast<long long>(offset), static_cast<unsigned long long>(marks[k].stamp.sample),
              marks[k].stamp.cycle, marks[k].stamp.valid ? "valid" : "invalid");
       if (offset < -kLatency && !marks[k].stamp.valid) ++early_invalid;
-      if (offset >= 0 && offset < 100 && marks[k].stamp.valid) ++inside_valid;
+      if (offset >= 0 && offset < kResetCycles && marks[k].stamp.valid) ++inside_valid;
     }
     judge_marks(h, times, judged, valid, invalid);
     check.poll();
