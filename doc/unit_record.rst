@@ -309,22 +309,23 @@ Verification status
 
 ``make lint`` and ``make elab`` pass with the dump buffer in ``cg_top``,
 and the elaboration check also passes with ``cg_rec_writer`` as its top
-(three ``fakeram7_64x256`` cells). The
-top-level record tests were run once on the build with the buffer. Fourteen
-of the sixteen ``tb/records_*`` tests passed in that run.
-``tb/records_source_drops`` and ``tb/records_source_drops_both`` then
-expected a lost record among eight dumps on one sample with memory held.
-They now expect all eight in the buffer, take the waiting marks from the
-model, and pass.
+(three ``fakeram7_64x256`` cells). With the top-level tests of the
+verification side merged, ``tb/integrity_dump_burst`` passes: 40 channels
+dump on one sample eight times and no record is lost, a ring of 41 units
+drops exactly 20 records of every burst into ``RING1_DROPS``, and with
+``wready`` held from an empty buffer over two bursts the buffer keeps 40
+records and loses exactly 40 into ``SOURCE_DROPS``, as the model does. The
+``tb/records_*`` tests pass except ``tb/records_reset_core``, whose event
+mark after the core reset gives no record since the ADC-port time
+reference was merged, and which is a listed known failure.
 
 The unit bench ``rec_tb`` drives ``cg_rec_dump_buf`` alone and compares it
 with a queue of its own. It fills the buffer with 45 records on
 consecutive cycles and finds 40 kept and 5 lost, and over 240,000 cycles of
 random rates every record leaves unchanged and in order, with ``full``
 high exactly while 40 records are held. A copy of the buffer whose head
-read can meet a write fails it at once. At the top level no test yet fills
-the buffer, so the buffer-full count in ``SOURCE_DROPS`` and the drain time
-above are not yet shown there.
+read can meet a write fails it at once. The drain time above is not
+measured by any test.
 
 The top-level test ``records_acq`` covers the acquisition input. It
 preloads a snapshot, runs two searches of the shortest kind (``K``, ``M``

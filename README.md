@@ -109,8 +109,9 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   never cross 4 KB or a ring end, several bursts outstanding, two rings with
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
-  records of enabled channels, held in a buffer of 40 records in RAM
-  (checked alone by `rec_tb`).
+  records of enabled channels, held in a buffer of 40 records in RAM, so
+  that 40 channels dumping on one sample lose no record while the ring has
+  room (`tb/integrity_dump_burst`, and `rec_tb` for the buffer alone).
 - Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
   decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
   from the code memory, one 8,192-point radix-2² single-path delay-feedback
@@ -286,14 +287,10 @@ Other:
   `cg_top`. In that run the mutation stage failed because of two faults of
   the mutation scripts, which are fixed. In the next `.ci/run` the mutation
   stage passed in 2,630 s beside the tests (64 of 64).
-- The record path's dump buffer holds 40 dump records, one for every
-  channel. `tb/integrity_dump_burst` shows 40 channels dumping on one sample
-  eight times with no record lost, exactly 160 records dropped by a ring too
-  small for the bursts, and exactly 40 lost at the buffer when `wready` is
-  held over two bursts. `tb/records_source_drops` and
-  `tb/records_source_drops_both` hold memory across the dumps of eight
-  channels and expect all eight records, with only the marks lost that
-  wait behind a waiting mark of the same input.
+- `tb/records_reset_core` fails since the ADC-port time reference was
+  merged: the event mark given right after the core reset produces no
+  event record in the design or in the model, while the test expects one.
+  It passed before that merge, and the cause has not been studied.
 - A slot that drops a loop update with `UPDATE_DISCARD` keeps the
   `CHANNEL_LOST` and `STATE_CHANGE` bits that the controller raised when it
   handed the update on (`tb/loops_stale_lost`). In that test the update of
