@@ -361,7 +361,9 @@ Tests
        once a beat of the burst has arrived
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
-       registers read in the first cycle after it, then the next record
+       registers read in the first cycle after it, then the next record. A
+       known failure since the ADC-port time reference was merged, because
+       the event mark after the reset gives no record
    * - ``tb/records_irq_quiet``
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
