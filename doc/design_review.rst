@@ -10,7 +10,8 @@ not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
 front-end design added F1 to F6. The review of the closure revisions added
-C2 and C6, and a review of their fixes added T1 to T4.
+C2 and C6, a review of their fixes added T1 to T4, and a review of the channel
+controller added C7.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +351,6 @@ C2 and C6, and a review of their fixes added T1 to T4.
      - engine test ``host_step_stale_dump``, and ``step_boundary_sizes`` and
        ``step_boundary_periods`` for the boundary rule; a top-level test is
        planned
-=======
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset
        names a sample index that the first sample after the reset takes
@@ -359,11 +359,11 @@ C2 and C6, and a review of their fixes added T1 to T4.
      - PPS edges and event marks refer to the sample at the ADC port, and
        those whose sample never reached a strobe are flagged invalid (T1).
      - ``time_tb/marks`` on the front end and timebase alone, and the
-       planned top-level test ``time_marks_adc_reset``: marks on both
-       inputs at every cycle from 60 cycles before to 60 cycles after ADC
-       resets of 1 to 40 ADC cycles at random phases, each stamp and valid
-       bit compared with the model, and each valid stamp checked against
-       the ADC edge of its sample within one core cycle
+       top-level test ``time_ref_adc_window``: marks 1, 0 and -1 cycles from
+       the assertion of ADC resets, at the edges of the ``L``-cycle window
+       and inside the reset, each stamp and valid bit compared with the
+       model, and each valid stamp checked against the ADC edge of its
+       sample within one core cycle
    * - T1
      - An event mark one cycle before an ADC reset is published (registers,
        interrupt, record) a few cycles later, while the sample it names is
@@ -380,10 +380,10 @@ C2 and C6, and a review of their fixes added T1 to T4.
        own sample leaves, and one with a strobe gap behind it sets the
        sticky ``PPS_STATUS.invalid`` and writes its index to
        ``PPS_INVALID``. The window is ``L`` cycles before the reset.
-     - ``time_tb/marks`` and ``time_tb/pps``, ``time_marks_adc_reset``
-       (planned, C6) and the planned top-level test ``time_pps_adc_reset``: PPS with a period of 13 samples across ADC
-       resets at random phases, every edge compared with the model, and
-       ``PPS_STATUS`` and ``PPS_INVALID`` read after each reset
+     - ``time_tb/marks`` and ``time_tb/pps``, and the top-level test
+       ``time_ref_adc_window``: single pulses whose run an ADC reset
+       breaks, every edge compared with the model, and ``PPS_STATUS`` and
+       ``PPS_INVALID`` read after each reset
    * - T2
      - A pulse referred to the ADC port must start from the strobe ``D``
        samples earlier. With ``PPS_NEXT`` less than ``D`` samples ahead no
@@ -394,11 +394,10 @@ C2 and C6, and a review of their fixes added T1 to T4.
        sets the sticky ``PPS_STATUS.skipped`` and advances ``PPS_NEXT`` by
        ``PPS_PERIOD`` (or clears the enable with a period of 0), so the
        schedule never stalls. ``D`` = 6.
-     - ``time_tb/lead``, and the planned top-level test ``time_pps_lead``:
-       enable with ``PPS_NEXT``
-       0, then ``PPS_NEXT`` at ``D - 1``, ``D`` and ``D + 1`` samples
-       ahead of a strobe, with periods 0, 1 and 13, every edge and
-       ``PPS_STATUS`` compared with the model
+     - ``time_tb/lead``, and the top-level test ``time_ref_pps_lead``:
+       enable with ``PPS_NEXT`` 0 and a period of 300, then single pulses
+       written 2 to 14 samples ahead and a running train moved inside the
+       lead, every edge and ``PPS_STATUS`` compared with the model
    * - T3
      - A FIFO latency measured from the fill count knows the write time of
        the newest entry only within ten cycles, and with the synchronizer
@@ -408,10 +407,10 @@ C2 and C6, and a review of their fixes added T1 to T4.
        cycle in which the read-side count steps to the fill of 2 and then
        pops every ten cycles, so every sample of a run has the latency of
        the first.
-     - ``time_tb/latency`` (27 clock phases), and the planned top-level
-       test ``time_port_latency``: the strobe cycle of
-       every sample against the ADC edge that took it, at 20 clock phases
-       and after core and ADC resets, within the specification's bound
+     - ``time_tb/latency`` (27 clock phases), and the top-level test
+       ``time_ref_resets``: the strobe cycle of every sample against the
+       ADC edge that took it, after core and ADC resets released at ten
+       phases of the ADC clock, within the specification's bound
        ``R(n) <= T(n) < R(n) + 1`` of a simulation without delays
    * - T4
      - The review found the fixed fill sound: the residual stays under
@@ -423,5 +422,16 @@ C2 and C6, and a review of their fixes added T1 to T4.
      - The pacer waits for the fill after a core reset and whenever a pop
        is due and the FIFO is empty, which includes every ADC reset.
      - ``time_tb/latency``, whose ADC and core resets fall at random points
-       including the fill wait, and ``time_port_latency`` (planned, T3),
-       with resets of either domain placed inside the fill wait
+       including the fill wait, and ``time_ref_resets``, with resets of
+       either domain after the FIFO fill was raised by up to three samples
+   * - C7
+     - A channel at its last reacquisition entry gets an NCO command between
+       dump D and D + 512. The controller raises ``CHANNEL_LOST`` and counts
+       the entry when it hands the update on, and the slot then drops the
+       update and stays in state 5.
+     - low
+     - The flags and counts are raised at the handshake, as specified, and
+       the specification now states that a dropped update takes none of
+       them back.
+     - top-level test ``loops_stale_lost``, a known failure because the
+       update of the following dump differs from the model

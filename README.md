@@ -109,8 +109,9 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   never cross 4 KB or a ring end, several bursts outstanding, two rings with
   write and read pointers, thresholds, drop counts and a sticky stop on an
   error response; measurement records per epoch, event records and dump
-  records of enabled channels, held in a buffer of 40 records in RAM
-  (checked alone by `rec_tb`).
+  records of enabled channels, held in a buffer of 40 records in RAM, so
+  that 40 channels dumping on one sample lose no record while the ring has
+  room (`tb/integrity_dump_burst`, and `rec_tb` for the buffer alone).
 - Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
   decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
   from the code memory, one 8,192-point radix-2² single-path delay-feedback
@@ -294,10 +295,21 @@ Other:
   channel. `tb/integrity_dump_burst` shows 40 channels dumping on one sample
   eight times with no record lost, exactly 160 records dropped by a ring too
   small for the bursts, and exactly 40 lost at the buffer when `wready` is
-  held over two bursts. The two tests that expected a loss among eight
-  dumps with memory held now keep all eight and fail on that one check
-  (`tb/records_source_drops` and `tb/records_source_drops_both`, known
-  failures).
+  held over two bursts.
+- `tb/records_reset_core` fails since the ADC-port time reference was
+  merged: the event mark given right after the core reset produces no
+  event record in the design or in the model, while the test expects one.
+  It passed before that merge, and the cause has not been studied.
+- A slot that drops a loop update with `UPDATE_DISCARD` keeps the
+  `CHANNEL_LOST` and `STATE_CHANGE` bits that the controller raised when it
+  handed the update on (`tb/loops_stale_lost`). In that test the update of
+  the next dump carries a code step of 16, the step of reacquisition entry
+  1, where the model follows the reacquisition rules with `REACQ_LEN` 1
+  and declares the channel lost again with no step, so the test is a known
+  failure until the design or the specification is settled.
+- After a core reset the first mark that the synchronizer can show comes
+  after `R(0)`, so no top-level test gives a mark flagged invalid before the
+  first strobe. The model and the model self-test cover that case.
 - A write to a busy coefficient bank answers SLVERR (`tlp_tb/bank_busy` and
   `tb/integrity_coef_banks`). A host that writes a bank after committing
   the switch to it can have the words written before the copy accepted and
@@ -309,14 +321,10 @@ Other:
   pending one in the design, as the specification says, but not in the
   model. The step tests (`engine_tb/step_*`) wait four samples, and the
   older engine tests have no such guard.
-- PPS edges and event stamps now refer to the sample at the ADC port, but
-  the top-level model and harness still place them against the strobes, so
-  `tb/records_pps_events` fails (a listed known failure): each `pps_out`
-  edge comes 51 cycles before the model's, and each stamp is 51 cycles
-  later with its valid bit set. The rule is checked only by the unit bench
-  `time_tb`, whose clocks have no jitter and whose synchronizers never
-  resolve late, so the late half of the residual is not exercised. The
-  top-level tests of review findings C6 and T1 to T4 are not written.
+- PPS edges and event stamps refer to the sample at the ADC port. The
+  top-level tests (`tb/time_ref_*`) and the unit bench `time_tb` check the
+  residual only in its form for a simulation without delays, because their
+  clocks have no jitter and their synchronizers never resolve late.
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
 - Coverage and formal targets are not in CI yet.
