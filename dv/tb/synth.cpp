@@ -64,6 +64,14 @@ double Synth::rf_gain_db() const {
   return rf_gain_.db_per_step * (static_cast<double>(gain_word_) - rf_gain_.unity_word);
 }
 
+double Satellite::pilot_share() const {
+  return kind == SignalKind::kGalileoE1 ? kGalileoChannel * kGalileoChannel : kL1cPilot * kL1cPilot;
+}
+
+double Satellite::signal_cn0() const {
+  return cn0_of_pilot ? cn0_dbhz - 10.0 * std::log10(pilot_share()) : cn0_dbhz;
+}
+
 double Satellite::chips_at(uint64_t k) const {
   return code_phase_chips + code_rate() * static_cast<double>(k) / kSampleRate;
 }
@@ -137,7 +145,7 @@ void Synth::next(int8_t &adc_i, int8_t &adc_q) {
   for (const Satellite &sat : sats_) {
     if (!sat.enabled) continue;
     const double amplitude =
-        noise_sigma_ * std::sqrt(2.0 * std::pow(10.0, sat.cn0_dbhz / 10.0) / kSampleRate);
+        noise_sigma_ * std::sqrt(2.0 * std::pow(10.0, sat.signal_cn0() / 10.0) / kSampleRate);
     const double chips = sat.chips_at(k);
     const double phase = sat.carrier_phase_cycles + sat.doppler_hz * t;
     const double direct = amplitude * composite(sat, chips);

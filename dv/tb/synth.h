@@ -41,8 +41,15 @@ struct Satellite {
 
   bool enabled = true;
   bool data_enabled = true;  // false leaves the pilot alone at its share of the power
+  // True makes cn0_dbhz the pilot's own C/N0, with the data added at the
+  // signal's power split; false makes it that of pilot and data together
+  bool cn0_of_pilot = false;
 
   int code_length() const { return kChipsPerMs * code_ms; }
+  // Pilot's share of the whole signal's power
+  double pilot_share() const;
+  // C/N0 of pilot and data together in dB-Hz
+  double signal_cn0() const;
   double code_rate() const { return kChipRate * (1.0 + doppler_hz / kCarrierL1); }
 
   // Prompt position at a synth sample: whole chips since the start of
