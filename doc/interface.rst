@@ -2205,12 +2205,48 @@ leaves the others invalid with every field 0. A peak of value ``V`` above
 
    16 × V × 81 × 4,092 K  >=  ACQ_CFAR × noise sum
 
-so ``ACQ_CFAR`` is the threshold over the mean cell in 1/16 steps. For
-``N`` = 1 a noise cell exceeds ``t`` times the mean with probability
-``exp(-t)``, so the reset value 352 (22.0) gives a false detection in
-about one Galileo search in 2,700. For ``N`` = 2 the probability is
-``(1 + 2t) exp(-2t)``, and a factor of 200 (12.5) gives about the same
-rate.
+so ``ACQ_CFAR`` is the threshold ``t`` over the mean cell in 1/16 steps.
+
+With ``N`` = 1 a noise cell is the squared magnitude of a complex Gaussian
+sum, so its ratio to the mean cell is exponentially distributed and exceeds
+``t`` with probability ``exp(-t)``. The mean is taken over every cell of the
+search, and the few cells that hold the signal raise it by well under 0.1 %.
+A search of ``n = 81 × 4,092 K`` cells raises at least one false detection
+with probability
+
+.. code-block:: text
+
+   Pfa = 1 - (1 - exp(-t))^n,  about n exp(-t)
+
+which is an upper bound, because neighbouring cells are correlated. The
+reset value 314 (``t`` = 19.625) sets ``Pfa`` to 1 % for the L1C pilot
+(``K`` = 10, 3,314,520 cells) and to 0.4 % for the Galileo pilot (``K`` = 4,
+1,325,808 cells), whatever ``M`` is. A threshold of 22 (352) would give
+0.09 % and 0.04 %, but it misses part of the found pilots at the detection
+target below. With ``N`` = 2 a cell over the mean exceeds ``t`` with
+probability ``(1 + 2t) exp(-2t)``, and a factor of 182 (11.375) gives the
+same 1 % for the L1C pilot.
+
+Detection target
+^^^^^^^^^^^^^^^^
+
+A search with ``M`` = 4 and ``N`` = 1 must find a pilot at 42 dB-Hz on at
+least 9 of 10 seeded trials. The 42 dB-Hz is the C/N0 of the pilot component
+alone, and the data component is present at its signal's power split. The
+whole Galileo E1 signal is therefore at 45.0 dB-Hz (E1-B and E1-C at equal
+power) and the whole L1C signal at 43.2 dB-Hz (data at a third of the pilot
+power). A trial is found when peak 0 is within one sample and one bin of the
+truth, that is when
+
+.. code-block:: text
+
+   |phase + 0.5 - p|  <=  1     (circular over 4,092 K samples)
+   |b - fd / 125|     <=  1
+
+where ``p`` is the incoming code phase at snapshot sample 0 in samples,
+``fd`` the Doppler in hertz from the centre ``f0``, and ``phase + 0.5`` the
+centre of the reported quarter chip. A found pilot at 42 dB-Hz is also
+expected to be detected at the reset ``ACQ_CFAR``.
 
 Search order
 ^^^^^^^^^^^^
@@ -3157,7 +3193,7 @@ search ends or a core reset.
    * - ``0x510``
      - ``ACQ_CFAR``
      - RW
-     - [15:0] threshold over the mean cell in 1/16, reset 352
+     - [15:0] threshold over the mean cell in 1/16, reset 314
    * - ``0x514``
      - ``ACQ_SCALE``
      - RW

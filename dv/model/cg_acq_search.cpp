@@ -200,7 +200,7 @@ void CandidateList::offer(const Cell &cell) {
 }
 
 SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
-                    const SearchSettings &settings) {
+                    const SearchSettings &settings, std::vector<uint32_t> *cells) {
   assert(search_fits(settings, snapshot.samples.size()));
   const int period = settings.period_ms;
   const int code_samples = code_samples_of(settings);
@@ -277,6 +277,7 @@ SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
           if (lag >= kSamplesPerMs) continue;
           const int phase = code_phase(k, lag, code_samples);
           result.noise_sum += row[lag];
+          if (cells) cells->push_back(row[lag]);
           list.offer({static_cast<double>(row[lag]), phase, 4 * shift + offset});
         }
       }
@@ -284,7 +285,7 @@ SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
   }
 
   // Report the first three entries
-  const unsigned __int128 cells = static_cast<unsigned __int128>(kBins) * code_samples;
+  const unsigned __int128 cell_count = static_cast<unsigned __int128>(kBins) * code_samples;
   for (int p = 0; p < kPeaks && p < static_cast<int>(list.entries().size()); ++p) {
     const Cell &cell = list.entries()[p];
     Peak &peak = result.peaks[p];
@@ -292,10 +293,10 @@ SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
     peak.phase = static_cast<uint16_t>(cell.phase);
     peak.bin = static_cast<int8_t>(cell.bin);
     peak.valid = true;
-    peak.detected = peak.value > 0 && 16 * cells * peak.value >=
+    peak.detected = peak.value > 0 && 16 * cell_count * peak.value >=
                     static_cast<unsigned __int128>(settings.cfar) * result.noise_sum;
   }
-  result.mean_cell = static_cast<double>(result.noise_sum) / static_cast<double>(cells);
+  result.mean_cell = static_cast<double>(result.noise_sum) / static_cast<double>(cell_count);
   return result;
 }
 

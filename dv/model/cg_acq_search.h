@@ -24,7 +24,7 @@ constexpr int kRotorOne = 2047;
 constexpr int kCodeAmplitude = 16384;
 constexpr int kCodeExponent = 10;
 constexpr int kPowerShift = 12;
-constexpr uint16_t kCfarReset = 352;
+constexpr uint16_t kCfarReset = 314;
 
 struct SearchSettings {
   int channel = 0;
@@ -96,8 +96,9 @@ struct SearchResult {
   double mean_cell = 0.0;
 };
 
+// Every cell value is appended to cells when it is given, for noise statistics
 SearchResult search(const Snapshot &snapshot, const std::vector<int8_t> &code,
-                    const SearchSettings &settings);
+                    const SearchSettings &settings, std::vector<uint32_t> *cells = nullptr);
 
 // Start check of an ACQ_START write, true when accepted
 struct StartRequest {

@@ -310,7 +310,7 @@ module cg_acq #(
       coherent_q      <= 4'd4;
       blocks_q        <= 5'd1;
       doppler_q       <= '0;
-      cfar_q          <= CfarWidth'(352);
+      cfar_q          <= CfarWidth'(CfarReset);
       scale_q         <= DecimScaleWidth'(128);
       length_q        <= QuarterWidth'(SnapMax >> 2);
       capture_start_q <= '0;

@@ -180,6 +180,8 @@ package cg_acq_pkg;
   localparam int PowerShift = 12;
   localparam int NoiseWidth = 52;
   localparam int CfarWidth = 16;
+  // 19.625 times the mean cell, a false detection in about 100 L1C searches
+  localparam int CfarReset = 314;
   localparam int CellCountWidth = 22;
 
   // Candidate list
