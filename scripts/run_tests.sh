@@ -63,7 +63,8 @@ list_suite() {
   case $1 in
     model)
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
-        acq_trials_review_a1 acq_trials_review_a2 acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest; do
+        acq_trials_noise_only acq_trials_review_a1 acq_trials_review_a2 acq_trials_epoch_in_span acq_trials_l1c_long \
+        fe_selftest; do
         echo "model $name"
       done ;;
     tlp_tb)

@@ -61,6 +61,7 @@ struct Scenario {
   tb::SignalKind kind = tb::SignalKind::kGalileoE1;
   int seed = 1;
   double cn0 = 42.0;
+  bool cn0_of_pilot = false;
   acq::SearchSettings settings;
   bool set_doppler = false;
   double doppler = 0.0;
@@ -92,6 +93,7 @@ Signal synthesize(const Scenario &scenario) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   auto &truth = synth.sat(sat);
   truth.cn0_dbhz = scenario.cn0;
+  truth.cn0_of_pilot = scenario.cn0_of_pilot;
   truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
   truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
   truth.carrier_phase_cycles = uniform(synth.rng());
@@ -271,7 +273,8 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   const int phase = outcome.seen[0].phase;
   const int bin = outcome.seen[0].bin;
   const uint32_t bin_word = outcome.seen[0].detected ? 1u << 9 : 0u;
-  const double phase_err = phase_error(phase, signal.truth_phase, code_samples);
+  // Judge the centre of the reported quarter chip, which is the unbiased estimate
+  const double phase_err = phase_error(phase + 0.5, signal.truth_phase, code_samples);
   const double bin_err = bin - signal.truth_bin;
   outcome.found = std::fabs(phase_err) <= 1.0 && std::fabs(bin_err) <= 1.0;
   std::printf("  seed %d: truth phase %8.2f bin %+6.2f, peak phase %5d (%+5.2f) bin %3d (%+5.2f), "
@@ -283,8 +286,13 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
   return outcome;
 }
 
+struct Tally {
+  int found = 0;
+  int detected = 0;
+};
+
 // Run a slice of the seeds under ACQ_SEARCH_FIRST and ACQ_SEARCH_SEEDS, and fail the test
-int run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
+Tally run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
   if (const char *from = std::getenv("ACQ_SEARCH_FIRST")) {
     first = std::max(first, std::atoi(from));
     std::printf("  seeds from %d only\n", first);
@@ -295,26 +303,36 @@ int run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10
     std::printf("  seeds %d to %d only\n", first, last);
     ++case_failures;
   }
-  int found = 0;
+  Tally tally;
   for (int seed = first; seed <= last; ++seed) {
     scenario.seed = seed;
     auto target = new_target();
-    found += run_trial(*target, scenario).found;
+    const Outcome outcome = run_trial(*target, scenario);
+    tally.found += outcome.found;
+    tally.detected += outcome.found && outcome.seen[0].detected;
   }
-  std::printf("  %s: found %d of %d\n", label, found, last - first + 1);
-  return found;
+  std::printf("  %s: found %d of %d, found and detected %d\n", label, tally.found, last - first + 1,
+              tally.detected);
+  return tally;
 }
 
+// The target names the pilot alone at 42 dB-Hz, with the data at its split
 void test_trials_galileo() {
   Scenario scenario;
-  CHECK(run_seeds(scenario, "Galileo pilot, 42 dB-Hz, M 4, N 1") >= 9);
+  scenario.cn0_of_pilot = true;
+  const Tally tally = run_seeds(scenario, "Galileo pilot at 42 dB-Hz, M 4, N 1");
+  CHECK(tally.found >= 9);
+  CHECK(tally.detected == tally.found);
 }
 
 void test_trials_l1c() {
   Scenario scenario;
   scenario.kind = tb::SignalKind::kGpsL1c;
   scenario.settings.period_ms = 10;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 1") >= 9);
+  scenario.cn0_of_pilot = true;
+  const Tally tally = run_seeds(scenario, "L1C pilot at 42 dB-Hz, M 4, N 1");
+  CHECK(tally.found >= 9);
+  CHECK(tally.detected == tally.found);
 }
 
 // Strong pilot on a bin centre, at zero Doppler and then at +2 kHz
@@ -367,7 +385,7 @@ void test_review_a2() {
     scenario.cw_amplitude = 26.0;
     scenario.scale = scale;
     std::printf("  scale %u\n", scale);
-    const int found = run_seeds(scenario, "L1C pilot, 42 dB-Hz, CW at +1 MHz");
+    const int found = run_seeds(scenario, "L1C signal at 42 dB-Hz, CW at +1 MHz").found;
     if (scale == 64) CHECK(found >= 7);
   }
 }
@@ -474,7 +492,7 @@ void test_l1c_m10() {
   scenario.kind = tb::SignalKind::kGpsL1c;
   scenario.settings.period_ms = 10;
   scenario.settings.coherent = 10;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 10, N 1") >= 9);
+  CHECK(run_seeds(scenario, "L1C signal at 42 dB-Hz, M 10, N 1").found >= 9);
 }
 
 void test_l1c_n2() {
@@ -482,7 +500,7 @@ void test_l1c_n2() {
   scenario.kind = tb::SignalKind::kGpsL1c;
   scenario.settings.period_ms = 10;
   scenario.settings.blocks = 2;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
+  CHECK(run_seeds(scenario, "L1C signal at 42 dB-Hz, M 4, N 2").found >= 9);
 }
 
 // A capture or a held snapshot one row short is refused, and exactly long enough is accepted

@@ -235,7 +235,7 @@ class Bench {
 struct Scenario {
   tb::SignalKind kind = tb::SignalKind::kGalileoE1;
   int seed = 1;
-  double cn0 = 42.0;
+  double cn0 = 42.0;  // of the pilot alone, the data added at its split
   acq::SearchSettings settings;
 };
 
@@ -257,6 +257,7 @@ Stimulus make_stimulus(const Scenario &scenario) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   auto &truth = synth.sat(sat);
   truth.cn0_dbhz = scenario.cn0;
+  truth.cn0_of_pilot = true;
   truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
   truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
   truth.carrier_phase_cycles = uniform(synth.rng());
@@ -339,7 +340,8 @@ void run_trial(Bench &bench, const Scenario &scenario, const char *label) {
   check(bench.code_errors() == 0, "code memory reads");
 
   const int code_samples = acq::kSamplesPerMs * settings.period_ms;
-  const double phase_error = wrap_error(expected.peaks[0].phase, stimulus.truth_phase, code_samples);
+  const double phase_error =
+      wrap_error(expected.peaks[0].phase + 0.5, stimulus.truth_phase, code_samples);
   const double bin_error = expected.peaks[0].bin - stimulus.truth_bin;
   const bool found = std::fabs(phase_error) <= 1.0 && std::fabs(bin_error) <= 1.0;
   std::printf("    truth phase %.2f bin %.2f, %s\n", stimulus.truth_phase, stimulus.truth_bin,

@@ -1,6 +1,7 @@
 // Acquisition model self-test
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -472,6 +473,7 @@ void test_result_layout() {
   settings.channel = 37;
   settings.period_ms = 10;
   settings.doppler_word = -2;
+  settings.cfar = 0x160;
   const auto words = acq::result_words(result);
   CHECK_EQ(words.status, 0x13Cu);
   CHECK_EQ(words.code[0], 40919u | (10229u << 16));
@@ -505,6 +507,7 @@ struct Scenario {
   tb::SignalKind kind = tb::SignalKind::kGalileoE1;
   int seed = 1;
   double cn0 = 42.0;
+  bool cn0_of_pilot = false;
   acq::SearchSettings settings;
   bool set_doppler = false;
   double doppler = 0.0;
@@ -546,6 +549,7 @@ Trial run_trial(const Scenario &scenario) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   auto &truth = synth.sat(sat);
   truth.cn0_dbhz = scenario.cn0;
+  truth.cn0_of_pilot = scenario.cn0_of_pilot;
   truth.doppler_hz = -4900.0 + 9800.0 * uniform(synth.rng());
   truth.code_phase_chips = uniform(synth.rng()) * truth.code_length();
   truth.carrier_phase_cycles = uniform(synth.rng());
@@ -578,7 +582,8 @@ Trial run_trial(const Scenario &scenario) {
   const int code_samples = acq::kSamplesPerMs * period;
   trial.truth_phase = 4.0 * std::fmod(truth.chips_at(start - 100), truth.code_length());
   trial.truth_bin = (truth.doppler_hz - settings.doppler_word * 4092000.0 / 4294967296.0) / 125.0;
-  trial.phase_error = phase_error(result.peaks[0].phase, trial.truth_phase, code_samples);
+  // Judge the centre of the reported quarter chip, which is the unbiased estimate
+  trial.phase_error = phase_error(result.peaks[0].phase + 0.5, trial.truth_phase, code_samples);
   trial.bin_error = result.peaks[0].bin - trial.truth_bin;
   trial.found = std::fabs(trial.phase_error) <= 1.0 && std::fabs(trial.bin_error) <= 1.0;
 
@@ -607,7 +612,7 @@ Trial run_trial(const Scenario &scenario) {
   const auto twin = acq::twin_search(quantized, code, settings);
   const auto twin_exact = acq::twin_search(exact, code, settings);
   trial.twin_found =
-      std::fabs(phase_error(twin.peaks[0].phase, trial.truth_phase, code_samples)) <= 1.0 &&
+      std::fabs(phase_error(twin.peaks[0].phase + 0.5, trial.truth_phase, code_samples)) <= 1.0 &&
       std::fabs(twin.peaks[0].bin - trial.truth_bin) <= 1.0;
   const double fixed_ratio = result.peaks[0].value / result.mean_cell - 1.0;
   const double twin_ratio = twin.peaks[0].value / twin.mean_cell - 1.0;
@@ -621,24 +626,38 @@ Trial run_trial(const Scenario &scenario) {
   return trial;
 }
 
-// Ten seeded trials with the twin, summed up
-int run_seeds(Scenario scenario, const char *label) {
+// Seeded trials, with the twin when the scenario asks for it, summed up
+struct Tally {
+  int trials = 0;
   int found = 0;
+  int detected = 0;
+  double lowest_ratio = 0.0;  // peak over mean cell of the weakest trial found
+};
+
+Tally run_seeds(Scenario scenario, const char *label, int first = 1, int last = 10) {
+  Tally tally;
   int twin_found = 0;
   int both = 0;
   double loss_search = 0.0;
   double loss_total = 0.0;
-  for (int seed = 1; seed <= 10; ++seed) {
+  for (int seed = first; seed <= last; ++seed) {
     scenario.seed = seed;
     const Trial trial = run_trial(scenario);
-    found += trial.found;
+    ++tally.trials;
+    tally.found += trial.found;
+    tally.detected += trial.found && trial.result.peaks[0].detected;
+    if (trial.found) {
+      const double ratio = trial.result.peaks[0].value / trial.result.mean_cell;
+      if (tally.found == 1 || ratio < tally.lowest_ratio) tally.lowest_ratio = ratio;
+    }
     twin_found += trial.twin_found;
     if (!trial.found || !trial.twin_found) continue;
     ++both;
     loss_search += trial.loss_search;
     loss_total += trial.loss_total;
   }
-  std::printf("  %s: found %d of 10", label, found);
+  std::printf("  %s, seeds %d to %d: found %d of %d, found and detected %d, weakest found peak/mean %.1f",
+              label, first, last, tally.found, tally.trials, tally.detected, tally.lowest_ratio);
   if (scenario.twin && both > 0)
     std::printf(" (twin %d); over the %d trials both find, loss against the twin %.2f dB on the "
                 "4-bit snapshot and %.2f dB on the unquantized filter output",
@@ -646,21 +665,112 @@ int run_seeds(Scenario scenario, const char *label) {
   else if (scenario.twin)
     std::printf(" (twin %d)", twin_found);
   std::printf("\n");
-  return found;
+  return tally;
+}
+
+// The target names the pilot alone at 42 dB-Hz, with the data at its split
+Scenario pilot_target(tb::SignalKind kind) {
+  Scenario scenario;
+  scenario.kind = kind;
+  scenario.cn0_of_pilot = true;
+  scenario.settings.period_ms = kind == tb::SignalKind::kGpsL1c ? 10 : 4;
+  return scenario;
 }
 
 void test_trials_galileo() {
-  Scenario scenario;
+  Scenario scenario = pilot_target(tb::SignalKind::kGalileoE1);
   scenario.twin = true;
-  CHECK(run_seeds(scenario, "Galileo pilot, 42 dB-Hz, M 4, N 1") >= 9);
+  const Tally tally = run_seeds(scenario, "Galileo pilot at 42 dB-Hz, M 4, N 1");
+  CHECK(tally.found >= 9);
+  CHECK(tally.detected == tally.found);
 }
 
 void test_trials_l1c() {
-  Scenario scenario;
-  scenario.kind = tb::SignalKind::kGpsL1c;
-  scenario.settings.period_ms = 10;
+  Scenario scenario = pilot_target(tb::SignalKind::kGpsL1c);
   scenario.twin = true;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 1") >= 9);
+  const Tally tally = run_seeds(scenario, "L1C pilot at 42 dB-Hz, M 4, N 1");
+  CHECK(tally.found >= 9);
+  CHECK(tally.detected == tally.found);
+}
+
+// Seeds 11 to 60 of the same target, without the twin
+void test_rates_galileo() {
+  const Tally tally = run_seeds(pilot_target(tb::SignalKind::kGalileoE1),
+                                "Galileo pilot at 42 dB-Hz, M 4, N 1", 11, 60);
+  CHECK(tally.found >= 45);
+}
+
+void test_rates_l1c() {
+  const Tally tally =
+      run_seeds(pilot_target(tb::SignalKind::kGpsL1c), "L1C pilot at 42 dB-Hz, M 4, N 1", 11, 60);
+  CHECK(tally.found >= 45);
+}
+
+// Noise-only searches against the exponential law of a cell over the mean
+// The tail is judged only where at least 50 crossings are expected, because
+// a handful of crossings says little about the law.
+void test_noise_only() {
+  struct Set {
+    tb::SignalKind kind;
+    int period;
+    int searches;
+  };
+  const Set sets[] = {{tb::SignalKind::kGalileoE1, 4, 8}, {tb::SignalKind::kGpsL1c, 10, 4}};
+  const double thresholds[] = {4.0, 8.0, 10.0, 12.0, 14.0, 16.0};
+  constexpr int kThresholds = 6;
+  for (const auto &set : sets) {
+    std::array<uint64_t, kThresholds> crossed{};
+    uint64_t cells_total = 0;
+    int detections = 0;
+    double largest = 0.0;
+    for (int seed = 1; seed <= set.searches; ++seed) {
+      // Capture noise alone and search it
+      tb::Synth synth(7000 + seed + 100 * set.period);
+      const int sat = synth.add_satellite(set.kind, set.period, 25);
+      synth.sat(sat).enabled = false;
+      acq::SearchSettings settings;
+      settings.period_ms = set.period;
+      const uint64_t start = 3000;
+      const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
+      Recorded input;
+      const size_t total = start + 10 * static_cast<size_t>(length) + 1;
+      input.i.resize(total);
+      input.q.resize(total);
+      for (size_t n = 0; n < total; ++n) synth.next(input.i[n], input.q[n]);
+      const auto snapshot = acq::capture(input, start, length, 128);
+      const auto code = acq::code_samples(tb::Synth::pack(synth.sat(sat).pilot_code), set.period);
+      std::vector<uint32_t> cells;
+      const auto result = acq::search(snapshot, code, settings, &cells);
+      CHECK_EQ(cells.size(), acq::kBins * acq::kSamplesPerMs * set.period);
+
+      // Count the crossings of every threshold
+      for (uint32_t cell : cells)
+        for (int t = 0; t < kThresholds; ++t) crossed[t] += cell >= thresholds[t] * result.mean_cell;
+      cells_total += cells.size();
+      detections += result.peaks[0].detected;
+      largest = std::max(largest, result.peaks[0].value / result.mean_cell);
+      std::printf("  K %d seed %d: mean cell %.1f, largest cell %.2f times the mean, detected %d\n",
+                  set.period, seed, result.mean_cell, result.peaks[0].value / result.mean_cell,
+                  result.peaks[0].detected);
+    }
+
+    // Compare with the law, then state the false-alarm probability per search
+    for (int t = 0; t < kThresholds; ++t) {
+      const double expected = static_cast<double>(cells_total) * std::exp(-thresholds[t]);
+      const double ratio = static_cast<double>(crossed[t]) / expected;
+      std::printf("  K %d, t %4.1f: %llu of %llu cells, %.1f expected (ratio %.2f)\n", set.period,
+                  thresholds[t], static_cast<unsigned long long>(crossed[t]),
+                  static_cast<unsigned long long>(cells_total), expected, ratio);
+      if (expected >= 50.0) CHECK(ratio > 0.75 && ratio < 1.33);
+    }
+    const double cells_per_search = static_cast<double>(cells_total) / set.searches;
+    const double threshold = acq::kCfarReset / 16.0;
+    const double false_alarm = -std::expm1(cells_per_search * std::log1p(-std::exp(-threshold)));
+    std::printf("  K %d: largest cell %.2f times the mean, %d false detections in %d searches, "
+                "%.4f expected per search at the reset factor %.4f\n",
+                set.period, largest, detections, set.searches, false_alarm, threshold);
+    CHECK(detections == 0);
+  }
 }
 
 // Strong pilots beside a k boundary and between bins; peaks 1 and 2 must be apart from peak 0
@@ -700,7 +810,7 @@ void test_review_a2() {
     scenario.scale = scale;
     scenario.twin = scale == 64;
     std::printf("  scale %u\n", scale);
-    const int found = run_seeds(scenario, "L1C pilot, 42 dB-Hz, CW at +1 MHz");
+    const int found = run_seeds(scenario, "L1C signal at 42 dB-Hz, CW at +1 MHz").found;
     if (scale == 64) CHECK(found >= 7);
   }
 }
@@ -726,45 +836,12 @@ void test_l1c_long() {
   scenario.kind = tb::SignalKind::kGpsL1c;
   scenario.settings.period_ms = 10;
   scenario.settings.coherent = 10;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 10, N 1") >= 9);
+  CHECK(run_seeds(scenario, "L1C signal at 42 dB-Hz, M 10, N 1").found >= 9);
   scenario.settings.coherent = 4;
   scenario.settings.blocks = 2;
-  CHECK(run_seeds(scenario, "L1C pilot, 42 dB-Hz, M 4, N 2") >= 9);
+  CHECK(run_seeds(scenario, "L1C signal at 42 dB-Hz, M 4, N 2").found >= 9);
 }
 
-
-// Detection rate over further seeds, a measurement outside CI
-void test_rates() {
-  struct Set {
-    tb::SignalKind kind;
-    int period;
-    int blocks;
-    int first;
-    int last;
-    const char *label;
-  };
-  const Set sets[] = {
-      {tb::SignalKind::kGalileoE1, 4, 1, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 1"},
-      {tb::SignalKind::kGpsL1c, 10, 1, 11, 40, "L1C pilot, 42 dB-Hz, M 4, N 1"},
-      {tb::SignalKind::kGalileoE1, 4, 2, 11, 60, "Galileo pilot, 42 dB-Hz, M 4, N 2"},
-  };
-  for (const auto &set : sets) {
-    int found = 0;
-    int detected = 0;
-    for (int seed = set.first; seed <= set.last; ++seed) {
-      Scenario scenario;
-      scenario.kind = set.kind;
-      scenario.seed = seed;
-      scenario.settings.period_ms = set.period;
-      scenario.settings.blocks = set.blocks;
-      const Trial trial = run_trial(scenario);
-      found += trial.found;
-      detected += trial.found && trial.result.peaks[0].detected;
-    }
-    std::printf("  %s, seeds %d to %d: found %d of %d, found and detected %d\n", set.label,
-                set.first, set.last, found, set.last - set.first + 1, detected);
-  }
-}
 
 struct Case {
   const char *name;
@@ -800,13 +877,15 @@ int main(int argc, char **argv) {
       {"trials_review_a2", test_review_a2},
       {"trials_epoch_in_span", test_epoch_in_span},
       {"trials_l1c_long", test_l1c_long},
-      {"rates", test_rates},
+      {"trials_noise_only", test_noise_only},
+      {"rates_galileo_42", test_rates_galileo},
+      {"rates_l1c_42", test_rates_l1c},
   };
   int passed = 0;
   int failed = 0;
   for (const auto &c : cases) {
     const std::string name = c.name;
-    const bool trial = name.rfind("trials_", 0) == 0 || name == "rates";
+    const bool trial = name.rfind("trials_", 0) == 0 || name.rfind("rates_", 0) == 0;
     if (argc > 1 && std::string(argv[1]) == "units" ? trial : argc > 1 && argv[1] != name) continue;
     std::printf("%s\n", c.name);
     case_failures = 0;
