@@ -17,7 +17,6 @@ namespace tb {
 
 namespace {
 
-constexpr double kCn0 = 45.0;
 constexpr double kBinHz = 125.0;
 constexpr uint64_t kCaptureLead = 2000;
 constexpr uint64_t kHandoffLead = 1500;
@@ -25,16 +24,36 @@ constexpr uint64_t kSearchTarget = 8'184'000;  // 20 ms of core time
 constexpr uint64_t kUpdateBound = 5120;
 constexpr uint64_t kRing0Base = 0x02'4000'0000ull;
 
-// A short overlay keeps the overlay search, which needs one code period per
-// bit, inside the run time of the test. Its length is odd, so no rotation of
-// it equals the inverse of another.
-constexpr int kOverlayLen = 7;
-
+// A short Galileo overlay keeps the overlay search, which needs one code
+// period per bit, inside the run time of the test. Its length is odd, so no
+// rotation of it equals the inverse of another. The L1C overlay has its full
+// length, because its index comes with the handoff.
 struct Trial {
+  SignalKind kind = SignalKind::kGalileoE1;
+  double cn0 = 45.0;
+  bool cn0_of_pilot = false;
+  int overlay_len = 7;
   int channel = 5;
   double doppler_hz = 2310.0;
   int track_ms = 4;
+  int cn0_dumps = 4;
+  uint64_t lock_ms = 200;
 };
+
+// The acquisition target: the L1C pilot alone at 42 dB-Hz, the data at its split
+Trial l1c_trial() {
+  Trial trial;
+  trial.kind = SignalKind::kGpsL1c;
+  trial.cn0 = 42.0;
+  trial.cn0_of_pilot = true;
+  trial.overlay_len = 1800;
+  trial.channel = 22;
+  trial.doppler_hz = -1830.0;
+  trial.track_ms = 20;
+  trial.cn0_dumps = 5;
+  trial.lock_ms = 300;
+  return trial;
+}
 
 void write_all(Harness &h, const std::vector<RegWrite> &writes) {
   for (const RegWrite &w : writes) h.check(h.write(w.first, w.second), "write 0x%05x refused", w.first);
@@ -75,17 +94,20 @@ Estimate estimate_from(uint32_t code_word, uint32_t bin_word, int32_t doppler_wo
 
 void run_trial(Harness &h, const Trial &trial) {
   if (!h.loops().enabled()) throw TestAbort("the loop chain is not probed in this build");
-  const int sat = add_galileo(h, kCn0, kOverlayLen);
+  const bool galileo = trial.kind == SignalKind::kGalileoE1;
+  const int sat = galileo ? add_galileo(h, trial.cn0, trial.overlay_len) : add_l1c(h, trial.cn0, trial.overlay_len);
   Satellite &s = h.synth().sat(sat);
+  s.cn0_of_pilot = trial.cn0_of_pilot;
   s.doppler_hz = trial.doppler_hz;
   const int channel = trial.channel;
   const int code_ms = s.code_ms;
   const double period_chips = s.code_length();
-  h.info("Galileo pilot at %.0f dB-Hz and %.1f Hz, overlay of %d bits, channel %d", s.cn0_dbhz, s.doppler_hz,
-         kOverlayLen, channel);
+  h.info("%s at %.0f dB-Hz (%s) and %.1f Hz, overlay of %d bits, channel %d", galileo ? "Galileo E1" : "GPS L1C",
+         s.cn0_dbhz, trial.cn0_of_pilot ? "pilot alone" : "pilot and data", s.doppler_hz, trial.overlay_len, channel);
 
   // Program the channel with the pull-in set for a handoff from the search
-  const LoopPlan plan = loop_plan(code_ms, trial.track_ms, true, kTrackPllHz, kTrackDllHz, kAcqPullIn);
+  // The Galileo overlay is searched in hardware, and the L1C index is given.
+  const LoopPlan plan = loop_plan(code_ms, trial.track_ms, galileo, kTrackPllHz, kTrackDllHz, kAcqPullIn);
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
   settings.off_vl = 32;
@@ -94,7 +116,7 @@ void run_trial(Harness &h, const Trial &trial) {
   h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
   write_all(h, loop_writes(channel, plan));
   CommonPlan common = common_plan();
-  common.lock.cn0_dumps = 4;
+  common.lock.cn0_dumps = static_cast<uint8_t>(trial.cn0_dumps);
   write_all(h, common_writes(common));
 
   // Set up the search
@@ -176,7 +198,7 @@ void run_trial(Harness &h, const Trial &trial) {
   // Judge peak 0 against the synthesizer's truth at the snapshot date
   const uint64_t date = start - cg::acq::kDecimDelay;
   const double truth_samples = 4.0 * std::fmod(s.chips_at(h.synth_index_of(date)), period_chips);
-  const double phase_error = circular(code[0] & 0xFFFF, truth_samples, 4.0 * period_chips);
+  const double phase_error = circular((code[0] & 0xFFFF) + 0.5, truth_samples, 4.0 * period_chips);
   const double bin_error = static_cast<int8_t>(bin[0] & 0xFF) - s.doppler_hz / kBinHz;
   h.info("peak 0 is %+.2f samples and %+.2f bins from the truth", phase_error, bin_error);
   h.check(std::fabs(phase_error) <= 1.0 && std::fabs(bin_error) <= 1.0, "peak 0 is not within one sample and one bin");
@@ -190,6 +212,7 @@ void run_trial(Harness &h, const Trial &trial) {
   const uint64_t apply = earliest + static_cast<uint64_t>(std::ceil(to_epoch * samples_per_chip));
   double chips = std::fmod(e.chips + static_cast<double>(apply - date) / samples_per_chip, period_chips);
   const double whole = std::floor(chips);
+  const HandoffPosition truth = h.synth().position_at(sat, h.synth_index_of(apply));
   HandoffCommand command;
   command.apply = static_cast<uint32_t>(apply);
   command.dump_ms = 1;
@@ -200,9 +223,14 @@ void run_trial(Harness &h, const Trial &trial) {
   p.chip_in_ms = static_cast<uint16_t>(static_cast<int>(whole) % kChipsPerMs);
   p.carr_freq = static_cast<int32_t>(std::llround(std::ldexp(e.carrier_hz / kSampleRate, 32)));
   p.code_freq = static_cast<uint32_t>(std::llround(std::ldexp(e.code_rate / kSampleRate, 32)));
+
+  // Give the L1C period and overlay index, which the host takes from receiver time
+  if (!galileo) {
+    p.period = truth.period;
+    p.overlay_index = truth.overlay_index;
+  }
   h.check(issue_handoff(h, channel, command), "channel %d: handoff refused", channel);
   h.check(h.sample() + 64 < apply, "handoff issued too late");
-  const HandoffPosition truth = h.synth().position_at(sat, h.synth_index_of(apply));
   const double truth_chips = truth.ms_in_code * 1023.0 + truth.chip_in_ms + std::ldexp(truth.code_frac, -32);
   h.info("handoff at sample %llu, chip %.3f and %.1f Hz, %+.3f chip and %+.1f Hz from the truth",
          static_cast<unsigned long long>(apply), chips, e.carrier_hz, circular(chips, truth_chips, period_chips),
@@ -221,7 +249,7 @@ void run_trial(Harness &h, const Trial &trial) {
         }
         return now == cg::kStateLock || now == cg::kStateLost;
       },
-      200 * kSamplesPerMs * 10, "lock");
+      trial.lock_ms * kSamplesPerMs * 10, "lock");
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d did not reach lock", channel);
 
   // Two dumps of the track period on the track set
@@ -240,10 +268,11 @@ void run_trial(Harness &h, const Trial &trial) {
   }
   h.check(entry != nullptr, "no update entered lock");
   if (entry) {
+    const uint32_t expected_step = galileo ? truth.overlay_index : 0;
     h.info("overlay step %u (truth index %u at the handoff), half cycle %d", entry->update.overlay_step,
            truth.overlay_index, entry->decision.half_cycle);
-    h.check(entry->update.overlay_step == truth.overlay_index, "overlay step %u, the incoming index is %u",
-            entry->update.overlay_step, truth.overlay_index);
+    h.check(entry->update.overlay_step == expected_step, "overlay step %u, expected %u", entry->update.overlay_step,
+            expected_step);
   }
   const cg::SlotState &slot = h.model().slot(channel);
   const HandoffPosition now = h.synth().position_at(sat, h.synth_index_of(h.model().next_sample()));
@@ -269,5 +298,7 @@ void run_trial(Harness &h, const Trial &trial) {
 }  // namespace
 
 void test_acq_handoff(Harness &h) { run_trial(h, Trial{}); }
+
+void test_acq_handoff_l1c(Harness &h) { run_trial(h, l1c_trial()); }
 
 }  // namespace tb

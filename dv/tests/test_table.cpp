@@ -70,6 +70,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000, Build::kFast},
       {"loops_accuracy_35_tracked", test_loops_accuracy_35_tracked, 110'000'000, Build::kFast},
       {"acq_handoff", test_acq_handoff, 100'000'000, Build::kFast},
+      {"acq_handoff_l1c", test_acq_handoff_l1c, 150'000'000, Build::kFast},
   };
   return table;
 }

@@ -110,5 +110,6 @@ void test_loops_accuracy_35_tracked(Harness &h);
 
 // Acquisition from the ADC port and handoff
 void test_acq_handoff(Harness &h);
+void test_acq_handoff_l1c(Harness &h);
 
 }  // namespace tb
