@@ -1611,28 +1611,54 @@ every case that is not a trial.
        candidate list worked by hand, and a silent snapshot with its peaks
        in output order
    * - ``model/acq_trials_galileo_42``, ``model/acq_trials_l1c_42``
-     - ten seeded trials at 42 dB-Hz with ``M`` = 4 and ``N`` = 1, each
-       beside the twin on the 4-bit snapshot and on the unquantized filter
-       output, peak 0 within one sample and one bin of the synthesizer's
-       truth on at least 9 of 10
+     - the detection target, seeds 1 to 10 with ``M`` = 4 and ``N`` = 1,
+       each beside the twin on the 4-bit snapshot and on the unquantized
+       filter output: found on at least 9 of 10, and every trial found also
+       detected at the reset ``ACQ_CFAR``
+   * - ``model/acq_trials_noise_only``
+     - eight Galileo and four L1C searches of noise alone: the share of
+       cells above 4, 8, 10, 12, 14 and 16 times the mean cell against
+       ``exp(-t)`` (within 0.75 to 1.33 times wherever 50 crossings are
+       expected), and no detection at the reset ``ACQ_CFAR``
    * - ``model/acq_trials_review_a1``
      - Galileo pilot at 45 and 48 dB-Hz, 62.5 Hz from a bin and within
        2.5 samples of a ``k`` boundary: peak 0 found, peaks 1 and 2 neither
        neighbours of it nor detected
    * - ``model/acq_trials_review_a2``
-     - L1C pilot at 42 dB-Hz with a CW at +1 MHz, 10 dB above the noise
+     - L1C signal at 42 dB-Hz with a CW at +1 MHz, 10 dB above the noise
        after the decimator, at scales 128 and 64
    * - ``model/acq_trials_epoch_in_span``
      - Galileo pilot at 45 dB-Hz with an overlay that flips at every epoch,
        and the epoch placed in each millisecond of the code period
    * - ``model/acq_trials_l1c_long``
-     - L1C pilot at 42 dB-Hz with ``M`` = 10, and with ``M`` = 4 and
+     - L1C signal at 42 dB-Hz with ``M`` = 10, and with ``M`` = 4 and
        ``N`` = 2
+   * - ``model/acq_rates_galileo_42``, ``model/acq_rates_l1c_42``
+     - the detection target on seeds 11 to 60, without the twin: found on
+       at least 45 of 50, outside ``make test`` in ``make regress``
 
 The trials draw the Doppler uniformly over ±4.9 kHz and the code and
 carrier phase uniformly, from the signal synthesizer at 8-bit ADC
 quantization with 20 LSB of noise per rail. The synthesizer's samples go to
 the decimator as the acquisition tap with every front-end stage off.
+
+The detection target and the test for a found trial are those of the
+interface specification. The pilot alone is at 42 dB-Hz and the data
+component is added at its signal's power split, which the synthesizer does
+when ``cn0_of_pilot`` is set on a satellite. The ``*_42`` and ``rates_*``
+trials, ``acq_search/search_trials_*_42``, the ``acq_top_tb`` trials and
+``tb/acq_handoff_l1c`` use this definition. The review, epoch and long
+trials set the whole signal, pilot and data together, to their C/N0, as
+every tracking test does.
+
+The target trials keep their names, but two things changed. They used to
+set the whole signal to 42 dB-Hz, which put the Galileo pilot at 39.0 dB-Hz
+and the L1C pilot at 40.75 dB-Hz, 3.0 and 1.25 dB under the target. They
+also compared the bare quarter-chip index ``phase`` with the truth instead
+of the centre of the quarter chip, so a peak on the quarter chip just below
+the truth counted as more than one sample off. On seeds 11 to 60 of the
+Galileo pilot this alone turned five peaks that were 0.50 to 0.64 samples
+from the truth into misses.
 
 Results of the model
 ~~~~~~~~~~~~~~~~~~~~
@@ -1656,24 +1682,40 @@ The figures below were measured with ``acq_model_selftest`` from the
      - low-pass of about ±1.8 MHz
      - within 0.02 dB up to 1.4 MHz, -6 dB at 1.8 MHz, at most -58.7 dB
        from 2.5 MHz
-   * - Galileo pilot, 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+   * - Galileo pilot at 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+       (``model/acq_trials_galileo_42``)
      - 9 of 10 within one sample and one bin
-     - 9 of 10, and 9 for the twin
-   * - L1C pilot, 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+     - 10 of 10, and 10 for the twin, every one detected
+   * - L1C pilot at 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
+       (``model/acq_trials_l1c_42``)
      - 9 of 10 within one sample and one bin
-     - 8 of 10, and 8 for the twin (listed in ``dv/known_failures.txt``)
+     - 9 of 10 (seed 1 missed), and 9 for the twin, every one detected
    * - code phase and bin error of the trials found, seeds 1 to 10
      - within one sample and one bin
-     - code phase -0.85 to -0.09 samples (the reported quarter chip contains
-       the truth), bin -0.65 to +0.75
+     - code phase -0.35 to +0.41 samples from the centre of the reported
+       quarter chip, bin -0.58 to +0.75
+   * - Galileo pilot at 42 dB-Hz, seeds 11 to 60
+       (``model/acq_rates_galileo_42``)
+     - 45 of 50
+     - 50 of 50, every one detected (weakest peak 20.8 times the mean cell)
+   * - L1C pilot at 42 dB-Hz, seeds 11 to 60 (``model/acq_rates_l1c_42``)
+     - 45 of 50
+     - 50 of 50, of which 47 detected (seeds 33, 53 and 56 have peaks of
+       18.1, 15.1 and 17.1 times the mean cell)
    * - implementation loss against the twin on the same 4-bit snapshot,
-       over the trials that both find
+       over the trials that both find, seeds 1 to 10
      - none stated
-     - 0.00 dB for both pilots
+     - 0.00 dB (Galileo) and -0.01 dB (L1C)
    * - loss against the twin on the unquantized filter output
      - none stated
-     - 0.07 dB (Galileo) and -0.05 dB (L1C)
-   * - L1C pilot, 42 dB-Hz, ``M`` = 10, and ``M`` = 4 with ``N`` = 2
+     - 0.03 dB (Galileo) and 0.00 dB (L1C)
+   * - noise-only searches, cells above ``t`` times the mean
+       (``model/acq_trials_noise_only``)
+     - ``exp(-t)`` of the cells
+     - 1.00 to 1.07 times ``exp(-t)`` for ``t`` from 4 to 12 over
+       10.6 million Galileo and 13.3 million L1C cells, 8 and 8 cells
+       above 14 (8.8 and 11.0 expected), no false detection in 12 searches
+   * - L1C signal at 42 dB-Hz, ``M`` = 10, and ``M`` = 4 with ``N`` = 2
      - none stated
      - 9 of 10 and 10 of 10
    * - Galileo pilot at 45 and 48 dB-Hz beside a ``k`` boundary and
@@ -1683,23 +1725,27 @@ The figures below were measured with ``acq_model_selftest`` from the
    * - overlay flipping at every epoch, epoch in each millisecond
      - found
      - 12 of 12
-   * - L1C pilot, 42 dB-Hz, CW at +1 MHz 10 dB above the noise
+   * - L1C signal at 42 dB-Hz, CW at +1 MHz 10 dB above the noise
      - as the model predicts
      - 0 of 10 at ``ACQ_SCALE`` 128 (the 4-bit snapshot clips), 5 of 10
        at 64, and 0 of 10 for the twin, which does not saturate
 
-The ``rates`` case, which you run by hand because it is not part of
-``make test``, repeats the 42 dB-Hz trials on further seeds. The Galileo
-pilot with ``M`` = 4 and ``N`` = 1 is found on 33 of 50 seeds (11 to 60),
-well under the target of 9 in 10, while the L1C pilot is found on 29 of 30
-(seeds 11 to 40). The twin finds the same trials as the fixed-point search
-on seeds 1 to 10, so the shortfall lies in the search and not in its
-arithmetic. The E1-C pilot carries half of the signal power and its
-BOC(1,1) part ten elevenths of that, and a code phase half a sample from
-the nearest cell loses up to 4 dB on the slope of the BOC(1,1)
-correlation. With ``N`` = 2 the Galileo pilot is found on 46 of 50 seeds,
-and such a search needs 696 transforms (13.9 ms). Of the peaks found, the
-reset CFAR factor detects 20 of 33 and 21 of 29 with ``N`` = 1.
+Both pilots are found on 50 of seeds 11 to 60, so neither needs a smaller
+loss to meet the target, and none of the search's losses was changed. The
+found peaks lie within 0.67 samples and 0.75 bins of the truth. The twin finds the same trials as the
+fixed-point search on seeds 1 to 10 and is within 0.03 dB of it, on the
+4-bit snapshot and on the unquantized filter output, so the snapshot,
+the spectrum exponents and the saturation cost almost nothing. The other
+losses were not measured one by one: the code phase up to half a sample
+from the nearest cell on the narrow BOC(1,1) peak, the Doppler up to
+62.5 Hz from the nearest bin, and the decimator's passband of ±1.8 MHz.
+
+The largest noise cell of the twelve noise-only searches is 13.6 to 16.0
+times the mean, with averages of 14.5 (Galileo) and 14.8 (L1C) against 14.7
+and 15.6 for as many independent cells. Neighbouring cells are correlated,
+so the false-alarm probability of the specification is an upper bound. The
+reset factor of 19.625 lies 3.6 to 6.0 above those largest noise cells
+and under the peaks of 116 of the 119 pilots found on seeds 1 to 60.
 
 Tests of the RTL
 ~~~~~~~~~~~~~~~~
@@ -1721,9 +1767,10 @@ with the model. The checks below are required of them and of the top level.
    * - capture from a driven acquisition tap
      - every snapshot sample and the snapshot date bit-exact with
        ``capture``
-   * - the ten seeded trials per signal at 42 dB-Hz
+   * - the ten seeded trials per signal of the detection target
      - every peak, the noise sum and ``e_max`` bit-exact, peak 0 within one
-       sample and one bin of the truth on at least 9 of 10
+       sample and one bin of the truth on at least 9 of 10, and every
+       trial found also detected
    * - search time, Galileo and L1C pilots with ``M`` = 4 and ``N`` = 1
      - at most 8,184,000 core cycles (20 ms) from the ``ACQ_START``
        response to ``ACQ_DONE``, printed by the test
@@ -1740,7 +1787,7 @@ with the model. The checks below are required of them and of the top level.
        a start in the first cycle after the reset handled like any other
    * - silent snapshot
      - the three peaks of the model's hand-worked case
-   * - top level, one trial from the ADC port
+   * - top level, one trial per signal from the ADC port
      - capture, search, result and acquisition record bit-exact with the
        model, then a handoff from the reported code phase and bin that the
        channel pulls in from
@@ -1752,11 +1799,11 @@ during it (``preload``), and single trials at seed 1 (Galileo and L1C with
 ``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
 ``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
 acquisition record in ring 0 is covered at the top level by
-``tb/records_acq``. The ten seeded trials per signal were run by
-hand with seeds 1 to 10 and are bit-exact, with 9 of 10 found for Galileo
-and 8 of 10 for L1C. ``make test`` runs seed 1 only. The review trials, the
-silent snapshot and a reset during a capture are run by the whole-search
-tests.
+``tb/records_acq``. The ten seeded trials per signal were run by hand with
+seeds 1 to 10, when the trials still set the whole signal to 42 dB-Hz, and
+were bit-exact. They were not run again on the pilot definition. ``make
+test`` runs seed 1 only. The review trials, the silent snapshot and a reset
+during a capture are run by the whole-search tests.
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
 list replacing two entries with one cell, equal cell values, and cells that
@@ -1821,7 +1868,8 @@ cycles per second.
      - bit-exact
    * - peak 0 against the truth
      - within one sample and one bin
-     - -0.50 samples and +0.52 bins (bin 19 for 2,310 Hz)
+     - 0.00 samples from the centre of the reported quarter chip and +0.52
+       bins (bin 19 for 2,310 Hz)
    * - handoff against the truth
      - none stated
      - +0.001 chip and +65.0 Hz
@@ -1838,8 +1886,23 @@ The run took 52.5 M core cycles. At the 41,000 core cycles per second of
 the fast build this is about 21 minutes, over the 15 minutes aimed at for
 one test, mostly because pull-in and the overlay search take 104 ms of
 signal. The record comparison was repeated on the build with the record
-writer, and that run was stopped after it. The L1C pilot was not run at
-the top level.
+writer, and that run was stopped after it. The run has not been repeated
+since the reset ``ACQ_CFAR`` changed to 314.
+
+``tb/acq_handoff_l1c`` runs the same steps on the L1C detection target and
+belongs to ``make regress``, because it takes over an hour on a loaded
+machine. It differs from the Galileo trial as follows:
+
+1. The synthesizer drives the L1C pilot alone at 42 dB-Hz, with the data at
+   its split, at -1,830 Hz (bin -14.64) and with the full 1,800-bit
+   overlay.
+2. The search uses channel 22, ``K`` = 10, ``M`` = 4, ``N`` = 1 and a
+   snapshot of 57,296 samples.
+3. The handoff also gives the code period count and the overlay index of
+   the apply sample, which the host takes from receiver time, and overlay
+   search is off, so the controller confirms the index by sign agreement.
+4. The lock estimator takes five dumps per C/N0, and the track dumps are
+   20 ms. The overlay step of the lock decision must be 0.
 
 Pull-in from a search result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -431,19 +431,21 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
        the start
      - model result registers, bit for bit, and no record
    * - ``galileo``, ``l1c``
-     - 42 dB-Hz pilot, ``M`` = 4, ``N`` = 1, seeded like the model trials
+     - the pilot alone at 42 dB-Hz with the data at its split, ``M`` = 4,
+       ``N`` = 1, seeded like the model trials
      - model result registers, bit for bit, and the 20 ms target
    * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
      - other coherent lengths and block counts
      - model result registers, bit for bit
 
-The ten seeded trials at 42 dB-Hz were run one seed at a time (seeds 1 to
-10, ``galileo`` and ``l1c`` with the seed as argument), and every result
-word of both searches in each trial is bit-exact with the model. The
-Galileo pilot is found within one sample and one bin on 9 of 10 seeds and
-the L1C pilot on 8 of 10 (seeds 1 and 5 missed), as in the model, so the
-L1C target of 9 of 10 is not met. The trials of the review findings and the
-top-level trial from the ADC port are not run in this testbench.
+Every trial of this testbench sets the pilot alone to 42 dB-Hz and adds the
+data at its signal's power split. Seeds 1 to 10 of ``galileo`` and ``l1c``
+were run one seed at a time when the trials still set the whole signal to
+42 dB-Hz, and every result word of both searches in each trial was
+bit-exact with the model. They have not been run again since the change of
+definition, which the whole-search trials below cover on the same seeds.
+The trials of the review findings and the top-level trial from the ADC port
+are not run in this testbench.
 
 Snapshot preload
 ~~~~~~~~~~~~~~~~
@@ -559,10 +561,12 @@ time.
        captured through the tap
      - bit-exact and found
    * - ``search_trials_galileo_42``, ``search_trials_l1c_42``
-     - seeds 1 to 10 at 42 dB-Hz, ``M`` = 4, ``N`` = 1, channel ``7 seed
-       mod 40``
+     - seeds 1 to 10 of the detection target (the pilot alone at
+       42 dB-Hz, the data at its split), ``M`` = 4, ``N`` = 1, channel
+       ``7 seed mod 40``
      - bit-exact, peak 0 within one sample and one bin of the truth on at
-       least 9 of 10
+       least 9 of 10, and every trial found also detected at the reset
+       ``ACQ_CFAR``
    * - ``search_review_a1``
      - Galileo pilot at 45 and 48 dB-Hz, 62.5 Hz from a bin and within
        2.5 samples of a ``k`` boundary, seeds 1 to 4
@@ -627,10 +631,14 @@ The table gives the results on the engine with the preload hook. The tests
 in ``make test`` were run again after the start check was fixed at seven
 cycles and ``ACQ_CTRL.record`` was taken at the start, and the seeded tests
 outside ``make test`` were run on the engine before that change, which
-affects neither the search nor its result. Every result word and every
-record byte matches the model except where the table says otherwise. The
-long seeded tests were run in slices of seeds with ``ACQ_SEARCH_FIRST``
-and ``ACQ_SEARCH_SEEDS`` and the counts added up.
+affects neither the search nor its result. ``search_trials_galileo_42``,
+``search_trials_l1c_42`` and ``search_time`` were run again on the detection
+target's definition, with the reset ``ACQ_CFAR`` of 314 and the found test
+of the specification. The tests outside ``make test`` were not run again
+since those changes. Every result word and every record byte matches the
+model except where the table says otherwise. The long seeded tests were run
+in slices of seeds with ``ACQ_SEARCH_FIRST`` and ``ACQ_SEARCH_SEEDS`` and
+the counts added up.
 
 .. list-table::
    :header-rows: 1
@@ -643,10 +651,9 @@ and ``ACQ_SEARCH_SEEDS`` and the counts added up.
        ``search_reset_mid_search``
      - pass, with 8 of 8 trials found in ``search_review_a1``
    * - ``search_trials_galileo_42``
-     - pass, 9 of 10 found (seed 8 missed, as in the model)
+     - pass, 10 of 10 found and detected, as in the model
    * - ``search_trials_l1c_42``
-     - fails, 8 of 10 found (seeds 1 and 5 missed, as in the model), so
-       the target of 9 of 10 is not met
+     - pass, 9 of 10 found and detected (seed 1 missed, as in the model)
    * - ``search_review_a2``
      - fails, 0 of 10 found at scale 128 and 5 of 10 at scale 64, as in the
        model, against the 7 the test asks for

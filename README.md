@@ -151,9 +151,11 @@ with `read_slang`, eqy and SymbiYosys.
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1; seeds 2 and 3 with `cg_tb fe_notch_two_cw SEED`) |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
-| Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
-| Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
-| Acquisition whole-search trials on the RTL, 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 9 of 10, L1C on 8 of 10 (target 9), every peak bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
+| Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
+| Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 47 | `make -f dv/model/Makefile.inc acq-model-selftest` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`), outside `make test` |
+| Acquisition false detection at the reset `ACQ_CFAR` (314, 19.625 times the mean cell) | 1.0 % per L1C search and 0.4 % per Galileo search from the exponential law of a noise cell; noise-only cells above 4 to 12 times the mean at 1.00 to 1.07 times that law, no false detection in 12 searches | `make test` (`model/acq_trials_noise_only`) |
+| Acquisition search of a held snapshot on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seed 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,072,779 core cycles (7.51 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
+| Acquisition whole-search trials on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected, every result word bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
@@ -164,12 +166,17 @@ with `read_slang`, eqy and SymbiYosys.
 
 Acquisition:
 
-- The L1C pilot at 42 dB-Hz is found on 8 of 10 seeded trials with M = 4,
-  N = 1 against the target of 9 (`acq_search/search_trials_l1c_42`, a known
-  failure, bit-exact with the model, which misses the same two seeds). The
-  Galileo pilot is found on 9 of 10. The L1C top-level trial is not written
-  (it would take about 90 M core cycles), and `tb/acq_handoff` takes about
-  21 minutes of a 15-minute budget.
+- The detection target names the pilot alone at 42 dB-Hz, with the data at
+  its split. The target trials set the whole signal to 42 dB-Hz until now,
+  3.0 dB (Galileo) and 1.25 dB (L1C) under the target, and judged the bare
+  quarter-chip index rather than its centre. The L1C top-level trial
+  (`tb/acq_handoff_l1c`) belongs to the regress tier, and `tb/acq_handoff`
+  takes about 21 minutes of a 15-minute budget.
+- At the reset `ACQ_CFAR` of 314, 3 of the 50 L1C pilots found on seeds 11
+  to 60 are not detected (peaks of 15.1 to 18.1 times the mean cell against
+  19.625, `model/acq_rates_l1c_42`). A threshold low enough for all three
+  (15.1) would give a false detection in more than half of the L1C searches. The L1C miss of
+  the target trials (seed 1) is noise: the twin misses it too.
 - The top-level model answers the 0x00500 block, but `ACQ_STATUS` bits 0 to
   3 and `IRQ_STATUS.ACQ_DONE` are not compared until the test reports the
   end of the search, and `tb/records_acq` uses its own stand-in for the
@@ -185,15 +192,14 @@ Acquisition:
   wires are added.
 - Every planted bug in the acquisition top that a test kills is caught by a
   hang or an assertion, never by a wrong result word.
-- In the model, the 42 dB-Hz Galileo pilot is found on 9 of the 10 seeded
-  trials but on only 33 of seeds 11 to 60, and the L1C pilot on 8 of 10
-  (`model/acq_trials_l1c_42`). The twin misses the same trials, so this is
-  the margin of a 4 ms coherent search, not the fixed-point arithmetic. With
-  N = 2 the Galileo pilot is found on 46 of 50 in an estimated 13.9 ms.
-- The reset CFAR factor marks only about two thirds of the found peaks as
-  detected, an in-band CW 10 dB above the noise leaves the L1C pilot found on
-  5 of 10 trials (`model/acq_trials_review_a2`), and the reported code phase
-  is the quarter chip that holds the true phase.
+- An in-band CW 10 dB above the noise leaves the L1C signal at 42 dB-Hz
+  found on 5 of 10 trials (`model/acq_trials_review_a2`). The reported code
+  phase is the quarter chip that holds the true phase, and its centre is
+  the estimate.
+- The whole-search tests outside `make test` (`search_review_a1`,
+  `search_l1c_m10` and the others) and the ten-seed runs of
+  `acq_top_tb galileo` and `l1c` have not been run again since the reset
+  `ACQ_CFAR` and the target's definition changed.
 - The memory plan needs 101 macros against the architecture's estimate of
   about 95, because a row uses 32 of a macro's 39 bits. The FFT flushes
   itself after eight idle cycles at a frame boundary. The decimator starts
