@@ -2210,7 +2210,8 @@ so ``ACQ_CFAR`` is the threshold ``t`` over the mean cell in 1/16 steps.
 With ``N`` = 1 a noise cell is the squared magnitude of a complex Gaussian
 sum, so its ratio to the mean cell is exponentially distributed and exceeds
 ``t`` with probability ``exp(-t)``. The mean is taken over every cell of the
-search, and the few cells that hold the signal raise it by well under 0.1 %.
+search, and the few cells that hold a 42 dB-Hz pilot raise it by under
+0.1 %.
 A search of ``n = 81 × 4,092 K`` cells raises at least one false detection
 with probability
 
@@ -2245,8 +2246,8 @@ truth, that is when
 
 where ``p`` is the incoming code phase at snapshot sample 0 in samples,
 ``fd`` the Doppler in hertz from the centre ``f0``, and ``phase + 0.5`` the
-centre of the reported quarter chip. A found pilot at 42 dB-Hz is also
-expected to be detected at the reset ``ACQ_CFAR``.
+centre of the reported quarter chip. The ten trials of each signal also
+require every pilot found to be detected at the reset ``ACQ_CFAR``.
 
 Search order
 ^^^^^^^^^^^^
