@@ -634,8 +634,9 @@ outside ``make test`` were run on the engine before that change, which
 affects neither the search nor its result. ``search_trials_galileo_42``,
 ``search_trials_l1c_42`` and ``search_time`` were run again on the detection
 target's definition, with the reset ``ACQ_CFAR`` of 314 and the found test
-of the specification. The tests outside ``make test`` were not run again
-since those changes. Every result word and every record byte matches the
+of the specification, and so were ``search_review_a1`` and
+``search_strong``, which still pass. The other tests outside ``make test``
+were not run again since those changes. Every result word and every record byte matches the
 model except where the table says otherwise. The long seeded tests were run
 in slices of seeds with ``ACQ_SEARCH_FIRST`` and ``ACQ_SEARCH_SEEDS`` and
 the counts added up.

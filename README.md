@@ -196,10 +196,11 @@ Acquisition:
   found on 5 of 10 trials (`model/acq_trials_review_a2`). The reported code
   phase is the quarter chip that holds the true phase, and its centre is
   the estimate.
-- The whole-search tests outside `make test` (`search_review_a1`,
-  `search_l1c_m10` and the others) and the ten-seed runs of
-  `acq_top_tb galileo` and `l1c` have not been run again since the reset
-  `ACQ_CFAR` and the target's definition changed.
+- Of the whole-search tests outside `make test`, only `search_review_a1`
+  and `search_strong` have been run again since the reset `ACQ_CFAR` and
+  the target's definition changed. The ten-seed runs of `acq_top_tb
+  galileo` and `l1c` and the top-level Galileo trial `tb/acq_handoff` have
+  not been run again either.
 - The memory plan needs 101 macros against the architecture's estimate of
   about 95, because a row uses 32 of a macro's 39 bits. The FFT flushes
   itself after eight idle cycles at a frame boundary. The decimator starts
