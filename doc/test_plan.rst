@@ -1800,9 +1800,9 @@ during it (``preload``), and single trials at seed 1 (Galileo and L1C with
 ``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
 acquisition record in ring 0 is covered at the top level by
 ``tb/records_acq``. The ten seeded trials per signal were run by hand with
-seeds 1 to 10, when the trials still set the whole signal to 42 dB-Hz, and
-were bit-exact. They were not run again on the pilot definition. ``make
-test`` runs seed 1 only. The review trials, the silent snapshot and a reset
+seeds 1 to 10 on the pilot definition and are bit-exact, with 10 of 10
+found for Galileo and 9 of 10 for L1C (seed 1 missed, as in the model).
+``make test`` runs seed 1 only. The review trials, the silent snapshot and a reset
 during a capture are run by the whole-search tests.
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
@@ -1891,7 +1891,8 @@ since the reset ``ACQ_CFAR`` changed to 314.
 
 ``tb/acq_handoff_l1c`` runs the same steps on the L1C detection target and
 belongs to ``make regress``, because it takes over an hour on a loaded
-machine. It differs from the Galileo trial as follows:
+machine. ``make test`` leaves it out, and you run it with ``cg_tb
+acq_handoff_l1c 1`` from the fast build. It differs from the Galileo trial as follows:
 
 1. The synthesizer drives the L1C pilot alone at 42 dB-Hz, with the data at
    its split, at -1,830 Hz (bin -14.64) and with the full 1,800-bit
@@ -1903,6 +1904,46 @@ machine. It differs from the Galileo trial as follows:
    search is off, so the controller confirms the index by sign agreement.
 4. The lock estimator takes five dumps per C/N0, and the track dumps are
    20 ms. The overlay step of the lock decision must be 0.
+
+The results below were measured with ``cg_tb acq_handoff_l1c 1`` from
+``make -f dv/tb/Makefile build VARIANT=fast`` without profile feedback, on a
+machine loaded with other jobs, where the bench ran 12,041 core cycles per
+second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result
+   * - search time, last snapshot sample to ``ACQ_DONE``
+     - at most 8,184,000 core cycles
+     - 7,234,688 core cycles (17.7 ms)
+   * - ``ACQ_START`` response to ``ACQ_DONE``, capture included
+     - none stated
+     - 12,984,100 core cycles
+   * - result registers, snapshot registers and the record in ring 0
+     - bit-exact with the model
+     - bit-exact, peak 0 detected and peaks 1 and 2 not
+   * - peak 0 against the truth
+     - within one sample and one bin
+     - +0.30 samples from the centre of the reported quarter chip and
+       -0.36 bins (bin -15 for -1,830 Hz)
+   * - handoff against the truth
+     - none stated
+     - +0.074 chip and -45.0 Hz
+   * - pull-in and lock
+     - lock, held for two track dumps
+     - overlay sync 69 ms and lock 100 ms after the handoff, overlay step 0
+       with a half-cycle correction, in lock 0.0000 chip and -1.37 Hz from
+       the truth
+   * - dumps, TLP results and updates
+     - bit-exact with the model
+     - 75 of each, worst dump-to-update time 230 core cycles
+
+The run took 70.0 M core cycles in 5,810 s, or about
+28 minutes at the 41,000 core cycles per second of the fast build with
+profile feedback.
 
 Pull-in from a search result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -440,11 +440,10 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
 
 Every trial of this testbench sets the pilot alone to 42 dB-Hz and adds the
 data at its signal's power split. Seeds 1 to 10 of ``galileo`` and ``l1c``
-were run one seed at a time when the trials still set the whole signal to
-42 dB-Hz, and every result word of both searches in each trial was
-bit-exact with the model. They have not been run again since the change of
-definition, which the whole-search trials below cover on the same seeds.
-The trials of the review findings and the top-level trial from the ADC port
+were run one seed at a time, and every result word of both searches in each
+trial is bit-exact with the model. The Galileo pilot is found on 10 of 10
+seeds and the L1C pilot on 9 of 10 (seed 1 missed, as in the model). The
+trials of the review findings and the top-level trials from the ADC port
 are not run in this testbench.
 
 Snapshot preload
@@ -942,11 +941,11 @@ parts, as the correlator engine is.
        ``ACQ_START`` response to ``ACQ_DONE``
      - 7,242,826 cycles (17.70 ms)
      - ``acq_top_tb l1c``
-   * - Galileo search of the held snapshot, seeds 1 to 10, before the
-       start check took a fixed seven cycles
-     - 3,064,586 to 3,080,970 cycles (7.49 to 7.53 ms)
+   * - Galileo search of the held snapshot, seeds 1 to 10, pilot alone at
+       42 dB-Hz
+     - 3,056,395 to 3,080,973 cycles (7.47 to 7.53 ms)
      - ``acq_top_tb galileo``
-   * - L1C search of the held snapshot, seeds 1 to 10, before the start
-       check took a fixed seven cycles
+   * - L1C search of the held snapshot, seeds 1 to 10, pilot alone at
+       42 dB-Hz
      - 7,242,824 to 7,259,211 cycles (17.70 to 17.74 ms)
      - ``acq_top_tb l1c``

@@ -83,7 +83,8 @@ list_suite() {
           search_reset_mid_search search_time
       fi ;;
     tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
-    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
+    # Leave out the L1C trial from the ADC port, which runs for over an hour
+    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" && $1 != "acq_handoff_l1c" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
     fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same notch_watch notch_alone ;;

@@ -156,7 +156,8 @@ with `read_slang`, eqy and SymbiYosys.
 | Acquisition false detection at the reset `ACQ_CFAR` (314, 19.625 times the mean cell) | 1.0 % per L1C search and 0.4 % per Galileo search from the exponential law of a noise cell; noise-only cells above 4 to 12 times the mean at 1.00 to 1.07 times that law, no false detection in 12 searches | `make test` (`model/acq_trials_noise_only`) |
 | Acquisition search of a held snapshot on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seed 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,072,779 core cycles (7.51 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
 | Acquisition whole-search trials on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected, every result word bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
-| Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
+| Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 0.00 samples (from the centre of the reported quarter chip) and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
+| Top-level trial from the ADC port, L1C pilot alone at 42 dB-Hz | search 7,234,688 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 +0.30 samples and -0.36 bins from the truth and detected, lock 100 ms after the handoff with every dump bit-exact, 70.0 M core cycles | `make -f dv/tb/Makefile build VARIANT=fast` (`tb/acq_handoff_l1c`), outside `make test` |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
@@ -170,8 +171,8 @@ Acquisition:
   its split. The target trials set the whole signal to 42 dB-Hz until now,
   3.0 dB (Galileo) and 1.25 dB (L1C) under the target, and judged the bare
   quarter-chip index rather than its centre. The L1C top-level trial
-  (`tb/acq_handoff_l1c`) belongs to the regress tier, and `tb/acq_handoff`
-  takes about 21 minutes of a 15-minute budget.
+  (`tb/acq_handoff_l1c`, 70.0 M core cycles) belongs to the regress tier,
+  and `tb/acq_handoff` takes about 21 minutes of a 15-minute budget.
 - At the reset `ACQ_CFAR` of 314, 3 of the 50 L1C pilots found on seeds 11
   to 60 are not detected (peaks of 15.1 to 18.1 times the mean cell against
   19.625, `model/acq_rates_l1c_42`). A threshold low enough for all three
@@ -198,9 +199,8 @@ Acquisition:
   the estimate.
 - Of the whole-search tests outside `make test`, only `search_review_a1`
   and `search_strong` have been run again since the reset `ACQ_CFAR` and
-  the target's definition changed. The ten-seed runs of `acq_top_tb
-  galileo` and `l1c` and the top-level Galileo trial `tb/acq_handoff` have
-  not been run again either.
+  the target's definition changed. The top-level Galileo trial
+  `tb/acq_handoff` has not been run again either.
 - The memory plan needs 101 macros against the architecture's estimate of
   about 95, because a row uses 32 of a macro's 39 bits. The FFT flushes
   itself after eight idle cycles at a frame boundary. The decimator starts
