@@ -168,11 +168,11 @@ with `read_slang`, eqy and SymbiYosys.
 Acquisition:
 
 - The detection target names the pilot alone at 42 dB-Hz, with the data at
-  its split. The target trials set the whole signal to 42 dB-Hz until now,
-  3.0 dB (Galileo) and 1.25 dB (L1C) under the target, and judged the bare
-  quarter-chip index rather than its centre. The L1C top-level trial
-  (`tb/acq_handoff_l1c`, 70.0 M core cycles) belongs to the regress tier,
-  and `tb/acq_handoff` takes about 21 minutes of a 15-minute budget.
+  its split, while the review, epoch and long acquisition trials set the
+  whole signal to their C/N0. The L1C top-level trial
+  (`tb/acq_handoff_l1c`, 70.0 M core cycles) belongs to the regress tier and
+  is left out of `make test`, and `tb/acq_handoff` takes about 21 minutes of
+  a 15-minute budget.
 - At the reset `ACQ_CFAR` of 314, 3 of the 50 L1C pilots found on seeds 11
   to 60 are not detected (peaks of 15.1 to 18.1 times the mean cell against
   19.625, `model/acq_rates_l1c_42`). A threshold low enough for all three
