@@ -176,8 +176,9 @@ Acquisition:
 - At the reset `ACQ_CFAR` of 314, 3 of the 50 L1C pilots found on seeds 11
   to 60 are not detected (peaks of 15.1 to 18.1 times the mean cell against
   19.625, `model/acq_rates_l1c_42`). A threshold low enough for all three
-  (15.1) would give a false detection in more than half of the L1C searches. The L1C miss of
-  the target trials (seed 1) is noise: the twin misses it too.
+  (15.1) would give a false detection in more than half of the L1C
+  searches. The L1C miss of the target trials (seed 1) is noise, and the
+  twin misses it too.
 - The top-level model answers the 0x00500 block, but `ACQ_STATUS` bits 0 to
   3 and `IRQ_STATUS.ACQ_DONE` are not compared until the test reports the
   end of the search, and `tb/records_acq` uses its own stand-in for the
