@@ -65,7 +65,8 @@ list_suite() {
   case $1 in
     model)
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
-        acq_trials_review_a1 acq_trials_review_a2 acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest; do
+        acq_trials_noise_only acq_trials_review_a1 acq_trials_review_a2 acq_trials_epoch_in_span acq_trials_l1c_long \
+        fe_selftest; do
         echo "model $name"
       done ;;
     tlp_tb)
@@ -84,7 +85,8 @@ list_suite() {
           search_reset_mid_search search_time
       fi ;;
     tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
-    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
+    # Leave out the L1C trial from the ADC port, which runs for over an hour
+    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" && $1 != "acq_handoff_l1c" { print "tb_fast", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
     rec_tb) "$build/rec_tb/Vtb_rec_dump_buf" --list | awk '{ print "rec_tb", $1 }' ;;

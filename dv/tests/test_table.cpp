@@ -78,6 +78,7 @@ const std::vector<TestCase> &test_table() {
       {"integrity_step_burst", test_integrity_step_burst, 2'000'000},
       {"integrity_host_step", test_integrity_host_step, 2'000'000},
       {"integrity_coef_banks", test_integrity_coef_banks, 2'000'000},
+      {"acq_handoff_l1c", test_acq_handoff_l1c, 150'000'000, Build::kFast},
   };
   return table;
 }

@@ -122,5 +122,6 @@ void test_integrity_coef_banks(Harness &h);
 
 // Acquisition from the ADC port and handoff
 void test_acq_handoff(Harness &h);
+void test_acq_handoff_l1c(Harness &h);
 
 }  // namespace tb
