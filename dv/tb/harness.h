@@ -232,6 +232,7 @@ class Harness {
   // passed to the model as a mark
   void set_event_in(uint32_t bits);
   uint32_t event_in() const { return event_in_; }
+  bool marks_held() const { return !marks_pending_.empty() || !marks_due_.empty(); }  // not yet published
 
   // pps_out changes, each with the core cycle from which the new level shows
   const std::vector<std::pair<uint64_t, bool>> &pps_log() const { return pps_log_; }

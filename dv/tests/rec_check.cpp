@@ -310,7 +310,7 @@ void RecordChecker::drain(uint64_t max_cycles) {
   while (true) {
     h_.run_cycles(32);
     h_.sync_model();
-    bool waiting = !poll();
+    bool waiting = !poll() || h_.marks_held();
     for (int n = 0; n < cg::kNumRings; ++n) {
       for (const cg::RingRecord &o : h_.model().rec().offered(n)) waiting |= !o.dropped;
     }
