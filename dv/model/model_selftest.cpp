@@ -1164,6 +1164,40 @@ void test_dump_buffer() {
   rec.hold_writes(false);
 }
 
+// One waiting mark per input while the writes are held
+
+void test_waiting_marks() {
+  section("waiting marks while the writes are held");
+  Model model;
+  RecModel &rec = model.rec();
+  write_reg(model, 0x308, 64);
+  write_reg(model, 0x318, 1);
+  write_reg(model, 0x140, 3);
+  write_reg(model, 0x380, 2);
+  for (uint64_t n = 0; n < 4; ++n) rec.strobe(n);
+
+  // Input 1 blocks the writer, a pair waits, two pairs are lost
+  rec.hold_writes(true);
+  rec.mark(1, 10);
+  for (uint64_t c : {20, 40, 60}) {
+    rec.mark(0, c);
+    rec.mark(1, c);
+  }
+  rec.publish_marks(200);
+  CHECK_EQ(rec.offered(0).size(), 1u);
+  CHECK_EQ(read_reg(model, 0x38C), 4u << 16);
+  CHECK_EQ(rec.stamp(0).count, 3);
+  CHECK_EQ(rec.stamp(1).count, 4);
+  CHECK((model.irq_status() & kIrqRecordDrop) != 0);
+
+  // On release the waiting pair follows in mark order
+  rec.hold_writes(false);
+  CHECK_EQ(rec.offered(0).size(), 3u);
+  CHECK_EQ(rec.offered(0)[1].source, 0);
+  CHECK_EQ(rec.offered(0)[2].source, 1);
+  CHECK_EQ(rec.offered(0)[2].seq, 2);
+}
+
 // Measurement banks
 
 void test_measurement_banks() {
@@ -1571,6 +1605,7 @@ int main() {
   test_step_boundaries();
   test_coef_banks();
   test_dump_buffer();
+  test_waiting_marks();
   test_measurement_banks();
   test_arming();
   test_record_path();
