@@ -1,5 +1,6 @@
 Design review
-======
+=============
+
 The plan of the block was reviewed before any design work by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show. A second reading of the plan
@@ -10,8 +11,10 @@ not exist yet is marked as planned, and the feature it needs is listed in
 the known issues of the README. A review of the record writer's RTL added W1 and
 W2, the review of the revised acquisition engine added A1 to A5, and the
 front-end design added F1 to F6. The review of the closure revisions added
-C2 and C6, a review of their fixes added T1 to T4, and a review of the channel
-controller added C7.
+C1 to C6. A second review of those revisions, made before their RTL was
+changed, added T1 to T4 on the time reference, C7 on the channel
+controller and I1 to I5 on the dump rule, the record buffer, the
+coefficient banks and the acquisition status.
 
 .. list-table::
    :header-rows: 1
@@ -337,6 +340,20 @@ controller added C7.
        specification states that every field of a state register belongs
        to one sample.
      - ``NOTCH1_Z`` reads of the top-level test ``fe_notch_two_cw``
+   * - C1
+     - A rounding change in the loops stays bit-exact with the model, so
+       ``make test`` passes, while the 35 dB-Hz carrier error grows past
+       0.005 cycle unseen, because the accuracy runs moved to the longer
+       tier.
+     - high
+     - ``make test`` still measures every stated target once: the
+       40-channel accuracy runs at 45 and 35 dB-Hz from an accurate
+       handoff, the SNR losses, the 40-dump update time, the search times
+       and the seeded detection trials. ``make regress`` holds the longer
+       runs, and must be run after any change to the replica, code memory,
+       timebase, update delivery, loops, front end or acquisition engine.
+     - the test list of ``make test`` in the test plan and the processor
+       time of each CI stage printed by ``.ci/run``
    * - C2
      - An open-loop NCO command with a +1.5 chip code step applies one chip
        before a millisecond boundary. The step crosses the boundary and ends
@@ -348,9 +365,22 @@ controller added C7.
        carries the ``cmd_seq`` from before it, so its update is discarded
        with ``UPDATE_DISCARD``. A slot dumps once per millisecond boundary,
        and a step back over a boundary that has dumped makes no second dump.
-     - engine test ``host_step_stale_dump``, and ``step_boundary_sizes`` and
-       ``step_boundary_periods`` for the boundary rule; a top-level test is
-       planned
+     - engine tests ``host_step_stale_dump`` and ``host_step_stale_update``,
+       top-level test ``integrity_host_step``, and ``step_boundary_sizes``,
+       ``step_boundary_periods``, ``step_boundary_sweep`` and
+       ``integrity_step_burst`` for the boundary rule
+   * - C3
+     - The host selects bank B. The dump that activates B still uses bank A
+       and is read by the TLP up to 6.7 us later, while the host already
+       rewrites A.
+     - medium
+     - A bank is busy while the channel's active set names it or a dump
+       that uses it is in flight, from its dump sample until its result
+       leaves the TLP. A write to a busy bank answers SLVERR, and
+       ``COEF_STATUS`` shows the busy state of both banks.
+     - TLP test ``bank_busy`` and top-level test ``integrity_coef_banks``:
+       40 channels switch banks on one sample, every write to an old bank
+       is refused at once and accepted once ``COEF_STATUS`` shows it free
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset
        names a sample index that the first sample after the reset takes
@@ -435,3 +465,58 @@ controller added C7.
        them back.
      - top-level test ``loops_stale_lost``, a known failure because the
        update of the following dump differs from the model
+   * - I1
+     - Forty channels dump on one sample and about five dumps pass the
+       arbiter within five cycles. A record written over 21 cycles into a
+       39-bit macro cannot take them, so records are lost or the dump stream
+       stalls.
+     - medium
+     - The buffer holds a whole record in one RAM word, three 64-word macros
+       side by side, so a record is written in the cycle its dump passes and
+       the stream is never held. A record is lost at the buffer only when 40
+       are held, counted in ``SOURCE_DROPS``, and at the ring in
+       ``RING1_DROPS``.
+     - top-level test ``integrity_dump_burst``: eight bursts of 40 dumps
+       with random memory timing and no loss, exactly 160 ring drops with a
+       small ring and exactly 40 buffer drops with ``wready`` held; unit
+       bench ``rec_tb``
+   * - I2
+     - A step of -2 chips just after a boundary has dumped, then a step of
+       +1.98 chips 64 samples later, crosses the same boundary forward again
+       and dumps it a second time. With a 20 ms dump period, a step back
+       over a boundary that did not dump counts it twice, and every later
+       dump leaves the code epoch.
+     - medium
+     - A step back across a boundary sets ``rewound``, and the next forward
+       crossing of that boundary, by the NCO or by a step, clears it
+       without a count or a dump. Only a forward crossing with ``rewound``
+       clear counts a millisecond.
+     - engine tests ``step_back_then_forward`` and ``step_back_dump_20ms``
+   * - I3
+     - The host commits a switch to bank B and writes B before and after the
+       dump that copies the set, so the words written before the copy are
+       accepted and the rest refused. Whether an idle channel's bank is busy
+       was not stated.
+     - medium
+     - An idle slot holds no bank, so every bank is free after a reset. A
+       committed set that has not been copied does not make its bank busy,
+       so the host must write a bank before it commits the switch to it.
+       Every refused word answers SLVERR. This partial write is listed in
+       the known issues.
+     - top-level test ``integrity_coef_banks``, which writes the newly named
+       bank across the copy and checks every response against the model
+   * - I4
+     - An ADC reset during a capture leaves a snapshot that spans the gap,
+       and its peaks are still reported as detected with no flag.
+     - low
+     - None yet. The acquisition status has no gap flag, and the known
+       issues list it.
+     - none
+   * - I5
+     - The snapshot registers and the held bit change "when a capture
+       starts", which can be read as the accepted start or the sample S, up
+       to 52 s apart.
+     - low
+     - The specification takes the accepted start.
+     - top-level test ``records_acq``, which compares every status read of a
+       search with the model

@@ -180,6 +180,9 @@ with `read_slang`, eqy and SymbiYosys.
 
 Acquisition:
 
+- An ADC reset during a capture leaves a snapshot that spans the gap, and
+  its peaks are reported with no flag, because the acquisition status has
+  no gap bit (review finding I4).
 - The detection target names the pilot alone at 42 dB-Hz, with the data at
   its split, while the review, epoch and long acquisition trials set the
   whole signal to their C/N0. The L1C top-level trial
