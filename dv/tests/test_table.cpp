@@ -70,6 +70,13 @@ const std::vector<TestCase> &test_table() {
       {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000, Build::kFast},
       {"loops_accuracy_35_tracked", test_loops_accuracy_35_tracked, 110'000'000, Build::kFast},
       {"acq_handoff", test_acq_handoff, 100'000'000, Build::kFast},
+      {"loops_galileo_lock_short", test_loops_galileo_lock_short, 20'000'000},
+      {"loops_l1c_lock_short", test_loops_l1c_lock_short, 40'000'000},
+      {"loops_large_doppler_short", test_loops_large_doppler_short, 20'000'000},
+      {"loops_half_cycle_short", test_loops_half_cycle_short, 20'000'000},
+      {"loops_overlay_search_short", test_loops_overlay_search_short, 30'000'000},
+      {"loops_bump_jump_short", test_loops_bump_jump_short, 30'000'000},
+      {"loops_loss_reacq_short", test_loops_loss_reacq_short, 60'000'000},
   };
   return table;
 }

@@ -108,6 +108,15 @@ void test_loops_accuracy_45(Harness &h);
 void test_loops_accuracy_35(Harness &h);
 void test_loops_accuracy_35_tracked(Harness &h);
 
+// Short closed-loop runs of the per-landing tier
+void test_loops_galileo_lock_short(Harness &h);
+void test_loops_l1c_lock_short(Harness &h);
+void test_loops_large_doppler_short(Harness &h);
+void test_loops_half_cycle_short(Harness &h);
+void test_loops_overlay_search_short(Harness &h);
+void test_loops_bump_jump_short(Harness &h);
+void test_loops_loss_reacq_short(Harness &h);
+
 // Acquisition from the ADC port and handoff
 void test_acq_handoff(Harness &h);
 
