@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 TOP := cg_top
 
-.PHONY: all lint lint-verilator lint-slang lint-acq elab test model-test tb engine-tb mutants clean model
+.PHONY: all lint lint-verilator lint-slang lint-acq elab test regress model-test tb engine-tb mutants clean model
 
 all: lint elab test
 
@@ -40,9 +40,12 @@ lint-acq:
 elab:
 	OUT=$(BUILD)/elab scripts/elab.sh
 
-# Self-checking tests
+# Self-checking tests, the per-landing tier and the longer runs
 test:
-	BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) TIER=test scripts/run_tests.sh
+
+regress:
+	BUILD=$(BUILD) JOBS=$(JOBS) TIER=regress scripts/run_tests.sh
 
 # Protocol models of the record rings, outside CI
 model:

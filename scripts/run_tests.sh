@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Build every testbench and run its tests as parallel jobs
+# Build every testbench and run the tests of one tier as parallel jobs
 set -uo pipefail
 
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 only=${TESTS:-}
+tier=${TIER:-test}
 root=$(pwd)
 case $build in
   /*) ;;
@@ -13,10 +14,26 @@ esac
 logs="$build/logs"
 known_file=dv/known_failures.txt
 weights_file=dv/test_weights.tsv
+case $tier in
+  test | regress | all) ;;
+  *)
+    echo "test: FAIL unknown tier '$tier' (test, regress or all)"
+    exit 1
+    ;;
+esac
+if [ ! -f "$weights_file" ]; then
+  echo "test: FAIL $weights_file missing"
+  exit 1
+fi
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.rc "$logs"/*.cores "$logs"/queue.txt "$logs"/results.txt
+rm -f "$logs"/*.log "$logs"/*.rc "$logs"/*.cores "$logs"/*.cpu "$logs"/queue.txt "$logs"/results.txt
 source scripts/build_env.sh
 run_start=$(date +%s)
+
+# Processor seconds that /usr/bin/time wrote on the last line of a file
+cpu_seconds() {
+  tail -1 "$1" 2>/dev/null | awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%d", $1 + $2 + 0.5; ok = 1 } END { if (!ok) print 0 }'
+}
 
 # Start one build in the background, with its log, exit status and compile jobs
 start_build() {
@@ -25,40 +42,54 @@ start_build() {
   echo "$cores" > "$logs/build_$suite.cores"
   (
     started=$(date +%s)
-    "$@" > "$logs/build_$suite.txt" 2>&1
+    /usr/bin/time -f "%U %S" -o "$logs/build_$suite.cpu" "$@" > "$logs/build_$suite.txt" 2>&1
     rc=$?
-    echo "test: built $suite in $(($(date +%s) - started)) s, at $(($(date +%s) - run_start)) s"
+    echo "test: built $suite in $(($(date +%s) - started)) s and $(cpu_seconds "$logs/build_$suite.cpu") s of" \
+      "processor time, at $(($(date +%s) - run_start)) s"
     echo $rc > "$logs/build_$suite.rc"
   ) &
 }
 
-# Start every build at once
-# The profile-fed top-level build is compiled twice with a training run
-# between, and the longest tests wait for it, so it gets the most jobs.
-fast_jobs=$(( jobs > 3 ? jobs / 2 : 1 ))
-tb_jobs=$(( jobs > 5 ? jobs / 2 - 1 : 1 ))
-echo "test: building with $jobs jobs ($fast_jobs for tb_fast, $tb_jobs for tb), tests start as their builds finish"
-start_build tb_fast "$fast_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb_fast" VARIANT=fast \
-  BUILD_JOBS="$fast_jobs" pgo
-start_build tb "$tb_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb" BUILD_JOBS="$tb_jobs" build
-start_build model 1 make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
+# Build a suite only when the tier holds one of its tests
+# Every test that the weights file does not place in regress is in the test
+# tier, so a tier other than regress builds every suite.
+wanted() {
+  [ "$tier" != regress ] && return 0
+  awk -F'\t' -v suite="$1" '!/^#/ && $3 == "regress" && index($1, suite "/") == 1 { found = 1 } END { exit !found }' \
+    "$weights_file"
+}
+
+# Start every build of the tier at once
+# One profile-fed top-level build serves every top-level test. It is compiled
+# twice with a training run between, and the longest tests wait for it, so it
+# gets the most jobs.
+tb_jobs=$(( jobs > 3 ? jobs / 2 : 1 ))
+pending=""
+queue_build() {
+  local suite=$1
+  wanted "$suite" || return 0
+  pending="$pending $suite"
+  start_build "$@"
+}
+echo "test: tier $tier, building with $jobs jobs ($tb_jobs for tb), tests start as their builds finish"
+queue_build tb "$tb_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb" VARIANT=fast BUILD_JOBS="$tb_jobs" pgo
+queue_build model 1 make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
   "$build/model/loop_model_selftest" "$build/model/snr_model_selftest" "$build/model/acq_model_selftest" \
   "$build/model/fe_model_selftest"
-start_build engine_tb 1 make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$build/engine_tb" ENGINE_TB_JOBS=1 \
+queue_build engine_tb 1 make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$build/engine_tb" ENGINE_TB_JOBS=1 \
   engine_tb
-start_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
+queue_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
   "$build/tlp_tb/tlp_model_selftest"
-start_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
-start_build lock_tb 1 make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
-start_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
-start_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
-start_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
+queue_build ctrl_tb 1 make -s -f dv/ctrl_tb/build.mk CTRL_TB_BUILD="$build/ctrl_tb" CTRL_TB_JOBS=1 ctrl_tb
+queue_build lock_tb 1 make -s -f dv/lock_tb/build.mk LOCK_TB_BUILD="$build/lock_tb" LOCK_TB_JOBS=1 lock_tb
+queue_build fe_tb 1 make -s -f dv/fe_tb/build.mk FE_TB_BUILD="$build/fe_tb" FE_TB_JOBS=1 fe_tb
+queue_build acq_tb 1 make -s -f dv/acq_tb/build.mk ACQ_TB_BUILD="$build/acq_tb" ACQ_TB_JOBS=1 acq_tb
+queue_build acq_top_tb 1 make -s -f dv/acq_top_tb/build.mk ACQ_TOP_TB_BUILD="$build/acq_top_tb" \
   ACQ_TOP_TB_JOBS=1 acq_top_tb
-start_build acq_search 1 make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$build/acq_search" ACQ_TB_JOBS=1 \
+queue_build acq_search 1 make -s -f dv/acq_tb/build.mk ACQ_SEARCH_BUILD="$build/acq_search" ACQ_TB_JOBS=1 \
   acq_search_tb
-pending="tb_fast tb model engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
 
-# List the tests of one built suite, one "suite name [watchdog]" a line
+# List every test of one built suite, one "suite name [watchdog]" a line
 list_suite() {
   case $1 in
     model)
@@ -72,21 +103,39 @@ list_suite() {
     engine_tb) "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }' ;;
     acq_tb) "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }' ;;
     acq_top_tb) for name in refusals reset preload galileo l1c; do echo "acq_top_tb $name"; done ;;
-    # Run the long whole-search trials only when ACQ_SEARCH_ALL is set
-    acq_search)
-      if [ -n "${ACQ_SEARCH_ALL:-}" ]; then
-        "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }'
-      else
-        printf 'acq_search %s\n' search_trials_galileo_42 search_trials_l1c_42 search_review_a4 search_peak_wrap \
-          search_snapshot_length search_record_hold search_start_checks search_silent search_reset_mid_capture \
-          search_reset_mid_search search_time
-      fi ;;
-    tb) "$build/tb/cg_tb" --list | awk '$3 != "fast" { print "tb", $1, $2 }' ;;
-    tb_fast) "$build/tb_fast/cg_tb" --list | awk '$3 == "fast" { print "tb_fast", $1, $2 }' ;;
+    acq_search) "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }' ;;
+    tb) "$build/tb/cg_tb" --list | awk '{ print "tb", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;
     lock_tb) "$build/lock_tb/Vtb_lock" --list | awk '{ print "lock_tb", $1 }' ;;
     fe_tb) printf 'fe_tb %s\n' notch_lobes notch_same notch_watch notch_alone ;;
   esac
+}
+
+# Keep the tests of the tier, and add the extra seeds that the weights file
+# names as suite/test@seed
+select_tier() {
+  awk -v weights="$weights_file" -v tier="$tier" '
+    BEGIN {
+      while ((getline line < weights) > 0) {
+        if (line ~ /^#/ || split(line, field, "\t") < 3) continue
+        place[field[1]] = field[3]
+        if (field[1] ~ /@/) seeds[field[1]] = 1
+      }
+    }
+    {
+      listed[$1 "/" $2] = $0
+      key = $1 "/" $2
+      if (tier == "all" || (key in place ? place[key] : "test") == tier) print
+    }
+    END {
+      for (key in seeds) {
+        base = key
+        sub(/@.*/, "", base)
+        if (!(base in listed) || !(tier == "all" || place[key] == tier)) continue
+        n = split(listed[base], part, " ")
+        print part[1], substr(key, index(key, "/") + 1), (n > 2 ? part[3] : "")
+      }
+    }'
 }
 
 # Put each test in front of its expected run time
@@ -102,8 +151,7 @@ estimate() {
       }
     }
     {
-      suite = $1 == "tb_fast" ? "tb" : $1
-      key = suite "/" $2
+      key = $1 "/" $2
       if (key in seconds) estimate = seconds[key]
       else if ($3 != "") estimate = int($3 / 60000)
       else estimate = 5
@@ -113,8 +161,14 @@ estimate() {
 
 # Run one test and keep its log
 run_one() {
-  local suite=$1 name=$2 estimate=${3:-0} label=${1%_fast} started rc
-  local log="$logs/$label.$name.log"
+  local suite=$1 name=$2 estimate=${3:-0} label=$1 started rc
+  local log="$logs/$label.$name.log" seed=1
+  case $name in
+    *@*)
+      seed=${name#*@}
+      name=${name%@*}
+      ;;
+  esac
 
   # Give a long test a time limit that scales with its estimate, because
   # the closed-loop runs take tens of minutes on a loaded machine
@@ -127,42 +181,43 @@ run_one() {
     limit=$limit_cap
   fi
   started=$(date +%s)
+  local cpu_file="$logs/$label.$1.cpu"
+  timed() { /usr/bin/time -f "%U %S" -o "$cpu_file" timeout "$@"; }
   case $suite in
     model)
       if [ "$name" = loop_selftest ]; then
-        timeout "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
+        timed "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
       elif [ "$name" = snr_selftest ]; then
-        timeout "$limit" "$build/model/snr_model_selftest" > "$log" 2>&1
+        timed "$limit" "$build/model/snr_model_selftest" > "$log" 2>&1
       elif [ "$name" = acq_selftest ]; then
-        timeout "$limit" "$build/model/acq_model_selftest" units > "$log" 2>&1
+        timed "$limit" "$build/model/acq_model_selftest" units > "$log" 2>&1
       elif [ "${name#acq_}" != "$name" ]; then
-        timeout "$limit" "$build/model/acq_model_selftest" "${name#acq_}" > "$log" 2>&1
+        timed "$limit" "$build/model/acq_model_selftest" "${name#acq_}" > "$log" 2>&1
       elif [ "$name" = fe_selftest ]; then
-        timeout "$limit" "$build/model/fe_model_selftest" > "$log" 2>&1
+        timed "$limit" "$build/model/fe_model_selftest" > "$log" 2>&1
       else
-        timeout "$limit" "$build/model/model_selftest" > "$log" 2>&1
+        timed "$limit" "$build/model/model_selftest" > "$log" 2>&1
       fi ;;
-    engine_tb) timeout "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
-    tb) timeout "$limit" "$build/tb/cg_tb" "$name" 1 > "$log" 2>&1 ;;
-    tb_fast) timeout "$limit" "$build/tb_fast/cg_tb" "$name" 1 > "$log" 2>&1 ;;
-    tlp_model) timeout "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
-    tlp_tb) timeout "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
-    acq_tb) timeout "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
-    acq_search) timeout "$limit" "$build/acq_search/Vtb_acq_search" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
-    acq_top_tb) timeout "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
-    lock_tb) timeout "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
-    ctrl_tb) timeout "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
+    engine_tb) timed "$limit" "$build/engine_tb/Vtb_engine" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    tb) timed "$limit" "$build/tb/cg_tb" "$name" "$seed" > "$log" 2>&1 ;;
+    tlp_model) timed "$limit" "$build/tlp_tb/tlp_model_selftest" > "$log" 2>&1 ;;
+    tlp_tb) timed "$limit" "$build/tlp_tb/Vtb_tlp" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_tb) timed "$limit" "$build/acq_tb/Vtb_acq" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_search) timed "$limit" "$build/acq_search/Vtb_acq_search" +verilator+rand+reset+2 "$name" > "$log" 2>&1 ;;
+    acq_top_tb) timed "$limit" "$build/acq_top_tb/Vtb_acq_top" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
+    lock_tb) timed "$limit" "$build/lock_tb/Vtb_lock" +verilator+rand+reset+2 "$name" 1 > "$log" 2>&1 ;;
+    ctrl_tb) timed "$limit" "$build/ctrl_tb/Vtb_ctrl" +verilator+rand+reset+2 +verilator+quiet > "$log" 2>&1 ;;
     fe_tb)
-      timeout "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
+      timed "$limit" "$build/fe_tb/Vtb_fe_notch" +verilator+rand+reset+2 +vectors="$build/fe_tb/$name.txt" \
         > "$log" 2>&1 ;;
   esac
   rc=$?
   local line
-  local timing="$((started - run_start)) $(($(date +%s) - started))"
+  local timing="$((started - run_start)) $(($(date +%s) - started)) $(cpu_seconds "$cpu_file")"
   if [ $rc -eq 0 ] && tail -5 "$log" | grep -Eq '^[0-9]+ passed, 0 failed'; then
-    line="PASS $label/$name $timing"
+    line="PASS $label/$2 $timing"
   else
-    line="FAIL $label/$name $timing exit $rc"
+    line="FAIL $label/$2 $timing exit $rc"
   fi
   echo "$line"
   echo "$line" >> "$logs/results.txt"
@@ -187,17 +242,18 @@ while :; do
     if [ "$(cat "$logs/build_$suite.rc")" != "0" ]; then
       echo "test: FAIL build of $suite"
       tail -30 "$logs/build_$suite.txt"
-      echo "FAIL $suite/build $(($(date +%s) - run_start)) 0" >> "$logs/results.txt"
+      echo "FAIL $suite/build $(($(date +%s) - run_start)) 0 0" >> "$logs/results.txt"
       build_failed=$((build_failed + 1))
       continue
     fi
-    if ! list_suite "$suite" > "$logs/list_$suite.txt"; then
+    if ! list_suite "$suite" > "$logs/list_$suite.all" || [ ! -s "$logs/list_$suite.all" ]; then
       echo "test: FAIL listing the tests of $suite"
-      echo "FAIL $suite/list $(($(date +%s) - run_start)) 0" >> "$logs/results.txt"
+      echo "FAIL $suite/list $(($(date +%s) - run_start)) 0 0" >> "$logs/results.txt"
       continue
     fi
+    select_tier < "$logs/list_$suite.all" > "$logs/list_$suite.txt"
     if [ -n "$only" ]; then
-      awk -v only="$only" '{ label = ($1 == "tb_fast" ? "tb" : $1) "/" $2 } label ~ only' \
+      awk -v only="$only" '{ label = $1 "/" $2 } label ~ only' \
         "$logs/list_$suite.txt" > "$logs/list_$suite.only"
       mv "$logs/list_$suite.only" "$logs/list_$suite.txt"
     fi
@@ -239,11 +295,17 @@ while :; do
   sleep 1
 done
 wait
-echo "test: $queued_total tests and the builds done in $(($(date +%s) - run_start)) s"
+echo "test: $queued_total tests of tier $tier and the builds done in $(($(date +%s) - run_start)) s"
+build_cpu=0
+for file in "$logs"/build_*.cpu; do
+  [ -f "$file" ] && build_cpu=$((build_cpu + $(cpu_seconds "$file")))
+done
+test_cpu=$(awk '$2 !~ /\/(build|list)$/ { sum += $5 } END { printf "%d", sum }' "$logs/results.txt")
+echo "test: processor time $build_cpu s in builds and $test_cpu s in tests"
 
 # Show the longest runs as they happened
 grep -v '/build \|/list ' "$logs/results.txt" | sort -k4,4nr | head -8 \
-  | awk '{ printf "test: took %-32s %4d s from %4d s\n", $2, $4, $3 }'
+  | awk '{ printf "test: took %-32s %4d s from %4d s, %4d s of processor time\n", $2, $4, $3, $5 }'
 
 # Sort out known issues
 passed=0

@@ -26,7 +26,11 @@ THREAD_FLAGS := $(if $(filter-out 1,$(THREADS)),--threads $(THREADS))
 # from the build folder, then rebuild in the same folder with PGO=use
 PGO ?=
 PGO_DIR ?= $(BUILD)/pgo
-PGO_USE_CFLAGS := -fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile
+# A function whose profile no longer matches only loses its feedback. That
+# happens when the compiler cache gives the instrumented build an object
+# compiled from the same source in another folder.
+PGO_USE_CFLAGS := -fprofile-use=$(PGO_DIR) -fprofile-partial-training -Wno-missing-profile \
+                  -Wno-error=coverage-mismatch
 PGO_CFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR)) \
               $(if $(filter use,$(PGO)),$(PGO_USE_CFLAGS))
 PGO_LDFLAGS := $(if $(filter generate,$(PGO)),-fprofile-generate=$(PGO_DIR))
