@@ -63,7 +63,7 @@ wanted() {
 # One profile-fed top-level build serves every top-level test. It is compiled
 # twice with a training run between, and the longest tests wait for it, so it
 # gets the most jobs.
-tb_jobs=$(( jobs > 3 ? jobs / 2 : 1 ))
+tb_jobs=$(( jobs > 2 ? (jobs + 1) / 2 : 1 ))
 pending=""
 queue_build() {
   local suite=$1
