@@ -19,8 +19,9 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-# Share compiled objects between the builds
+# Share compiled objects between the builds and with the test builds
 source scripts/build_env.sh
+[ -n "${OBJCACHE:-}" ] && ccache -z > /dev/null
 
 # Copy the RTL, without the testbench, which every build takes from the checkout
 copy_rtl() {
@@ -34,8 +35,10 @@ copy_rtl() {
 build_bench() {
   local suite=$1 dir=$2 jobs=$3
   case $suite in
+    # Compile the top-level copies at -O1, because their builds cost far
+    # more than the short tests that run on them
     tb)
-      make -s -f dv/tb/Makefile RTL_ROOT="$dir" BUILD="$dir/obj" BUILD_JOBS="$jobs" build
+      make -s -f dv/tb/Makefile RTL_ROOT="$dir" BUILD="$dir/obj" BUILD_JOBS="$jobs" CXX_OPT=-O1 build
       ;;
     engine_tb)
       make -s -f dv/engine_tb/build.mk ENGINE_TB_RTL_ROOT="$dir" ENGINE_TB_BUILD="$dir/obj" ENGINE_TB_JOBS="$jobs" \
@@ -246,6 +249,12 @@ export -f build_one
 export shared_jobs=$(( jobs > 2 ? jobs / 2 : 1 ))
 build_list | xargs -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"'
 echo "mutants: builds done in $(($(date +%s) - build_start)) s"
+if [ -n "${OBJCACHE:-}" ]; then
+  ccache --print-stats | awk '
+    $1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hit += $2 }
+    $1 == "cache_miss" { miss = $2 }
+    END { printf "mutants: compiler cache %d hits and %d misses in the builds\n", hit, miss }'
+fi
 
 # Run each test once on its shared copy with no fault selected
 # A shared copy that fails here would make every fault in it look killed.
