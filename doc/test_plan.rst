@@ -10,10 +10,81 @@ testbenches drive the RTL from random initial state (Verilator
 on fixed seeds, and every test prints its progress and ends with a line of
 the form ``N passed, N failed``.
 
-You run everything with ``make test``. It builds the suites below side by
-side and runs every test as its own job. Tests listed in
-``dv/known_failures.txt`` still run, and their failures are reported but do
-not fail the target.
+You run the per-landing tests with ``make test`` and the longer runs with
+``make regress``. Each builds the suites below side by side and runs every
+test of its tier as its own job. Tests listed in
+``dv/known_failures.txt`` still run in either tier, and their failures are
+reported but do not fail the target.
+
+Test tiers
+----------
+
+The tier of a test is the third column of ``dv/test_weights.tsv``
+(``test`` or ``regress``). A test that the file does not list belongs to
+``make test``, so a new test runs on every landing until it is moved.
+``scripts/run_tests.sh`` selects by that column (``TIER=test``,
+``TIER=regress`` or ``TIER=all``), and a row named ``suite/test@N`` adds a
+run of that top-level test with seed N. ``make regress`` builds only the
+suites that hold one of its tests.
+
+``make test`` runs every unit bench, the model self-tests and every
+directed and random top-level test, and it measures every stated target
+once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+   * - tracking accuracy at 45 dB-Hz, 40 channels
+     - ``tb/loops_accuracy_45``
+   * - tracking accuracy at 35 dB-Hz from an accurate handoff, 50 ms
+     - ``tb/loops_accuracy_35_tracked`` (a known failure)
+   * - replica SNR loss
+     - ``tb/replica_snr_loss``
+   * - dump-to-update time, 40 dumps on one sample
+     - ``tb/loops_all40_latency``
+   * - search time
+     - ``acq_top_tb/galileo``, ``acq_top_tb/l1c``
+   * - detection at 42 dB-Hz
+     - ``model/acq_trials_galileo_42``, ``model/acq_trials_l1c_42``,
+       ``acq_search/search_trials_galileo_42``,
+       ``acq_search/search_trials_l1c_42``
+
+The other closed-loop behaviours run there as the short tests
+``tb/loops_*_short``, which reach lock, the half-cycle step, the overlay
+match, the bump-jump step and the loss of lock within a few dumps of an
+accurate handoff (see `Tests`_). Each of them fails on the same broken loop
+as its long run, because every dump, TLP result and update is compared with
+the model.
+
+``make regress`` holds the longer runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+   * - pull-in at 35 dB-Hz
+     - ``tb/loops_accuracy_35``
+   * - full closed-loop runs
+     - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``,
+       ``tb/loops_large_doppler``, ``tb/loops_half_cycle``,
+       ``tb/loops_overlay_search``, ``tb/loops_bump_jump``,
+       ``tb/loops_loss_reacq``
+   * - search and handoff from the ADC port
+     - ``tb/acq_handoff``
+   * - long acquisition cases
+     - ``acq_search/search_strong``, ``acq_search/search_review_a1``,
+       ``acq_search/search_review_a2``, ``acq_search/search_epoch_in_span``,
+       ``acq_search/search_l1c_m10``, ``acq_search/search_l1c_n2``,
+       ``model/acq_trials_review_a2``, ``model/acq_trials_l1c_long``
+   * - more seeds
+     - ``tb/fe_notch_two_cw`` with seeds 2 and 3
+
+You must run ``make regress`` before a release and after any change to the
+replica, code memory, timebase, update delivery, loops, front end or
+acquisition engine. A figure that it measured names ``make regress``.
 
 Suites
 ------
@@ -379,6 +450,24 @@ Tests
      - as ``loops_accuracy_35``, but the channels pull in at 45 dB-Hz and
        the signal drops to 35 dB-Hz once all 40 are in lock, before the
        twins start
+   * - ``tb/loops_galileo_lock_short``, ``tb/loops_l1c_lock_short``
+     - the lock runs with the short lock settings below: the handoff falls
+       so that the first C/N0 estimate ends a code period, and the channel
+       tracks two dumps of one code period after lock
+   * - ``tb/loops_large_doppler_short``, ``tb/loops_half_cycle_short``,
+       ``tb/loops_bump_jump_short``, ``tb/loops_loss_reacq_short``
+     - the checks of the long runs with the short lock settings (the
+       reacquisition dwell is 2 dumps instead of 4)
+   * - ``tb/loops_overlay_search_short``
+     - a 5-bit overlay searched from a handoff three periods off, and the
+       overlay step of 2 that corrects it
+
+The short closed-loop tests program ``PULL_QUAL`` 1, ``OVL_CONFIRM`` 2 and
+``OVL_ERRORS`` 0 (1 for the overlay search), with the other settings of the
+long runs. A channel then leaves pull-in on the first dump that ends a code
+period with both lock flags set, and two overlay bits with no error still
+tell an inverted match from an upright one. Every dump, TLP result and
+update is compared with the model as in the long runs.
 
 The harness compares every TLP result (its loop information included) and
 every update record with the model's at the observation points of the
@@ -1233,6 +1322,17 @@ run, and a row leaves it only if it does not build. ``make mutants`` applies eac
 copy of the RTL, never to the product, and runs the row's test against it.
 ``dv/mutants/waivers.tsv`` gives the reason of each waived row.
 
+The test of a row is the fastest test that was seen to kill its fault, not
+always the one named when the row was drawn, because the stage must fit its
+share of the CI budget. Fifteen of the 22 top-level rows fail
+``tb/reg_smoke`` within about 12,000 core cycles, and of the five rows that
+ran the whole search of ``acq_top_tb/galileo``, four now fail
+``acq_top_tb/preload`` and one ``acq_top_tb/refusals``. Each change of a test column was checked by running
+the fault against the new test on the shared copy. The top-level copies are
+compiled with C++ ``-O1``, which cut the compile time of a generated file by
+about a third, because their builds cost far more than the short tests run
+on them.
+
 A row names its line by number and by its text. When other edits have moved
 the text, the fault goes on the occurrence of the text nearest to the
 recorded line, and the run prints the new line number. A row whose text is
@@ -1953,59 +2053,106 @@ the synthesizer the pull-in range beyond one bin was not measured.
 Run time of the checks
 ----------------------
 
-CI runs ``.ci/run``, which installs its packages and then runs the four make
-targets side by side: ``lint`` and ``elab`` are single jobs, and ``test``
-and ``mutants`` share the cores. ``mutants`` runs at a lower priority
-(``nice -n 10``), because the top-level builds and the closed-loop tests
-make up the longest path of the run. Each stage prints its lines with its
-name in front, and the run ends with the wall time and the processor time
-of every stage. Every build caches its compiled objects with ccache in the
-build folder (``CCACHE_DIR``), so a run with an empty ``HOME`` still hits
-the cache.
+CI runs ``.ci/run``, which installs its packages and runs lint, elab, test,
+coverage, formal and mutants. CI's limit is 120 minutes on a machine that
+may have only two cores, so the run must stay within 10,000 processor
+seconds, and ``.ci/run`` fails above that and names the largest stages. On
+fewer than six cores the stages run one after another on every core, with
+lint and elab side by side. On six or more, ``make test`` takes all cores
+but two and the other stages run beside it on two jobs at a lower priority
+(``nice -n 10``), because the accuracy runs make up the longest path. Each
+stage prints its lines with its name in front, and the run ends with a
+table of the wall time and processor time of every stage. Every build
+caches its compiled objects with ccache in the build folder
+(``CCACHE_DIR``), so a run with an empty ``HOME`` still hits the cache.
 
-``make test`` starts every build at once and queues the tests of a suite as
-soon as its own build is done, so the model, the unit testbenches and the
-default top-level bench run their tests while the profile-fed bench
-(``tb_fast``) is still compiling. That build gets half of the compile jobs
-and the default top-level build most of the rest, because the ten long
-closed-loop tests wait for it. While builds run, tests take only the cores
-that the builds leave free, and at least one. Waiting tests start longest
-first. Their expected run times on one idle core are listed in
+.. list-table:: CI budget
+   :header-rows: 1
+
+   * - Stage
+     - Budget, processor s
+     - Measured, processor s
+     - Measured by
+   * - lint and elab
+     - 500
+     - 68 and 46
+     - ``make lint``, ``make elab``
+   * - test
+     - 5,500
+     - not completed, see below
+     - ``make test JOBS=3``
+   * - coverage
+     - 1,200
+     - not measured here
+     - ``make coverage``
+   * - formal
+     - 400
+     - not measured here
+     - ``make formal``
+   * - mutants
+     - 1,500
+     - not completed, see below
+     - ``make mutants JOBS=2``
+   * - whole run
+     - 10,000
+     - not measured
+     - ``.ci/run``
+
+The figures were taken on a copy of the checkout with an empty compiler
+cache, as in CI, on a machine shared with other jobs at a load average of
+25 to 35 on 8 cores. At that load each job got about a tenth of a core, so
+neither ``make test`` nor ``make mutants`` finished in the time available,
+and the wall-clock limits stopped ``acq_search/search_trials_l1c_42`` (a
+known failure) after 180 s of processor time. The builds of ``make test``
+that finished took 23 s (``fe_tb``), 51 s (``model``), 70 s (``tlp_tb``),
+77 s (``acq_top_tb``), 78 s (``acq_search``) and 87 s (``engine_tb``) of
+processor time. From the second column of ``dv/test_weights.tsv`` the tests
+of the ``test`` tier add up to about 7,100 processor seconds, with each
+short closed-loop test counted at 200 s and the top-level rows at the rate
+of the older default build, and the top-level profile-fed build took about
+1,000 s before the acquisition engine was connected. The tier is therefore
+expected above its 5,500 s. Most of it is the two 40-channel accuracy runs
+(``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked``, about
+37 M core cycles and 1,060 s each), the profile-fed build, the whole-search
+trials (565 s) and ``tb/replica_snr_loss`` (450 s).
+
+``make test`` starts every build of its tier at once and queues the tests
+of a suite as soon as its own build is done, so the model and the unit
+testbenches run their tests while the top-level bench is still compiling.
+One profile-fed build (``make -f dv/tb/Makefile pgo VARIANT=fast``) serves
+every top-level test, and it gets half of the compile jobs, because the
+accuracy runs wait for it. While builds run, tests take only the cores that
+the builds leave free, and at least one. Waiting tests start longest first.
+Their expected run times on one idle core are the second column of
 ``dv/test_weights.tsv``, and a top-level test that is missing there is
 estimated from its watchdog at 60,000 core cycles per second, so a newly
 added long run still starts early. The runner prints when each build ends
-and how many tests it queued, and after the tests it prints the longest
-runs with their start times. Add a line to the weights file when you add a
+and how much processor time it took, how many tests it queued, the longest
+runs with their start times and processor times, and the processor time of
+the builds and of the tests. Add a line to the weights file when you add a
 test of more than a few seconds.
 
-You can run part of the suite with ``TESTS``, an extended regular
+You can run part of a tier with ``TESTS``, an extended regular
 expression on ``suite/test`` (for example
-``make test TESTS='^tb/open_loop|^model/'``). Every build still runs.
-``BUILD`` can be relative to the checkout or absolute.
+``make test TESTS='^tb/open_loop|^model/'``). Every build of the tier still
+runs. ``BUILD`` can be relative to the checkout or absolute.
 
 Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
 longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
-that never ends on its own inside the CI budget. The closed-loop tests are
-in the weights file at their cycle counts (from a finished run or from the
-model's lock time) and the measured rate of the build they run on.
-``loops_accuracy_35`` stops by itself as soon as a channel that is not yet
-in lock could no longer get its 51 ms beside the twin before the 260 ms
-limit. This gives the verdict of the limit 52 ms of signal earlier (85 M
-instead of 106 M core cycles), about 2,080 s on an idle core. On a machine
-loaded as in CI it still runs into the 3,600 s cap, because that needs
-23,600 core cycles per second of wall time.
+that never ends on its own inside the budget. ``loops_accuracy_35`` (in
+``make regress``) stops by itself as soon as a channel that is not yet in
+lock could no longer get its 51 ms beside the twin before the 260 ms limit,
+which gives the verdict of the limit at 85 M instead of 106 M core cycles.
 
-The profile-fed build is made by ``make -f dv/tb/Makefile pgo VARIANT=fast``.
-It is skipped when no source, file list or the makefile itself has changed
-since the last one, so a second ``make test`` in the same build folder
-does not compile it again. Within one run it cannot reuse the objects of the
-default build, because the flags differ, and its second compile cannot come
-from the cache, because the profile is new. The second compile reuses the
-C++ that Verilator wrote for the first, so Verilator runs once. Do not edit
-a source of the bench while this build runs, because the profile then no
-longer matches the source and the second compile fails.
+The profile-fed build is skipped when no source, file list or the makefile
+itself has changed since the last one, so a second ``make test`` in the
+same build folder does not compile it again. Its second compile cannot come
+from the cache, because the profile is new, but it reuses the C++ that
+Verilator wrote for the first, so Verilator runs once. Do not edit a source
+of the bench while this build runs, because the profile then no longer
+matches the source and the second compile fails.
 
 The top-level bench is compiled from many small files (Verilator
 ``--output-split 5000 --output-groups 0``), so its compile runs in parallel.
@@ -2235,13 +2382,13 @@ long tests are kept on one thread.
 
 The profile-fed build is the fastest. Run side by side with the default
 build it gave 1.5 times the default's core cycles per processor second, and
-1.7 times against the earlier default run. It is now the second build
-(``VARIANT=fast``, made by ``make -f dv/tb/Makefile pgo VARIANT=fast``), and
-the ten long closed-loop tests run on it. ``loops_all40_latency`` and
-``loops_mode_change`` stay on the default build, so that closed loops are
-also run there. The training run (``open_loop_one``) exercises the engines,
-which take most of the bench's time, but not the loop chain. Both builds
-keep ``--assert``, ``--x-initial unique`` and the seeded initial values.
+1.7 times against the earlier default run. It is now the only top-level
+build of ``make test`` and ``make regress`` (``VARIANT=fast``, made by
+``make -f dv/tb/Makefile pgo VARIANT=fast``), and every top-level test runs
+on it. The default build is left to the planted-fault copies and to your
+own runs. The training run (``open_loop_one``) exercises the engines, which
+take most of the bench's time, but not the loop chain. The build keeps
+``--assert``, ``--x-initial unique`` and the seeded initial values.
 
 With the acquisition engine in the top level, two profile-fed builds ran
 the first 5 M core cycles of ``cg_tb loops_galileo_lock 1`` side by side at

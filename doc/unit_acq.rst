@@ -619,9 +619,9 @@ time.
        ``ACQ_DONE``, printed
 
 ``make test`` runs the suite as ``acq_search``. To stay within its budget
-it leaves out ``search_strong``, ``search_review_a1``,
-``search_review_a2``, ``search_epoch_in_span``, ``search_l1c_m10`` and
-``search_l1c_n2``, which you add by setting ``ACQ_SEARCH_ALL`` to 1.
+it leaves ``search_strong``, ``search_review_a1``, ``search_review_a2``,
+``search_epoch_in_span``, ``search_l1c_m10`` and ``search_l1c_n2`` to
+``make regress``.
 
 The table gives the results on the engine with the preload hook. The tests
 in ``make test`` were run again after the start check was fixed at seven

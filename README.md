@@ -124,16 +124,42 @@ Software uses `sw/cg_regs.h`.
 ```
 make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # model self-tests, engine, TLP, controller, lock estimator, notch, acquisition, whole-search and top-level benches
-make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
+make test      # per-landing tier: every unit bench, the model self-tests, every top-level test and each target once
+make regress   # longer runs: pull-in, full closed loops, handoff trials, long acquisition cases, more seeds
+make coverage  # line, branch and cover-point coverage
+make formal    # SymbiYosys proofs
+make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its fastest killing test
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
 ```
 
-CI runs `.ci/run`, which installs its packages and runs
-`make lint elab test mutants` side by side, printing the time of each
-stage. The tools it expects on the machine are Verilator 5.052, slang, Yosys
-with `read_slang`, eqy and SymbiYosys.
+The tests come in two tiers. `make test` runs on every landing. It still
+measures every stated target once: the 40-channel accuracy at 45 dB-Hz and
+at 35 dB-Hz after an accurate handoff, the replica SNR losses, the 40-dump
+update time, the search times and the seeded detection trials. The other
+closed-loop behaviours (Galileo and L1C lock, large Doppler, half cycle,
+overlay search, bump-jump, loss and reacquisition) run there as short forms
+that start from an accurate handoff with lock settings that reach the
+decisive event within a few dumps, and every dump, TLP result and update is
+still compared bit for bit with the model. `make regress` holds the longer
+runs: the 35 dB-Hz pull-in run, the full closed-loop runs, the top-level
+handoff trial, the long acquisition cases and more front-end seeds. You must
+run `make regress` as well as `make test` before a release and after any
+change to the replica, code memory, timebase, update delivery, loops, front
+end or acquisition engine. The tier of every test is the third column of
+`dv/test_weights.tsv`, and a test that is not listed there belongs to
+`make test`.
+
+CI runs `.ci/run`, which installs its packages and runs lint, elab, test,
+coverage, formal and mutants, and prints the wall time and processor time of
+every stage. On fewer than six cores the stages run one after another on
+every core, with lint and elab side by side. On six or more cores the tests
+take all cores but two, and the other stages run beside them on two jobs.
+The run fails when its stages together use more than 10,000 processor
+seconds, which keeps it within CI's 120 minutes on a two-core machine, and
+it then names the stages that used the most. The tools it expects on the
+machine are Verilator 5.052, slang, Yosys with `read_slang`, eqy and
+SymbiYosys.
 
 ## Measured results
 
@@ -143,18 +169,18 @@ with `read_slang`, eqy and SymbiYosys.
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
-| Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make test` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
+| Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00079 chip and 0.00048 cycle RMS (targets 0.002 and 0.005) | `make test` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels pulled in at 45 dB-Hz: the 20 channels that stay in lock within 0.00095 chip and 0.00134 cycle RMS, 20 leave lock (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make test` (`tb/loops_accuracy_35_tracked`, `model/loop_selftest`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.012 dB of the model's value (target 0.3 dB), largest standard error 0.035 dB | `make test` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
-| Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1; seeds 2 and 3 with `cg_tb fe_notch_two_cw SEED`) |
+| Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, 42 dB-Hz pilot, M = 4, N = 1 | Galileo found on 9 of 10 seeded trials, L1C on 8 of 10 (target 9) | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
 | Acquisition whole-search trials on the RTL, 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 9 of 10, L1C on 8 of 10 (target 9), every peak bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
-| Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make test` (`tb/acq_handoff`) |
+| Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make regress` (`tb/acq_handoff`) |
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
@@ -263,15 +289,22 @@ Replica performance and synthesis:
 
 Other:
 
-- A CI run takes about 63 minutes against the aim of 10 (the test stage of
-  `.ci/run` on a clean checkout took 3,800 s and 22,620 processor seconds on
-  8 jobs, with the mutation stage beside it). The closed-loop runs take 16
-  to 40 minutes each, `tb/loops_accuracy_35` ends on its own limit of
-  85 M core cycles near the runner's 3,600 s cap, and the top-level
-  simulation is about a fifth slower since the acquisition engine is in
-  `cg_top`. In that run the mutation stage failed because of two faults of
-  the mutation scripts, which are fixed. In the next `.ci/run` the mutation
-  stage passed in 2,630 s beside the tests (64 of 64).
+- The whole `.ci/run` must stay within 10,000 processor seconds to finish
+  in CI's 120 minutes on two cores, with at most 5,500 for `make test` and
+  1,500 for `make mutants`. Neither target has been run to its end since
+  the tiers were split, because the shared machine gave each job about a
+  tenth of a core. `make lint` took 68 processor seconds and `make elab`
+  46. From the weights file the `make test` tier is expected near 7,100
+  processor seconds of tests plus about 1,600 of builds, over its share.
+  The two 40-channel accuracy runs (about 1,060 s each), the profile-fed
+  top-level build (about 1,000 s), the whole-search trials (565 s) and
+  `tb/replica_snr_loss` (450 s) take most of it. The short closed-loop
+  tests (`tb/loops_*_short`) have not yet passed a run, and their run times
+  in the weights file are estimates.
+- The wall-clock limits of the test runner and of `make mutants` assume a
+  machine that is not oversubscribed. At a load of 30 on 8 cores
+  `acq_search/search_trials_l1c_42` was stopped after 180 processor seconds
+  of its 1,520 s limit.
 - Two dumps of one slot closer together than the dump queue drains (a code
   step back across a millisecond boundary while many channels dump on one
   sample) still drop the second dump with `DUMP_OVERRUN`. The record path's
@@ -282,7 +315,8 @@ Other:
   which can change with each reset, is not removed.
 - The testbench does not compare the ring registers and interrupt bits that
   depend on memory timing on every read, only at quiet moments.
-- Coverage and formal targets are not in CI yet.
+- `.ci/run` calls `make coverage` and `make formal`, and a stage whose
+  target is missing fails the run.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
