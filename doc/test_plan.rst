@@ -2113,8 +2113,9 @@ of the older default build, and the top-level profile-fed build took about
 1,000 s before the acquisition engine was connected. The tier is therefore
 expected above its 5,500 s. Most of it is the two 40-channel accuracy runs
 (``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked``, about
-37 M core cycles and 1,060 s each), the profile-fed build, the whole-search
-trials (565 s) and ``tb/replica_snr_loss`` (450 s).
+37 M core cycles each, 1,060 s in the weights file and about 1,400 s at the
+rate measured in `Closed-loop speed`_), the profile-fed build, the
+whole-search trials (565 s) and ``tb/replica_snr_loss`` (450 s).
 
 ``make test`` starts every build of its tier at once and queues the tests
 of a suite as soon as its own build is done, so the model and the unit
@@ -2389,6 +2390,18 @@ on it. The default build is left to the planted-fault copies and to your
 own runs. The training run (``open_loop_one``) exercises the engines, which
 take most of the bench's time, but not the loop chain. The build keeps
 ``--assert``, ``--x-initial unique`` and the seeded initial values.
+
+The profile-fed build that ``make test`` now uses for every top-level test
+ran ``cg_tb open_loop_all40 1`` (1,368,363 core cycles, all 40 slots) in
+52.0 s of processor time, which is 26,300 core cycles per processor second,
+at a load average of about 30 on 8 cores (measured with ``/usr/bin/time`` on
+the binary of ``make -f dv/tb/Makefile pgo VARIANT=fast``). In that build
+the harness and model objects came from the compiler cache of another
+folder and lost their profile (see ``PGO_USE_CFLAGS`` in
+``dv/tb/Makefile``), while the generated design code kept it. The same test
+ran at 33,600 on the default build before the acquisition engine was
+connected. The 40-channel accuracy runs of about 37 M core cycles therefore
+take about 1,400 processor seconds each at that rate.
 
 With the acquisition engine in the top level, two profile-fed builds ran
 the first 5 M core cycles of ``cg_tb loops_galileo_lock 1`` side by side at

@@ -181,7 +181,7 @@ SymbiYosys.
 | Acquisition search of a held snapshot on the RTL, 42 dB-Hz pilot, M = 4, N = 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,080,970 core cycles (7.53 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
 | Acquisition whole-search trials on the RTL, 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 9 of 10, L1C on 8 of 10 (target 9), every peak bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 -0.50 samples and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make regress` (`tb/acq_handoff`) |
-| Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
+| Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 26,300 core cycles per processor second on `open_loop_all40` (1,368,363 core cycles, 40 slots) at a load average of about 30; earlier, on the first 5 M cycles of `loops_galileo_lock`, 33,200 to 35,100 at a load average of 15 to 28, and 23,785 to 30,971 for the default build before the acquisition engine was connected | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
@@ -296,7 +296,7 @@ Other:
   tenth of a core. `make lint` took 68 processor seconds and `make elab`
   46. From the weights file the `make test` tier is expected near 7,100
   processor seconds of tests plus about 1,600 of builds, over its share.
-  The two 40-channel accuracy runs (about 1,060 s each), the profile-fed
+  The two 40-channel accuracy runs (1,060 to 1,400 s each), the profile-fed
   top-level build (about 1,000 s), the whole-search trials (565 s) and
   `tb/replica_snr_loss` (450 s) take most of it. The short closed-loop
   tests (`tb/loops_*_short`) have not yet passed a run, and their run times
