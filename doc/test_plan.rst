@@ -554,6 +554,15 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``tb/loops_l1c_lock`` (partial, earlier run)
      - lock at sample 2,457,307, 60 ms after the handoff as in the model
        self-test, every record bit-exact
+   * - ``tb/loops_galileo_lock_short``
+     - pass: overlay sync at sample 288,215 and lock at sample 656,495
+       (against 942,934 and 1,474,893 in the long run), 12 TLP results and
+       updates bit-exact, 9.85 M core cycles in 326 s of processor time
+       (19.7 M for the long run)
+   * - ``tb/loops_overlay_search_short`` (partial)
+     - the search decided rotation 2 and lock came at sample 1,147,536
+       (2,784,332 with the 11-bit overlay of the long run), every record
+       bit-exact up to there
    * - ``loop-model-selftest``, Galileo 45 dB-Hz
      - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
    * - ``loop-model-selftest``, L1C 45 dB-Hz
@@ -2103,19 +2112,24 @@ cache, as in CI, on a machine shared with other jobs at a load average of
 25 to 35 on 8 cores. At that load each job got about a tenth of a core, so
 neither ``make test`` nor ``make mutants`` finished in the time available,
 and the wall-clock limits stopped ``acq_search/search_trials_l1c_42`` (a
-known failure) after 180 s of processor time. The builds of ``make test``
-that finished took 23 s (``fe_tb``), 51 s (``model``), 70 s (``tlp_tb``),
-77 s (``acq_top_tb``), 78 s (``acq_search``) and 87 s (``engine_tb``) of
-processor time. From the second column of ``dv/test_weights.tsv`` the tests
-of the ``test`` tier add up to about 7,100 processor seconds, with each
-short closed-loop test counted at 200 s and the top-level rows at the rate
-of the older default build, and the top-level profile-fed build took about
-1,000 s before the acquisition engine was connected. The tier is therefore
-expected above its 5,500 s. Most of it is the two 40-channel accuracy runs
+known failure) after 180 s of processor time. The nine unit and model
+builds of ``make test`` took 570 s of processor time together (23 s for
+``fe_tb`` to 87 s for ``engine_tb``). Among the tests that finished,
+``acq_search/search_trials_galileo_42`` took 134 s, ``acq_top_tb/l1c``
+74 s, ``model/acq_trials_l1c_42`` 70 s and ``acq_top_tb/galileo`` 29 s.
+From the second column of ``dv/test_weights.tsv`` the tests of the
+``test`` tier add up to about 8,700 processor seconds, with the top-level
+rows at the rate of the older default build, and the top-level profile-fed
+build took about 1,000 s before the acquisition engine was connected. The
+tier is therefore expected well above its 5,500 s. In the same run of
+``make mutants`` the compiler cache answered 85 of the 390 compiles of the
+planted-fault builds, and the first 47 rows run were all killed. Most of it is the two 40-channel accuracy runs
 (``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked``, about
 37 M core cycles each, 1,060 s in the weights file and about 1,400 s at the
-rate measured in `Closed-loop speed`_), the profile-fed build, the
-whole-search trials (565 s) and ``tb/replica_snr_loss`` (450 s).
+rate measured in `Closed-loop speed`_), the seven short closed-loop tests
+(about 3,000 s together, because each still takes about half the cycles of
+its long run), the profile-fed build, the whole-search trials and
+``tb/replica_snr_loss`` (450 s).
 
 ``make test`` starts every build of its tier at once and queues the tests
 of a suite as soon as its own build is done, so the model and the unit

@@ -293,14 +293,17 @@ Other:
   in CI's 120 minutes on two cores, with at most 5,500 for `make test` and
   1,500 for `make mutants`. Neither target has been run to its end since
   the tiers were split, because the shared machine gave each job about a
-  tenth of a core. `make lint` took 68 processor seconds and `make elab`
-  46. From the weights file the `make test` tier is expected near 7,100
-  processor seconds of tests plus about 1,600 of builds, over its share.
-  The two 40-channel accuracy runs (1,060 to 1,400 s each), the profile-fed
-  top-level build (about 1,000 s), the whole-search trials (565 s) and
-  `tb/replica_snr_loss` (450 s) take most of it. The short closed-loop
-  tests (`tb/loops_*_short`) have not yet passed a run, and their run times
-  in the weights file are estimates.
+  tenth of a core. `make lint` took 68 processor seconds, `make elab` 46,
+  and the nine unit and model builds of `make test` 570. From the weights
+  file the `make test` tier is expected near 8,700 processor seconds of
+  tests plus about 1,600 of builds, well over its share. The two 40-channel
+  accuracy runs (1,060 to 1,400 s each), the seven short closed-loop tests
+  (about 3,000 s together, each about half the cycles of its long run), the
+  profile-fed top-level build (about 1,000 s), the whole-search trials and
+  `tb/replica_snr_loss` (450 s) take most of it. Of the short tests,
+  `tb/loops_galileo_lock_short` passed (9.85 M core cycles against 19.7 M,
+  326 processor seconds) and `tb/loops_overlay_search_short` decided the
+  right rotation. The others have not finished a run.
 - The wall-clock limits of the test runner and of `make mutants` assume a
   machine that is not oversubscribed. At a load of 30 on 8 cores
   `acq_search/search_trials_l1c_42` was stopped after 180 processor seconds
