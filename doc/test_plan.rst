@@ -456,8 +456,7 @@ Tests
        tracks two dumps of one code period after lock
    * - ``tb/loops_large_doppler_short``, ``tb/loops_half_cycle_short``,
        ``tb/loops_bump_jump_short``, ``tb/loops_loss_reacq_short``
-     - the checks of the long runs with the short lock settings (the
-       reacquisition dwell is 2 dumps instead of 4)
+     - the checks of the long runs with the short lock settings
    * - ``tb/loops_overlay_search_short``
      - a 5-bit overlay searched from a handoff three periods off, and the
        overlay step of 2 that corrects it
@@ -559,10 +558,9 @@ The figures below were measured with ``cg_tb TEST 1`` from the
        (against 942,934 and 1,474,893 in the long run), 12 TLP results and
        updates bit-exact, 9.85 M core cycles in 326 s of processor time
        (19.7 M for the long run)
-   * - ``tb/loops_overlay_search_short`` (partial)
-     - the search decided rotation 2 and lock came at sample 1,147,536
-       (2,784,332 with the 11-bit overlay of the long run), every record
-       bit-exact up to there
+   * - ``tb/loops_overlay_search_short``
+     - pass: the search decided rotation 2, lock at sample 1,147,536, 14.75 M
+       core cycles in 518 s of processor time (31.1 M for the long run)
    * - ``loop-model-selftest``, Galileo 45 dB-Hz
      - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
    * - ``loop-model-selftest``, L1C 45 dB-Hz
@@ -2100,7 +2098,7 @@ caches its compiled objects with ccache in the build folder
      - ``make formal``
    * - mutants
      - 1,500
-     - not completed, see below
+     - 1,991
      - ``make mutants JOBS=2``
    * - whole run
      - 10,000
@@ -2110,7 +2108,7 @@ caches its compiled objects with ccache in the build folder
 The figures were taken on a copy of the checkout with an empty compiler
 cache, as in CI, on a machine shared with other jobs at a load average of
 25 to 35 on 8 cores. At that load each job got about a tenth of a core, so
-neither ``make test`` nor ``make mutants`` finished in the time available,
+``make test`` did not finish in the time available,
 and the wall-clock limits stopped ``acq_search/search_trials_l1c_42`` (a
 known failure) after 180 s of processor time. The nine unit and model
 builds of ``make test`` took 570 s of processor time together (23 s for
@@ -2123,7 +2121,10 @@ rows at the rate of the older default build, and the top-level profile-fed
 build took about 1,000 s before the acquisition engine was connected. The
 tier is therefore expected well above its 5,500 s. In the same run of
 ``make mutants`` the compiler cache answered 85 of the 390 compiles of the
-planted-fault builds, and the first 47 rows run were all killed. Most of it is the two 40-channel accuracy runs
+planted-fault builds, and the stage ended with 52 rows killed, 10 proved
+equivalent and 2 waived, in 1,991 s of processor time (``make mutants
+JOBS=2``, 3,727 s of wall time). The equivalence proof of M60 took 1,534 s
+of wall time at that load, and the shared top-level copy 2,420 s. Most of it is the two 40-channel accuracy runs
 (``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked``, about
 37 M core cycles each, 1,060 s in the weights file and about 1,400 s at the
 rate measured in `Closed-loop speed`_), the seven short closed-loop tests

@@ -309,7 +309,7 @@ void test_loops_loss_reacq_short(Harness &h) {
   CommonPlan plan = short_plan(4);
   plan.ctrl.loss_count = 2;
   plan.ctrl.reacq_len = 3;
-  plan.ctrl.reacq_dwell = 2;
+  plan.ctrl.reacq_dwell = 4;
   write_all(h, common_writes(plan));
   h.write(reg::kIrqEnable, (1u << 7) | (1u << 8));
   ShortChannel lost = prepare(h, 5, lost_sat, 4, false);

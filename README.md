@@ -291,19 +291,25 @@ Other:
 
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores, with at most 5,500 for `make test` and
-  1,500 for `make mutants`. Neither target has been run to its end since
-  the tiers were split, because the shared machine gave each job about a
-  tenth of a core. `make lint` took 68 processor seconds, `make elab` 46,
-  and the nine unit and model builds of `make test` 570. From the weights
-  file the `make test` tier is expected near 8,700 processor seconds of
-  tests plus about 1,600 of builds, well over its share. The two 40-channel
-  accuracy runs (1,060 to 1,400 s each), the seven short closed-loop tests
-  (about 3,000 s together, each about half the cycles of its long run), the
-  profile-fed top-level build (about 1,000 s), the whole-search trials and
-  `tb/replica_snr_loss` (450 s) take most of it. Of the short tests,
-  `tb/loops_galileo_lock_short` passed (9.85 M core cycles against 19.7 M,
-  326 processor seconds) and `tb/loops_overlay_search_short` decided the
-  right rotation. The others have not finished a run.
+  1,500 for `make mutants`. `make mutants JOBS=2` took 1,991 processor
+  seconds (64 of 64 rows passed), over its share. `make test` has not been
+  run to its end since the tiers were split, because the shared machine gave
+  each job about a tenth of a core. `make lint` took 68 processor seconds,
+  `make elab` 46, and the nine unit and model builds of `make test` 570.
+  From the weights file the `make test` tier is expected near 8,700
+  processor seconds of tests plus about 1,600 of builds, well over its
+  share. The two 40-channel accuracy runs (1,060 to 1,400 s each), the seven
+  short closed-loop tests (about 3,000 s together, each about half the
+  cycles of its long run), the profile-fed top-level build (about 1,000 s),
+  the whole-search trials and `tb/replica_snr_loss` (450 s) take most of it.
+  `tb/loops_galileo_lock_short` (9.85 M core cycles against 19.7 M) and
+  `tb/loops_overlay_search_short` (14.75 M against 31.1 M) passed. The other
+  short tests have not finished a run.
+- The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
+  the `cn0_dumps` in force, which the specification and the design refuse
+  with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
+  dwell, and every record after the refused write differed. The test now
+  writes the dwell of the long run.
 - The wall-clock limits of the test runner and of `make mutants` assume a
   machine that is not oversubscribed. At a load of 30 on 8 cores
   `acq_search/search_trials_l1c_42` was stopped after 180 processor seconds
