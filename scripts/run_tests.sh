@@ -181,7 +181,7 @@ run_one() {
     limit=$limit_cap
   fi
   started=$(date +%s)
-  local cpu_file="$logs/$label.$1.cpu"
+  local cpu_file="$logs/$label.$2.cpu"
   timed() { /usr/bin/time -f "%U %S" -o "$cpu_file" timeout "$@"; }
   case $suite in
     model)
