@@ -2118,8 +2118,8 @@ builds of ``make test`` took 570 s of processor time together (23 s for
 From the second column of ``dv/test_weights.tsv`` the tests of the
 ``test`` tier add up to about 8,700 processor seconds, with the top-level
 rows at the rate of the older default build, and the top-level profile-fed
-build took about 1,000 s before the acquisition engine was connected. The
-tier is therefore expected well above its 5,500 s. In the same run of
+build took 978 s with its training run. The tier is therefore expected well
+above its 5,500 s. In the same run of
 ``make mutants`` the compiler cache answered 85 of the 390 compiles of the
 planted-fault builds, and the stage ended with 52 rows killed, 10 proved
 equivalent and 2 waived, in 1,991 s of processor time (``make mutants

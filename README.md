@@ -295,13 +295,13 @@ Other:
   seconds (64 of 64 rows passed), over its share. `make test` has not been
   run to its end since the tiers were split, because the shared machine gave
   each job about a tenth of a core. `make lint` took 68 processor seconds,
-  `make elab` 46, and the nine unit and model builds of `make test` 570.
-  From the weights file the `make test` tier is expected near 8,700
-  processor seconds of tests plus about 1,600 of builds, well over its
+  `make elab` 46, the nine unit and model builds of `make test` 570 and its
+  profile-fed top-level build 978. From the weights file the tests of the
+  `make test` tier are expected near 8,700 processor seconds, well over its
   share. The two 40-channel accuracy runs (1,060 to 1,400 s each), the seven
   short closed-loop tests (about 3,000 s together, each about half the
-  cycles of its long run), the profile-fed top-level build (about 1,000 s),
-  the whole-search trials and `tb/replica_snr_loss` (450 s) take most of it.
+  cycles of its long run), the profile-fed top-level build, the
+  whole-search trials and `tb/replica_snr_loss` (450 s) take most of it.
   `tb/loops_galileo_lock_short` (9.85 M core cycles against 19.7 M) and
   `tb/loops_overlay_search_short` (14.75 M against 31.1 M) passed. The other
   short tests have not finished a run.
