@@ -79,6 +79,13 @@ const std::vector<TestCase> &test_table() {
       {"integrity_host_step", test_integrity_host_step, 2'000'000},
       {"integrity_coef_banks", test_integrity_coef_banks, 2'000'000},
       {"acq_handoff_l1c", test_acq_handoff_l1c, 150'000'000, Build::kFast},
+      {"loops_galileo_lock_short", test_loops_galileo_lock_short, 20'000'000},
+      {"loops_l1c_lock_short", test_loops_l1c_lock_short, 40'000'000},
+      {"loops_large_doppler_short", test_loops_large_doppler_short, 20'000'000},
+      {"loops_half_cycle_short", test_loops_half_cycle_short, 20'000'000},
+      {"loops_overlay_search_short", test_loops_overlay_search_short, 30'000'000},
+      {"loops_bump_jump_short", test_loops_bump_jump_short, 30'000'000},
+      {"loops_loss_reacq_short", test_loops_loss_reacq_short, 60'000'000},
   };
   return table;
 }

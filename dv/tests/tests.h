@@ -119,6 +119,14 @@ void test_integrity_dump_burst(Harness &h);
 void test_integrity_step_burst(Harness &h);
 void test_integrity_host_step(Harness &h);
 void test_integrity_coef_banks(Harness &h);
+// Short closed-loop runs of the per-landing tier
+void test_loops_galileo_lock_short(Harness &h);
+void test_loops_l1c_lock_short(Harness &h);
+void test_loops_large_doppler_short(Harness &h);
+void test_loops_half_cycle_short(Harness &h);
+void test_loops_overlay_search_short(Harness &h);
+void test_loops_bump_jump_short(Harness &h);
+void test_loops_loss_reacq_short(Harness &h);
 
 // Acquisition from the ADC port and handoff
 void test_acq_handoff(Harness &h);
