@@ -145,30 +145,32 @@ if {$has_adc_clock} {
 # Budget the ports between engine layout parts
 # A part that is laid out alone meets its neighbours at these ports, and the default 40 % budgets
 # would leave too little for a select on the far side. A port driven straight from a register
-# arrives at 15 % of the period and one behind a slot select at 35 %. An output that leaves a
-# register gives the receiving part 85 %, and one that only enables a flop there gives it 15 %.
-# Ports not named here keep the defaults.
+# arrives at 20 % of the period and one behind a slot select at 35 %. An output that leaves a
+# register gives the receiving part 80 %, and one that only enables a flop there gives it 15 %.
+# The sender keeps 20 % rather than 15 % because the insertion delay of its launching flops counts
+# against the output budget once clocks are propagated. Only the maximum delays change here, and
+# every port keeps the minimum delay set above. Ports not named here keep the defaults.
 set part_budgets {
   cg_engine_pipe {
     {input {^(shadow_set_i|cmd_i|update_i|committed_i|saturated_i|update_pending_i)$} 0.35}
     {input {^(claim_ok_i)$} 0.35}
-    {output {^(read_select_o|acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.85}
-    {output {^(ctrl_o|active_set_o)$} 0.85}
+    {output {^(read_select_o|acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.80}
+    {output {^(ctrl_o|active_set_o)$} 0.80}
     {output {^(update_clear_o)$} 0.15}
   }
   cg_engine_acc_pilot {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.15}
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.20}
     {input {^(read_select_i)$} 0.35}
-    {output {^(saturated_o)$} 0.85}
+    {output {^(saturated_o)$} 0.80}
   }
   cg_engine_acc_boc6 {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.15}
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.20}
     {input {^(read_select_i)$} 0.35}
-    {output {^(saturated_o)$} 0.85}
+    {output {^(saturated_o)$} 0.80}
   }
   cg_engine_regs {
-    {input {^(ctrl_i|active_set_i|update_pending_i|last_index_i)$} 0.15}
-    {output {^(shadow_set_o|committed_o|cmd_o)$} 0.85}
+    {input {^(ctrl_i|active_set_i|update_pending_i|last_index_i)$} 0.20}
+    {output {^(shadow_set_o|committed_o|cmd_o)$} 0.80}
   }
 }
 
