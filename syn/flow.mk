@@ -9,6 +9,7 @@ SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_repli
 PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
 ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
   cg_engine_dump_buf cg_engine_update cg_engine_meas
+PNR_TABLE_UNITS ?= $(sort $(notdir $(patsubst %/logs,%,$(wildcard $(SYN_WORK)/*/logs))))
 
 # Read the acquisition units from their own list, which leaves out the rest of the design
 unit_file_list = $(if $(filter cg_acq%,$(1)),rtl/acq/acq_unit.f,rtl/cg_top.f)
@@ -26,7 +27,7 @@ define syn_timing
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
-.PHONY: synth synth-units synth-engine-parts pnr flow-check
+.PHONY: synth synth-units synth-engine-parts pnr pnr-table flow-check
 
 flow-check:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -70,3 +71,8 @@ pnr-%: flow-check
 	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) finish
 	$(call syn_timing,$*,final)
 	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_final.rpt
+
+# Tabulate the layout figures of every unit with a build folder
+pnr-table:
+	@if [ -z "$(PNR_TABLE_UNITS)" ]; then echo "pnr-table: no unit folder in $(SYN_WORK)"; exit 1; fi
+	$(CG_REPO)/scripts/pnr_table.py $(addprefix $(SYN_WORK)/,$(PNR_TABLE_UNITS))
