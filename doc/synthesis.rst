@@ -735,31 +735,35 @@ port budgets.
    * - ``cg_engine_pipe``
      - ``read_select_o``, the accumulator stage, ``ctrl_o``,
        ``active_set_o``
-     - output 85 %
+     - output 80 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - accumulator stage from the pipeline
-     - input at 15 %
+     - input at 20 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``read_select_i``
      - input at 35 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``saturated_o``
-     - output 85 %
+     - output 80 %
    * - ``cg_engine_regs``
      - ``ctrl_i``, ``active_set_i``, ``update_pending_i``,
        ``last_index_i``
-     - input at 15 %
+     - input at 20 %
    * - ``cg_engine_regs``
      - ``shadow_set_o``, ``committed_o``, ``cmd_o``
-     - output 85 %
+     - output 80 %
 
-A port driven from a register is given 15 % of the period for the
+A port driven from a register is given 20 % of the period for the
 clock-to-output delay and the wire, and a port behind a select in the
-neighbouring part 35 %. An output budget is the share of the period left
-to the receiving part. ``update_clear_o`` of the pipeline only enables the
-pending-update flags of the dump path part, so that part is left 15 %.
-The SDC stops with an error when a listed port pattern matches no port of
-the part.
+neighbouring part 35 %. The register budget was 15 % until the first
+layout runs, in which the clock insertion delay of the launching flops
+counted against it once clocks were propagated. An output budget is the
+share of the period left to the receiving part. ``update_clear_o`` of the
+pipeline only enables the pending-update flags of the dump path part, so
+that part is left 15 %. The SDC stops with an error when a listed port
+pattern matches no port of the part. The per-part budgets change only the
+maximum delays, and every port keeps the minimum delay of the defaults
+above.
 
 .. list-table:: Engine parts synthesized alone
    :header-rows: 1
@@ -795,6 +799,7 @@ the part.
      - 1370.9
      - ``make synth-cg_engine_regs``
 
+These figures were measured with the earlier budgets of 15 % and 85 %.
 The worst path of each part is a registered output against its 85 %
 budget, so its slack depends on the buffering of that register's fanout
 rather than on logic. The dump buffer, the update store and the
