@@ -35,6 +35,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
        times it at both corners and checks the routing
    * - ``make pnr-UNIT``
      - the same for one unit
+   * - ``make pnr-table``
+     - prints the layout figures of every unit folder in ``SYN_WORK``
 
 .. list-table:: Variables
    :header-rows: 1
@@ -134,6 +136,18 @@ an unrouted net or on a router DRC violation.
 Logic depth counts the cells between the launching register or port and the
 endpoint, buffers included.
 
+``make pnr-table`` (``scripts/pnr_table.py``) reads the flow's metrics
+JSON files and logs of each unit folder and the unit's
+``cg_timing_final.rpt``. It prints one row per unit with the last finished
+flow step, the standard cells, their area and the utilization of that
+step, the worst setup and hold slack at each corner, the router DRC count
+and the summed run time of the finished steps. A ``+`` after the step means
+that a later step has started but not finished, and the router violations
+of each finished pass of a running detailed route are listed under the
+table. The target fails when a unit has no final timing report, no router
+DRC count, or a figure or report section that cannot be read, so it passes
+only on finished layouts. You can name the units with ``PNR_TABLE_UNITS``.
+
 The summary also fails when the macro table does not add up to the macro
 count, when the block table does not add up to the cell count, and when a
 named path group matches no cell or no path. A macro's words and bits are
@@ -189,6 +203,12 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
+   * - settings of ``cg_engine_acc_boc6``
+     - utilization 30, density 0.40, one site of padding on each side of
+       every cell in global and detailed placement, routing layer
+       adjustment 0.70, pins at least 1 µm apart and 2 µm from the corners
+     - detailed routing of the part stalled on M2 pin access at the default
+       settings, while global routing had no overflow
 
 The macros have no RTL. ``syn/fakeram7_2048x39_blackbox.v`` and
 ``syn/fakeram7_64x256_blackbox.v`` give slang their ports, and the flow
