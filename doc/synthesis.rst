@@ -203,12 +203,10 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
-   * - settings of ``cg_engine_acc_boc6``
-     - utilization 30, density 0.40, one site of padding on each side of
-       every cell in global and detailed placement, routing layer
-       adjustment 0.70, pins at least 1 µm apart and 2 µm from the corners
-     - detailed routing of the part stalled on M2 pin access at the default
-       settings, while global routing had no overflow
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_engine_acc_boc6``
+     - 30 and 0.50
+     - at 45 % the part was far from routing clean after the first pass
+       of detailed routing
 
 The macros have no RTL. ``syn/fakeram7_2048x39_blackbox.v`` and
 ``syn/fakeram7_64x256_blackbox.v`` give slang their ports, and the flow

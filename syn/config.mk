@@ -73,17 +73,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Size the floorplan
 export MACRO_PLACE_HALO = 2 2
 ifeq ($(UNIT),cg_engine_acc_boc6)
-  # Spread the accumulator part
-  # At 45 % and then 30 % utilization its detailed routing stalled on M2 end-of-line keep-outs,
-  # spacing and shorts between neighbouring cells, while global routing had no overflow. The
-  # padding and the lower density give the router room for pin access, and the pins are spread
-  # along the edges rather than bunched near their loads.
+  # Give the boc6 accumulator part room to route
+  # At 45 % utilization detailed routing still had 4,550 violations after its first pass, and at
+  # 30 % it routed clean in four passes. Cell padding, a lower density and spread pins left about
+  # as many violations after the first pass, so they are not used.
   export CORE_UTILIZATION ?= 30
-  export PLACE_DENSITY ?= 0.40
-  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 1
-  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
-  export ROUTING_LAYER_ADJUSTMENT ?= 0.70
-  export PLACE_PINS_ARGS ?= -min_distance 1 -corner_avoidance 2
+  export PLACE_DENSITY ?= 0.50
 else ifneq ($(filter $(UNIT),cg_top cg_code_mem),)
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.55
