@@ -515,8 +515,8 @@ micro-program is decoded from constant columns rather than read from a
 table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 4,096-bit limit.
 
-The layout of every unit (``make pnr``) has not been run, so routing, hold
-and the BC corner are not measured yet.
+``make pnr`` over ``PNR_UNITS`` has not been run. One engine part has
+been laid out on its own, as described at the end of this document.
 
 Engine layout plan
 ------------------
@@ -826,15 +826,91 @@ measurement latches were not synthesized alone.
 Layout of one part
 ~~~~~~~~~~~~~~~~~~
 
-``make pnr-cg_engine_acc_boc6`` placed the smaller accumulator part at
-45 % utilization (3,034 µm² of cells), built its clock tree and routed it
-globally without overflow. After global routing three ``saturated_o``
-outputs missed setup by 1.6 ps even after repair, because the clock
-insertion delay of the launching flops now counts against the 85 %
-output budget. Lower that budget to about 80 % before the parts are laid
-out together. Hold was repaired with 22 buffers, and no antenna violation
-was found. Detailed routing finished its first pass in about 16 minutes
-with 4,550 violations and peaked near 6.1 GB, and the run was stopped at
-the start of the second pass, so routing completeness, the final timing
-and the BC corner of the part are not measured.
+The smaller accumulator part, ``cg_engine_acc_boc6``, is the only unit
+laid out so far. It was laid out three times with three flow cores, on a
+machine shared with other jobs. The first run used the default settings,
+and the other two placed the part at 30 % utilization.
 
+.. list-table:: Layout runs of ``cg_engine_acc_boc6``
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Register budgets
+     - After global routing
+     - Detailed routing
+   * - 1
+     - ``make pnr-cg_engine_acc_boc6`` at 45 % utilization and density
+       0.60
+     - 15 % and 85 %
+     - three ``saturated_o`` outputs missed setup by 1.6 ps, hold repaired
+       with 22 buffers
+     - 4,550 violations after the first pass, then stopped
+   * - 2
+     - ``make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30
+       PLACE_DENSITY=0.50``
+     - 15 % and 85 %
+     - worst setup slack −15.2 ps (TNS −108.7 ps), hold +36.3 ps, no
+       overflow
+     - 4,005, 384, 151 and 0 violations after passes 1 to 4
+   * - 3
+     - ``make pnr-cg_engine_acc_boc6 PLACE_DENSITY=0.40
+       CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=1
+       CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 ROUTING_LAYER_ADJUSTMENT=0.70
+       PLACE_PINS_ARGS="-min_distance 1 -corner_avoidance 2"
+       DETAILED_ROUTE_END_ITERATION=1`` at 30 % utilization, which stops
+       detailed routing after two passes
+     - 20 % and 80 %
+     - worst setup slack +75.3 ps, hold +40.6 ps, no overflow
+     - 3,942 violations after the first pass, second pass not finished
+
+Run 2 passed ``make pnr-cg_engine_acc_boc6``: every net is routed, the
+router left no violation, and no setup or hold path fails at either
+corner. Run 3 tried to ease the M2 pin access (end-of-line keep-outs,
+spacing and shorts) that the first passes of the earlier runs stumbled on,
+with a lower density, one site of padding beside every cell and the pins
+spread along the edges. Its first pass left 3,942 violations against 4,005
+for run 2, so the extra spreading made little difference. With the 80 %
+output budget its worst setup slack after global routing was +75.3 ps,
+against −15.2 ps in run 2. Run 3 was limited to two passes of detailed
+routing to fit the time available, and it had not finished them, so it has
+no final figures.
+
+.. list-table:: Layout figures of ``cg_engine_acc_boc6``, from ``make pnr-table``
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Router DRC
+     - Run time
+   * - 2
+     - 20,612
+     - 3,144.1
+     - 31.2 %
+     - +14.7
+     - +176.5
+     - +56.7
+     - +49.2
+     - 0
+     - 1:40:52
+
+The cells and area are the standard cells of the flow's final metrics, tap
+cells included and fillers left out. ``cg_timing_final.rpt`` counts the
+fillers as well (62,078 cells over the 10,066.5 µm² core). The worst setup
+path is ``saturated_o`` against its 85 % budget (+14.7 ps at WC). At WC
+the worst hold paths run from ``select_i`` and ``run_i`` into the
+accumulators, and at BC they are the feedback paths of the accumulators.
+The run times add up the flow steps from synthesis to the final report.
+Detailed routing took 84 minutes of them and peaked at 8.4 GB.
+
+``syn/config.mk`` now gives the part the utilization and density of run 2,
+and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
+been laid out, so the part has no passing layout with the present
+constraints. The input paths from the pipeline now have 5 % less of the
+period than in run 2, whose report does not show how much slack they had.

@@ -128,6 +128,8 @@ make test      # model self-tests, engine, TLP, controller, lock estimator, notc
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its test
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # synthesis and timing before placement (outside CI)
+make pnr       # layout of each unit in PNR_UNITS (outside CI)
+make pnr-table # layout figures of the unit build folders
 ```
 
 CI runs `.ci/run`, which installs its packages and runs
@@ -158,6 +160,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Top-level simulation speed, one thread, assertions on, first 5 M cycles of `loops_galileo_lock` | 23,785 to 30,971 core cycles per processor second and 41,186 to 46,053 with compiler profile feedback before the acquisition engine was connected; 33,200 to 35,100 with profile feedback since, at a load average of 15 to 28 | `make -f dv/tb/Makefile build`, and `make -f dv/tb/Makefile pgo VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2); `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
+| Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
@@ -254,12 +257,23 @@ Replica performance and synthesis:
   against its 0.01 chip limit, and the combined early and late values are
   checked only through the code error.
 - The full `make synth` of `cg_top` has not completed in two attempts on a
-  shared machine. Every unit is synthesized alone. The engine's
-  command-issue path has 157 ps of slack before placement. `make pnr` of
-  one engine part (`cg_engine_acc_boc6`) reached detailed routing, with 4,550
-  violations after its first pass, and was stopped, so routing, hold and the
-  BC corner are not measured. The 85 % output budget between engine parts is
-  too tight once clocks are propagated.
+  shared machine, and a third was not started because it could not finish
+  beside a layout run in the time available. Every unit is synthesized
+  alone. The engine's command-issue path has 157 ps of slack before
+  placement.
+- One unit has been laid out. `cg_engine_acc_boc6` passed
+  `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`
+  with the earlier register budgets of 15 % and 85 % between engine parts:
+  every net routed, no router DRC violation, worst setup slack +14.7 ps
+  (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
+  (BC), from `make pnr-table`. With the present budgets of 20 % and 80 %
+  the part has not been laid out to the end. A run with them and more
+  spreading had +75.3 ps of setup slack after global routing and 3,942
+  router violations after the first pass, and its routing did not finish.
+- Not run: the layout of the other engine parts and of the units in
+  `PNR_UNITS` (so `make pnr` as a whole), the stitched `cg_top` netlist, and
+  the gate-level checks (one top-level test on the synthesized netlist and
+  the reset check from X in Icarus).
 
 Other:
 
