@@ -862,7 +862,8 @@ and the other two placed the part at 30 % utilization.
        detailed routing after two passes
      - 20 % and 80 %
      - worst setup slack +75.3 ps, hold +40.6 ps, no overflow
-     - 3,942 violations after the first pass, second pass not finished
+     - 3,942 and 352 violations after passes 1 and 2, where the limit
+       stopped it
 
 Run 2 passed ``make pnr-cg_engine_acc_boc6``: every net is routed, the
 router left no violation, and no setup or hold path fails at either
@@ -873,8 +874,9 @@ spread along the edges. Its first pass left 3,942 violations against 4,005
 for run 2, so the extra spreading made little difference. With the 80 %
 output budget its worst setup slack after global routing was +75.3 ps,
 against −15.2 ps in run 2. Run 3 was limited to two passes of detailed
-routing to fit the time available, and it had not finished them, so it has
-no final figures.
+routing to fit the time available and ended with 352 violations, which
+``make pnr`` rejects. Its timing was measured with those violations in
+place.
 
 .. list-table:: Layout figures of ``cg_engine_acc_boc6``, from ``make pnr-table``
    :header-rows: 1
@@ -899,18 +901,29 @@ no final figures.
      - +49.2
      - 0
      - 1:40:52
+   * - 3
+     - 20,887
+     - 3,186.3
+     - 31.7 %
+     - +106.7
+     - +279.8
+     - +52.9
+     - +49.3
+     - 352
+     - 0:57:51
 
 The cells and area are the standard cells of the flow's final metrics, tap
 cells included and fillers left out. ``cg_timing_final.rpt`` counts the
-fillers as well (62,078 cells over the 10,066.5 µm² core). The worst setup
-path is ``saturated_o`` against its 85 % budget (+14.7 ps at WC). At WC
-the worst hold paths run from ``select_i`` and ``run_i`` into the
-accumulators, and at BC they are the feedback paths of the accumulators.
-The run times add up the flow steps from synthesis to the final report.
-Detailed routing took 84 minutes of them and peaked at 8.4 GB.
+fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
+runs the worst setup path is ``saturated_o`` against its output budget.
+At WC the worst hold paths run from the accumulator stage inputs
+(``select_i``, ``run_i``, ``add_i``) into the accumulators, and at BC they
+are the feedback paths of the accumulators. The run times add up the flow
+steps from synthesis to the final report. Detailed routing took 84 minutes
+of run 2 and peaked at 8.4 GB.
 
 ``syn/config.mk`` now gives the part the utilization and density of run 2,
 and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
 been laid out, so the part has no passing layout with the present
-constraints. The input paths from the pipeline now have 5 % less of the
-period than in run 2, whose report does not show how much slack they had.
+constraints. In run 3, with the present budgets, every input path from the
+pipeline kept at least 106.7 ps of setup slack at WC.

@@ -267,9 +267,10 @@ Replica performance and synthesis:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
   (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
   (BC), from `make pnr-table`. With the present budgets of 20 % and 80 %
-  the part has not been laid out to the end. A run with them and more
-  spreading had +75.3 ps of setup slack after global routing and 3,942
-  router violations after the first pass, and its routing did not finish.
+  the part has not passed. A run with them and more spreading, limited to
+  two passes of detailed routing, ended with 352 router violations, worst
+  setup slack +106.7 ps (WC) and +279.8 ps (BC), and worst hold slack
+  +52.9 ps (WC) and +49.3 ps (BC).
 - Not run: the layout of the other engine parts and of the units in
   `PNR_UNITS` (so `make pnr` as a whole), the stitched `cg_top` netlist, and
   the gate-level checks (one top-level test on the synthesized netlist and
