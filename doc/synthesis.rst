@@ -35,6 +35,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
        times it at both corners and checks the routing
    * - ``make pnr-UNIT``
      - the same for one unit
+   * - ``make pnr-table``
+     - prints the layout figures of every unit folder in ``SYN_WORK``
 
 .. list-table:: Variables
    :header-rows: 1
@@ -134,6 +136,18 @@ an unrouted net or on a router DRC violation.
 Logic depth counts the cells between the launching register or port and the
 endpoint, buffers included.
 
+``make pnr-table`` (``scripts/pnr_table.py``) reads the flow's metrics
+JSON files and logs of each unit folder and the unit's
+``cg_timing_final.rpt``. It prints one row per unit with the last finished
+flow step, the standard cells, their area and the utilization of that
+step, the worst setup and hold slack at each corner, the router DRC count
+and the summed run time of the finished steps. A ``+`` after the step means
+that a later step has started but not finished, and the router violations
+of each finished pass of a running detailed route are listed under the
+table. The target fails when a unit has no final timing report, no router
+DRC count, or a figure or report section that cannot be read, so it passes
+only on finished layouts. You can name the units with ``PNR_TABLE_UNITS``.
+
 The summary also fails when the macro table does not add up to the macro
 count, when the block table does not add up to the cell count, and when a
 named path group matches no cell or no path. A macro's words and bits are
@@ -189,6 +203,10 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_engine_acc_boc6``
+     - 30 and 0.50
+     - at 45 % the part was far from routing clean after the first pass
+       of detailed routing
 
 The macros have no RTL. ``syn/fakeram7_2048x39_blackbox.v`` and
 ``syn/fakeram7_64x256_blackbox.v`` give slang their ports, and the flow
@@ -497,8 +515,8 @@ micro-program is decoded from constant columns rather than read from a
 table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 4,096-bit limit.
 
-The layout of every unit (``make pnr``) has not been run, so routing, hold
-and the BC corner are not measured yet.
+``make pnr`` over ``PNR_UNITS`` has not been run. One engine part has
+been laid out on its own, as described at the end of this document.
 
 Engine layout plan
 ------------------
@@ -735,31 +753,35 @@ port budgets.
    * - ``cg_engine_pipe``
      - ``read_select_o``, the accumulator stage, ``ctrl_o``,
        ``active_set_o``
-     - output 85 %
+     - output 80 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - accumulator stage from the pipeline
-     - input at 15 %
+     - input at 20 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``read_select_i``
      - input at 35 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``saturated_o``
-     - output 85 %
+     - output 80 %
    * - ``cg_engine_regs``
      - ``ctrl_i``, ``active_set_i``, ``update_pending_i``,
        ``last_index_i``
-     - input at 15 %
+     - input at 20 %
    * - ``cg_engine_regs``
      - ``shadow_set_o``, ``committed_o``, ``cmd_o``
-     - output 85 %
+     - output 80 %
 
-A port driven from a register is given 15 % of the period for the
+A port driven from a register is given 20 % of the period for the
 clock-to-output delay and the wire, and a port behind a select in the
-neighbouring part 35 %. An output budget is the share of the period left
-to the receiving part. ``update_clear_o`` of the pipeline only enables the
-pending-update flags of the dump path part, so that part is left 15 %.
-The SDC stops with an error when a listed port pattern matches no port of
-the part.
+neighbouring part 35 %. The register budget was 15 % until the first
+layout runs, in which the clock insertion delay of the launching flops
+counted against it once clocks were propagated. An output budget is the
+share of the period left to the receiving part. ``update_clear_o`` of the
+pipeline only enables the pending-update flags of the dump path part, so
+that part is left 15 %. The SDC stops with an error when a listed port
+pattern matches no port of the part. The per-part budgets change only the
+maximum delays, and every port keeps the minimum delay of the defaults
+above.
 
 .. list-table:: Engine parts synthesized alone
    :header-rows: 1
@@ -795,6 +817,7 @@ the part.
      - 1370.9
      - ``make synth-cg_engine_regs``
 
+These figures were measured with the earlier budgets of 15 % and 85 %.
 The worst path of each part is a registered output against its 85 %
 budget, so its slack depends on the buffering of that register's fanout
 rather than on logic. The dump buffer, the update store and the
@@ -803,15 +826,104 @@ measurement latches were not synthesized alone.
 Layout of one part
 ~~~~~~~~~~~~~~~~~~
 
-``make pnr-cg_engine_acc_boc6`` placed the smaller accumulator part at
-45 % utilization (3,034 µm² of cells), built its clock tree and routed it
-globally without overflow. After global routing three ``saturated_o``
-outputs missed setup by 1.6 ps even after repair, because the clock
-insertion delay of the launching flops now counts against the 85 %
-output budget. Lower that budget to about 80 % before the parts are laid
-out together. Hold was repaired with 22 buffers, and no antenna violation
-was found. Detailed routing finished its first pass in about 16 minutes
-with 4,550 violations and peaked near 6.1 GB, and the run was stopped at
-the start of the second pass, so routing completeness, the final timing
-and the BC corner of the part are not measured.
+The smaller accumulator part, ``cg_engine_acc_boc6``, is the only unit
+laid out so far. It was laid out three times with three flow cores, on a
+machine shared with other jobs. The first run used the default settings,
+and the other two placed the part at 30 % utilization.
 
+.. list-table:: Layout runs of ``cg_engine_acc_boc6``
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Register budgets
+     - After global routing
+     - Detailed routing
+   * - 1
+     - ``make pnr-cg_engine_acc_boc6`` at 45 % utilization and density
+       0.60
+     - 15 % and 85 %
+     - three ``saturated_o`` outputs missed setup by 1.6 ps, hold repaired
+       with 22 buffers
+     - 4,550 violations after the first pass, then stopped
+   * - 2
+     - ``make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30
+       PLACE_DENSITY=0.50``
+     - 15 % and 85 %
+     - worst setup slack −15.2 ps (TNS −108.7 ps), hold +36.3 ps, no
+       overflow
+     - 4,005, 384, 151 and 0 violations after passes 1 to 4
+   * - 3
+     - ``make pnr-cg_engine_acc_boc6 PLACE_DENSITY=0.40
+       CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=1
+       CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 ROUTING_LAYER_ADJUSTMENT=0.70
+       PLACE_PINS_ARGS="-min_distance 1 -corner_avoidance 2"
+       DETAILED_ROUTE_END_ITERATION=1`` at 30 % utilization, which stops
+       detailed routing after two passes
+     - 20 % and 80 %
+     - worst setup slack +75.3 ps, hold +40.6 ps, no overflow
+     - 3,942 and 352 violations after passes 1 and 2, where the limit
+       stopped it
+
+Run 2 passed ``make pnr-cg_engine_acc_boc6``: every net is routed, the
+router left no violation, and no setup or hold path fails at either
+corner. Run 3 tried to ease the M2 pin access (end-of-line keep-outs,
+spacing and shorts) that the first passes of the earlier runs stumbled on,
+with a lower density, one site of padding beside every cell and the pins
+spread along the edges. Its first pass left 3,942 violations against 4,005
+for run 2, so the extra spreading made little difference. With the 80 %
+output budget its worst setup slack after global routing was +75.3 ps,
+against −15.2 ps in run 2. Run 3 was limited to two passes of detailed
+routing to fit the time available and ended with 352 violations, which
+``make pnr`` rejects. Its timing was measured with those violations in
+place.
+
+.. list-table:: Layout figures of ``cg_engine_acc_boc6``, from ``make pnr-table``
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Router DRC
+     - Run time
+   * - 2
+     - 20,612
+     - 3,144.1
+     - 31.2 %
+     - +14.7
+     - +176.5
+     - +56.7
+     - +49.2
+     - 0
+     - 1:40:52
+   * - 3
+     - 20,887
+     - 3,186.3
+     - 31.7 %
+     - +106.7
+     - +279.8
+     - +52.9
+     - +49.3
+     - 352
+     - 0:57:51
+
+The cells and area are the standard cells of the flow's final metrics, tap
+cells included and fillers left out. ``cg_timing_final.rpt`` counts the
+fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
+runs the worst setup path is ``saturated_o`` against its output budget.
+At WC the worst hold paths run from the accumulator stage inputs
+(``select_i``, ``run_i``, ``add_i``) into the accumulators, and at BC they
+are the feedback paths of the accumulators. The run times add up the flow
+steps from synthesis to the final report. Detailed routing took 84 minutes
+of run 2 and peaked at 8.4 GB.
+
+``syn/config.mk`` now gives the part the utilization and density of run 2,
+and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
+been laid out, so the part has no passing layout with the present
+constraints. In run 3, with the present budgets, every input path from the
+pipeline kept at least 106.7 ps of setup slack at WC.
