@@ -36,6 +36,8 @@ module cg_fv_tlp #(
   logic rearm;
   logic context_free;
   logic retire_once;
+  cg_coef_use_t dump_use;
+  cg_coef_uses_t coef_use;
 
   // Offer dumps and hold each one until it is taken
   // Two dumps are marked in the sample field, in order, and every other field stays zero
@@ -72,6 +74,22 @@ module cg_fv_tlp #(
     end
   end
 
+  // Report each dump's bank once, on the cycle it is first offered
+  // The dump then holds its bank until its result leaves, as an engine's dump does from its dump
+  // sample. No slot is active, so no bank is held by an active set.
+  always_comb begin
+    dump_use           = '0;
+    dump_use.valid     = offer_i && !held_q;
+    dump_use.channel   = dump.channel;
+    dump_use.coef_bank = dump.settings.coef_bank;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      coef_use[engine] = dump_use;
+      coef_use[engine].valid = dump_use.valid &&
+          dump.channel >= ChannelWidth'(engine * NumSlots) &&
+          dump.channel < ChannelWidth'((engine + 1) * NumSlots);
+    end
+  end
+
   // Leave the host port idle
   cg_tlp u_tlp (
       .clk           (clk),
@@ -83,7 +101,9 @@ module cg_fv_tlp #(
       .result_valid_o(result_valid),
       .result_ready_i(drain_i),
       .reg_req_i     ('0),
-      .reg_rsp_o     ()
+      .reg_rsp_o     (),
+      .coef_hold_i   ('0),
+      .coef_use_i    (coef_use)
   );
 
   assign take = dump_valid && dump_ready;
