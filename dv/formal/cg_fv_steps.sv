@@ -15,6 +15,8 @@ module cg_fv_steps (
   import cg_pkg::*;
 
   localparam int StepSumWidth = 10;
+  localparam int ChipSumWidth = ChipInMsWidth + 2;
+  localparam logic [DumpMsWidth-1:0] MsCountMax = '1;
 
   cg_update_t update;
   cg_engine_pkg::cg_ctrl_t ctrl;
@@ -24,11 +26,21 @@ module cg_fv_steps (
   logic discard;
   logic signed [3:0] move;
   logic signed [32:0] carr_step;
+  logic step_dump;
+  logic position_ok;
   logic shared;
   logic shared_nco;
   logic shared_stop;
   logic signed [StepSumWidth-1:0] step_expect;
   logic signed [32:0] carr_expect;
+  logic signed [ChipSumWidth-1:0] chip_sum;
+  logic forward;
+  logic epoch;
+  logic [DumpMsWidth-1:0] ms_count_next;
+  logic dump_expect;
+  logic [DumpMsWidth-1:0] staged_ms;
+  logic staged_wipe;
+  logic dump_ok;
   logic freq_ok;
   logic steps_ok;
   logic loop_ok;
@@ -46,36 +58,46 @@ module cg_fv_steps (
   // Keep the ports of the move and wrap candidates open
   // verilator lint_off PINCONNECTEMPTY
   cg_engine_steps u_steps (
-      .nco_i          (nco_i),
-      .ctrl_i         (ctrl_i),
-      .active_set_i   (set_i),
-      .shadow_set_i   (set_i),
-      .copy_i         (1'b0),
-      .cmd_i          (cmd_i),
-      .exec_i         (exec_i),
-      .arm_i          (1'b0),
-      .update_i       (update),
-      .take_i         (take_i),
-      .ctrl_o         (ctrl),
-      .set_o          (set),
-      .handoff_o      (handoff),
-      .discard_o      (discard),
-      .nco_o          (nco),
-      .move_o         (move),
-      .carr_step_o    (carr_step),
-      .code_len_o     (),
-      .period_up_o    (),
-      .period_down_o  (),
-      .overlay_up_o   (),
-      .overlay_down_o (),
-      .overlay_step_o (),
-      .handoff_chip_o (),
-      .handoff_mod33_o()
+      .nco_i              (nco_i),
+      .ctrl_i             (ctrl_i),
+      .active_set_i       (set_i),
+      .shadow_set_i       (set_i),
+      .committed_i        (1'b0),
+      .copy_i             (1'b0),
+      .cmd_i              (cmd_i),
+      .exec_i             (exec_i),
+      .arm_i              (1'b0),
+      .update_i           (update),
+      .take_i             (take_i),
+      .ctrl_o             (ctrl),
+      .set_o              (set),
+      .copy_o             (),
+      .handoff_o          (handoff),
+      .discard_o          (discard),
+      .step_dump_o        (step_dump),
+      .record_period_o    (),
+      .record_ms_in_code_o(),
+      .record_overlay_o   (),
+      .nco_o              (nco),
+      .move_o             (move),
+      .carr_step_o        (carr_step),
+      .code_len_o         (),
+      .code_ms_o          (),
+      .period_up_o        (),
+      .period_down_o      (),
+      .overlay_up_o       (),
+      .overlay_down_o     (),
+      .overlay_step_o     (),
+      .handoff_chip_o     (),
+      .handoff_mod33_o    ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   // Find a shared sample with an update that applies
-  assign shared = take_i && exec_i && update.cmd_seq == ctrl_i.cmd_seq;
+  // The position must be one the NCO can reach: chip_in_ms below 1023, and 0 on a dump sample.
+  assign position_ok = nco_i.chip_in_ms < ChipInMsWidth'(ChipsPerMs) &&
+      (!nco_i.dump_due || nco_i.chip_in_ms == '0);
+  assign shared = take_i && exec_i && update.cmd_seq == ctrl_i.cmd_seq && position_ok;
   assign shared_nco = shared && cmd_i.kind == CMD_NCO;
   assign shared_stop = shared && cmd_i.kind == CMD_STOP;
 
@@ -84,14 +106,29 @@ module cg_fv_steps (
       StepSumWidth'(update.code_step) + StepSumWidth'(cmd_i.param.code_step);
   assign carr_expect = 33'(update.carr_step) + 33'($signed(cmd_i.param.carr_phase));
 
+  // Expect a step dump when the summed steps count a boundary that ends the integration
+  assign chip_sum = $signed({2'b00, nco_i.chip_in_ms}) + ChipSumWidth'(step_expect >>> 6);
+  assign forward = ctrl_i.active && !ctrl_i.arming && chip_sum >= ChipSumWidth'(ChipsPerMs);
+  assign epoch = nco_i.ms_in_code == set_i.code_ms - MsInCodeWidth'(1);
+  assign ms_count_next = nco_i.ms_count == MsCountMax ? MsCountMax
+      : nco_i.ms_count + DumpMsWidth'(1);
+  assign dump_expect = forward && !nco_i.rewound && (ms_count_next >= ctrl_i.dump_ms ||
+      (epoch && ctrl_i.dump_ms <= DumpMsWidth'(set_i.code_ms)));
+  assign dump_ok = step_dump == dump_expect;
+
+  // Stage the command's period if it brings one, else the update's
+  // A step dump takes the staged period at once, and the command restarts the next integration.
+  assign staged_ms = cmd_i.param.stage ? cmd_i.param.dump_ms : update.dump_ms;
+  assign staged_wipe = cmd_i.param.stage ? cmd_i.param.overlay_wipe : update.overlay_wipe;
+
   assign freq_ok = ctrl.carr_freq == cmd_i.param.carr_freq &&
       ctrl.code_freq == cmd_i.param.code_freq && ctrl.cmd_seq == ctrl_i.cmd_seq + 1'b1;
   assign steps_ok = carr_step == carr_expect && {move, nco.code_frac[31:26]} == step_expect;
   assign loop_ok = ctrl.state == update.state && ctrl.lock == update.lock &&
       ctrl.cn0 == update.cn0 && !discard;
-  assign stage_ok = ctrl.next_valid && (cmd_i.param.stage ?
-      ctrl.next_dump_ms == cmd_i.param.dump_ms && ctrl.next_wipe == cmd_i.param.overlay_wipe :
-      ctrl.next_dump_ms == update.dump_ms && ctrl.next_wipe == update.overlay_wipe);
+  assign stage_ok = ctrl.restart && (dump_expect ?
+      !ctrl.next_valid && ctrl.dump_ms == staged_ms && ctrl.overlay_wipe == staged_wipe :
+      ctrl.next_valid && ctrl.next_dump_ms == staged_ms && ctrl.next_wipe == staged_wipe);
 
   // A stop after the update keeps the loop frequencies and idles the slot
   assign stop_ok = !ctrl.active && ctrl.state == StateWidth'(CH_IDLE) &&
@@ -103,6 +140,7 @@ module cg_fv_steps (
   assert property (@(posedge clk) !shared_nco || steps_ok);
   assert property (@(posedge clk) !shared_nco || loop_ok);
   assert property (@(posedge clk) !shared_nco || stage_ok);
+  assert property (@(posedge clk) !shared_nco || dump_ok);
   assert property (@(posedge clk) !shared_stop || stop_ok);
 `else
   assert property (@(posedge clk) shared_nco |-> freq_ok)
@@ -116,6 +154,9 @@ module cg_fv_steps (
 
   assert property (@(posedge clk) shared_nco |-> stage_ok)
   else $error("staged dump period wrong on a shared sample");
+
+  assert property (@(posedge clk) shared_nco |-> dump_ok)
+  else $error("step dump %0b on a shared sample, expected %0b", step_dump, dump_expect);
 
   assert property (@(posedge clk) shared_stop |-> stop_ok)
   else $error("stop before the update on a shared sample");
