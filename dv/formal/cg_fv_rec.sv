@@ -2,6 +2,7 @@
 
 module cg_fv_rec #(
     parameter int MaxBursts = 2,
+    parameter int DumpDepth = 4,
     localparam int MaxUnits = 8,
     localparam int UnitWidth = $clog2(MaxUnits)
 ) (
@@ -153,6 +154,7 @@ module cg_fv_rec #(
   // Keep the other sources quiet
   // verilator lint_off PINCONNECTEMPTY
   cg_rec_writer #(
+      .DumpDepth(DumpDepth),
       .MaxBursts(MaxBursts)
   ) u_rec (
       .clk               (clk),

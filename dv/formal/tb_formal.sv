@@ -224,7 +224,7 @@ module tb_formal;
     rec_awready       <= $urandom % 2;
     rec_wready        <= ($urandom % 4) != 0;
     rec_bvalid        <= $urandom % 2;
-    rec_berror        <= ($urandom % 512) == 0;
+    rec_berror        <= ($urandom % 128) == 0;
 
     axi_offer         <= ($urandom % 8) == 0;
     axi_ring          <= $urandom % 2;
