@@ -2484,17 +2484,23 @@ Properties
      - ``cg_engine_steps`` (combinational)
      - On a sample with an applicable loop update and a host NCO command,
        the frequencies are the host's, both carrier steps and both code
-       steps are added, the state, lock and C/N0 are the update's,
-       ``cmd_seq`` steps and the staged period is the command's when it
-       stages one. With a stop instead, the slot idles and keeps the
-       update's frequencies.
+       steps are added, the state, lock and C/N0 are the update's and
+       ``cmd_seq`` steps. A step dump (``step_dump_o``) is raised when the
+       summed code steps cross a millisecond boundary forward with
+       ``rewound`` clear and the count or the code epoch ends the
+       integration, and at no other time. The staged period is the
+       command's when it stages one and the update's otherwise, and a step
+       dump moves it into ``dump_ms`` at once. ``restart`` is set either
+       way. With a stop instead, the slot idles and keeps the update's
+       frequencies.
    * - ``regs``
      - ``cg_engine_regs`` with its ten slots
      - A write to ``CMD_ISSUE`` of a slot with a pending command answers
        SLVERR and leaves the command as it was. One to a slot without a
        command answers SLVERR or stores the written kind.
    * - ``tlp``
-     - ``cg_tlp`` with its two contexts
+     - ``cg_tlp`` with its two contexts, each dump reported on
+       ``coef_use_i`` when it is first offered
      - A dump is taken only into a free context, the busy contexts equal
        the dumps in flight and never exceed two, a context retires only
        while busy and not done, and two marked results leave once each
@@ -2506,8 +2512,8 @@ Properties
        record ends with the response of its last unit, with the units it
        was given, and ends OKAY only when every response was OKAY.
    * - ``rec``
-     - ``cg_rec_writer`` with two bursts outstanding, ring 1 of 2 to 5
-       units, dump records only
+     - ``cg_rec_writer`` with two bursts outstanding, a dump buffer of 4
+       records, ring 1 of 2 to 5 units, dump records only
      - The write pointer passes only units whose response came back OKAY.
        No burst crosses 4 KB or the ring end or writes a unit the host has
        not read. Every drop adds one to ``RING1_DROPS``. After an error
@@ -2516,18 +2522,30 @@ Properties
 
 The ``rec`` harness sets up the ring through the register port and reaches
 the writer's internal ring and pointer state (``u_regs``) by hierarchical
-names. It uses no signal of the dump FIFO, so the proof does not depend on
-how dump records are buffered.
+names. It uses no signal of the dump buffer. The buffer still sits in the
+path of every dump record, so the proof reads the behavioural model of
+``fakeram7_64x256`` from ``dv/models`` in place of the synthesis blackbox.
+The harness sets the writer's ``DumpDepth`` to 4 records, which still
+occupy one macro of 64 words because ``cg_ram_sp`` has no behavioural
+option.
+
+The ``steps`` harness checks only positions that the NCO can reach:
+``chip_in_ms`` below 1023, and 0 on a sample with ``dump_due`` set. The
+``tlp`` harness reports each dump's coefficient bank on ``coef_use_i`` in
+the cycle it is first offered, as an engine does on its dump sample, and
+holds no bank for an active set.
 
 Results
 ~~~~~~~
 
 The figures below were measured by ``make formal`` at a load average of
-about 31 on the shared machine, which raises processor time. A second run
-at the same load took 383.2 processor seconds in all, and across all runs
-the three long proofs took 18 to 31 s (``dump``), 77 to 117 s (``fifo``)
-and 121 to 168 s (``tlp``). On a busy machine the total can therefore come
-close to the 400 s budget. The bench was built without a compiler cache.
+13 to 15 on the shared machine, which raises processor time. The bench was
+rebuilt through the shared compiler cache. A second run at the same load
+took 351.9 processor seconds in all, with a bench that did not need a
+rebuild. Across these and earlier runs the three long proofs took 18 to
+31 s (``dump``), 77 to 139 s (``fifo``) and 103 to 168 s (``tlp``), and
+``rec`` took 34 to 44 s. On a busy machine, or with a bench built without
+a compiler cache, the total can therefore pass the 400 s budget.
 
 .. list-table::
    :header-rows: 1
@@ -2541,60 +2559,64 @@ close to the 400 s budget. The bench was built without a compiler cache.
      - Verilator, 200,000 core cycles
      - build and run
      - pass
-     - 53.6
+     - 13.9
    * - ``dump``
      - ``abc pdr``
      - unbounded
      - pass
-     - 30.7
+     - 18.4
    * - ``fifo``
      - ``abc pdr``, two clocks (``multiclock on``)
      - unbounded
      - pass
-     - 100.5
+     - 138.6
    * - ``steps``
      - ``smtbmc yices``, k-induction
      - unbounded (k = 1)
      - pass
-     - 0.7
+     - 1.0
    * - ``regs``
      - ``smtbmc yices``, k-induction
      - unbounded (k = 3)
      - pass
-     - 6.2
+     - 10.4
    * - ``tlp``
      - ``abc pdr``
      - unbounded
      - pass
-     - 151.5
+     - 148.2
    * - ``rec_axi``
      - ``smtbmc yices``, BMC
      - bounded, 13 cycles
      - pass
-     - 7.8
+     - 11.0
    * - ``rec``
      - ``smtbmc yices``, BMC
-     - bounded, 21 cycles
+     - bounded, 25 cycles
      - pass
-     - 14.1
+     - 44.3
    * - total
      -
      -
      - pass
-     - 365.1
+     - 385.8
 
 Limits
 ~~~~~~
 
-The proofs of the record writer are bounded. The ``rec`` harness needs 8
-cycles to set up the ring and a dump record takes 16 beats, so no pointer
-move and at most the first burst's response fall within its 21 cycles.
-Within that depth it checks the drop count, the 4 KB and ring-end rules
-and the unread units on the first bursts. The ``rec_axi`` depth of 13 cycles
-lets at most one single-burst record finish. Both reached depths are set by the
-processor-time budget (``rec`` took about 40 s to reach depth 23, and
-``rec_axi`` over a minute to reach depth 15), and unbounded runs of both
-with ``abc pdr`` did not close within 150 s. The bench checks every ``rec`` and ``rec_axi`` property over the
+The proofs of the record writer are bounded. In the ``rec`` harness the
+first dump record passes the dump buffer and reaches the memory port in
+step 15 of the trace at the earliest, its last beat in step 22 and its
+response in step 23 (found with cover statements in a copy of the
+harness). The depth of 25 cycles therefore takes in the first response
+and the cycle after it, but no pointer move, which was not reached within
+30 cycles. Within that depth it checks the drop count, the 4 KB and
+ring-end rules, the unread units of the first bursts and the stop after an
+error response. The ``rec_axi`` depth of 13 cycles lets at most one
+single-burst record finish. Both depths are set by the processor-time
+budget (``rec`` took 25 s at depth 24 and 34 s at depth 26, and ``rec_axi``
+over a minute to reach depth 15), and unbounded runs of both with ``abc
+pdr`` did not close within 150 s. The bench checks every ``rec`` and ``rec_axi`` property over the
 whole run.
 
 The FIFO proof assumes that the read clock has at least two edges between
@@ -2611,7 +2633,9 @@ time instead of numbering every item, because numbering made the solvers
 count and left the proof open after several minutes. The ``tlp`` proof
 follows the first two marks only, while the bench starts over after each
 pair, and it leaves the datapath out (Yosys removes it, since no checked signal depends
-on it), so it covers the context control only.
+on it), so it covers the context control only. The check that every loop read
+finds its coefficient bank busy is one of the TLP's own simulation
+assertions, so only the bench checks it.
 
 Run time of the checks
 ----------------------

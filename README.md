@@ -171,7 +171,7 @@ with `read_slang`, eqy and SymbiYosys.
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2) before the bank-busy counters; `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154 with the former four-entry dump FIFO, not measured since the 40-record buffer (3 macros) replaced it; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), or 89.6 % and 93.7 % with every point in, 10 of 13 cover points hit, in 1,147 processor seconds (budget 1,200) | `make coverage` |
-| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (21 and 13 cycles) pass, harness bench passes, 365.1 and 383.2 processor seconds in all in two runs (budget 400) | `make formal` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
 
 ## Known issues
 
@@ -337,15 +337,17 @@ Other:
   the tests it runs.
 - Coverage is not measured, and `make formal` is not a stage of `.ci/run`
   yet.
-- The proofs of the record writer are bounded (21 cycles for the whole
-  writer and 13 for its burst engine), too short for a pointer move or a
-  record of two bursts, so the write-pointer, stop and multi-burst rules
-  are checked by the harness bench only. The sample FIFO is proved only
+- The proofs of the record writer are bounded (25 cycles for the whole
+  writer and 13 for its burst engine). The writer proof reaches the first
+  response and the cycle after it, but no pointer move or record of two
+  bursts, so the write-pointer and multi-burst rules are checked by the
+  harness bench only. The sample FIFO is proved only
   with at least two read-clock edges between write-clock edges, and a
   stale sample that carries number zero would not be caught. The dump
   service bound is proved with the queue drained every fourth cycle, not
-  at the TLP's one dump per 64 cycles. At a load average of 31 the whole
-  `make formal` took 365 and 383 of its 400 processor seconds.
+  at the TLP's one dump per 64 cycles. At a load average of 13 to 15 the whole
+  `make formal` took 386 and 352 of its 400 processor seconds, and on a
+  busier machine it can pass the budget.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
