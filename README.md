@@ -201,7 +201,7 @@ SymbiYosys.
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), or 89.6 % and 93.7 % with every point in, 10 of 13 cover points hit, in 1,147 processor seconds (budget 1,200) | `make coverage` |
-| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (21 and 13 cycles) pass, harness bench passes, 365.1 and 383.2 processor seconds in all in two runs (budget 400) | `make formal` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
 
 ## Known issues
 
@@ -396,15 +396,17 @@ Other:
   their own. The cover points of accumulator saturation, a candidate that
   replaces two entries and windows with different exponents are missed by
   the tests it runs.
-- The proofs of the record writer are bounded (21 cycles for the whole
-  writer and 13 for its burst engine), too short for a pointer move or a
-  record of two bursts, so the write-pointer, stop and multi-burst rules
-  are checked by the harness bench only. The sample FIFO is proved only
+- The proofs of the record writer are bounded (25 cycles for the whole
+  writer and 13 for its burst engine). The writer proof reaches the first
+  response and the cycle after it, but no pointer move or record of two
+  bursts, so the write-pointer and multi-burst rules are checked by the
+  harness bench only. The sample FIFO is proved only
   with at least two read-clock edges between write-clock edges, and a
   stale sample that carries number zero would not be caught. The dump
   service bound is proved with the queue drained every fourth cycle, not
-  at the TLP's one dump per 64 cycles. At a load average of 31 the whole
-  `make formal` took 365 and 383 of its 400 processor seconds.
+  at the TLP's one dump per 64 cycles. At a load average of 13 to 15 the whole
+  `make formal` took 386 and 352 of its 400 processor seconds, and on a
+  busier machine it can pass the budget.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
