@@ -2635,8 +2635,9 @@ the top-level trial searches seven).
 
 The set pulls in from every corner of one sample and one bin within 120 ms
 on these seeds. In one run of twelve (seed 3, -0.125 chip and 62.5 Hz) the
-channel left lock 24 ms after entering it, and the cause has not been
-studied. Without a Doppler rate in
+channel left lock 24 ms after entering it. Pull-in handed 1.8 Hz of
+frequency error to the 5 Hz track loop, and the phase lock flag cleared as
+the phase error grew (see the unit document of the loop chain). Without a Doppler rate in
 the synthesizer the pull-in range beyond one bin was not measured.
 
 Formal proofs

@@ -254,6 +254,106 @@ A core reset clears the flops at once. The RAM rows are written with zeros
 one per cycle in the 40 cycles after the reset, and ``result_ready_o`` stays
 low until the last row is cleared.
 
+Lock behaviour at low C/N0
+--------------------------
+
+The causes below were measured with the loop model and the double-precision
+twin on the same samples (``make -f dv/model/Makefile.inc
+build/model/loop_model_selftest``). ``loop_model_selftest study 45 35 SEED``
+runs 40 channels on eight Galileo satellites with the settings of the
+top-level accuracy runs (4 ms track dumps, ``cn0_dumps`` 4, ``LOSS_COUNT``
+3, ``cn0_thresh`` 30, ``pli_thresh`` 0.5, ``pli_shift`` 2), drops the
+signal from 45 to 35 dB-Hz once every channel is in lock, and follows each
+channel for 50 ms beside its twin. The five channels of one satellite see
+the same samples, so each seed gives eight independent loops.
+
+.. list-table:: Channels that left lock after the drop to 35 dB-Hz
+   :header-rows: 1
+
+   * - Seed
+     - Channels lost
+     - Flag low in the dumps before the loss
+     - Carrier and code moved from lock to loss
+   * - 1
+     - 15 of 40
+     - code lock only (C/N0 of 28 or 29 dB-Hz)
+     - at most 0.008 cycle and 0.010 chip
+   * - 2
+     - 30 of 40
+     - code lock, once with the phase lock flag on the last dump
+       (C/N0 of 26 to 29 dB-Hz)
+     - at most 0.028 cycle and 0.008 chip
+   * - 3
+     - 10 of 40
+     - code lock only
+     - at most 0.020 cycle and 0.007 chip
+
+No loop slipped. Every lost channel left lock because one C/N0 value fell
+below ``cn0_thresh``, and the held value kept the code lock flag clear for
+the three dumps of ``LOSS_COUNT``. A window of ``cn0_dumps`` 4 spans only
+16 ms on 4 ms dumps, and its estimate spreads by several dB. The estimator
+measures the tracked pilot, which at a whole-signal 35 dB-Hz is about
+31.6 dB-Hz on E1 with the BOC(1,1) replica, so a threshold of 30 dB-Hz is
+only 1.6 dB below the mean. The phase lock flag held on every channel (mean
+PLI 0.67 to 0.90). The twin, which has no lock flags and goes on tracking,
+stayed within 0.03 cycle and 0.008 chip of its phase at lock for the whole
+50 ms on every channel, so the same loops would have tracked on. The
+top-level run ``tb/loops_accuracy_35_tracked`` (20 of 40 lost on seed 1)
+uses other random satellites and was not repeated, but its lost channels
+left lock in the same way: one channel that left lock was still 0.024
+cycle from its twin.
+
+Two single-channel model runs leave lock for another reason. With a 5 Hz
+handoff error and 4 ms track dumps (``LOOP_TRACK_MS=4 LOOP_ONLY=0
+loop_model_selftest 1``) the usual pull-in set qualifies after 23 ms with
+the carrier still 4 Hz off, because its 10 Hz PLL is designed for one code
+period and removes a frequency error over about 75 ms. The 5 Hz track loop
+then inherits 3.6 Hz. Its phase error grows from 0.08 to 0.12 cycle over
+28 ms, the PLI falls to 0.29, and the phase lock flag ends lock 28 ms after
+it began. The loop had not slipped, and the twin on the same samples
+drifted the same way (0.0004 cycle from the model). The acquisition
+pull-in set on seed 3 with -0.125 chip and 62.5 Hz (``LOOP_ACQ_PLAN=1
+LOOP_TRACK_MS=4 loop_model_selftest handoff -0.125 62.5 3``) enters lock
+with 1.8 Hz left from the FLL's frequency noise. The first lock dump is
+still integrated without the overlay wipe, and its overlay bit of 1 puts
+the four-quadrant PLL 0.43 cycle off, which kicks the carrier by 0.027
+cycle and 0.15 Hz. The phase error then grows to 0.17 cycle, the PLI falls
+to 0.22, and the phase lock flag ends lock 24 ms after it began, again with
+no slip and with the twin within 0.001 cycle of the model. In both runs the
+flag reported a real loss of phase tracking, caused by a frequency error
+handed from pull-in to a narrow track loop.
+
+The model's 0.0054 cycle RMS from the twin on 20 ms dumps at 35 dB-Hz comes
+from the 3-bit carrier wipeoff. ``SPLIT_WIPE=1 SPLIT_CASE=4
+loop_model_selftest split`` runs, beside the model, twins with the exact
+wipeoff and with tables of 16, 32 and 64 phases whose amplitudes are
+``round(3 cos)`` and ``round(3 sin)``, as in the slot table.
+
+.. list-table:: Carrier RMS over 50 ms of lock, Galileo at 35 dB-Hz, seed 1
+   :header-rows: 1
+
+   * - Difference
+     - 20 ms dumps
+     - 4 ms dumps
+   * - model from the exact twin
+     - 0.00542 cycle
+     - 0.00136 cycle
+   * - model from the twin with the 16-phase table
+     - 0.00006 cycle
+     - 0.00003 cycle
+   * - 16-phase table twin from the exact twin
+     - 0.00546 cycle
+     - 0.00135 cycle
+   * - 32-phase table twin from the exact twin
+     - 0.00026 cycle
+     - 0.00054 cycle
+   * - 64-phase table twin from the exact twin
+     - 0.00031 cycle
+     - 0.00025 cycle
+
+The 16-phase table accounts for the whole difference, and a 32-phase
+address with the same 3-bit amplitudes removes 95 % of it on 20 ms dumps.
+
 Choices where the specification is open
 ---------------------------------------
 

@@ -147,7 +147,15 @@ int ChannelTwin::replica(double position, int offset, bool boc61, int blank) con
 void ChannelTwin::correlate(int8_t i, int8_t q) {
   const double frac = carr_ - std::floor(carr_);
   std::complex<double> wiped;
-  if (effects_.table_wipe) {
+  if (effects_.table_wipe && effects_.table_bits != 4) {
+    // Wider phase address, amplitudes still rounded to 3 bits
+    const int size = 1 << effects_.table_bits;
+    const int k = std::min(size - 1, static_cast<int>(frac * size));
+    const double theta = 2 * kPi * (k + 0.5) / size;
+    const double c = std::round(kWipeAmplitude * std::cos(theta));
+    const double s = std::round(kWipeAmplitude * std::sin(theta));
+    wiped = std::complex<double>(i, q) * std::complex<double>(c, -s) / kWipeAmplitude;
+  } else if (effects_.table_wipe) {
     const int k = std::min(15, static_cast<int>(frac * 16));
     wiped = std::complex<double>(i, q) * std::complex<double>(kWipeCos[k], -kWipeSin[k]) / kWipeAmplitude;
   } else {

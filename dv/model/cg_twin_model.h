@@ -27,6 +27,7 @@ struct TwinEffects {
   bool table_wipe = false;
   bool tlp_discriminators = false;
   bool rounded_words = false;
+  int table_bits = 4;
 };
 
 // One channel run on real numbers: exact wipeoff, replica signs from the

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -293,14 +294,23 @@ void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, dou
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, handoff_hz == 0 ? 0 : 0.02, handoff_hz);
 
-  // Twins: exact, one effect each, all three
+  // Twins: exact, one effect each, all three; with SPLIT_WIPE the exact twin
+  // and table wipeoffs of 4, 5 and 6 phase bits instead
   std::vector<cg::TwinEffects> effects(5);
-  effects[1].table_wipe = true;
-  effects[2].tlp_discriminators = true;
-  effects[3].rounded_words = true;
-  effects[4] = {true, true, true};
+  if (std::getenv("SPLIT_WIPE")) {
+    for (int k = 1; k < 4; ++k) {
+      effects[k].table_wipe = true;
+      effects[k].table_bits = 3 + k;
+    }
+    effects.resize(4);
+  } else {
+    effects[1].table_wipe = true;
+    effects[2].tlp_discriminators = true;
+    effects[3].rounded_words = true;
+    effects[4] = {true, true, true};
+  }
   std::vector<cg::ChannelTwin> twins(effects.size());
-  std::vector<double> code_sq(effects.size(), 0), carr_sq(effects.size(), 0);
+  std::vector<double> code_sq(effects.size(), 0), carr_sq(effects.size(), 0), twin_sq(effects.size(), 0);
   double signal_sq = 0, signal_mean = 0;
   int count = 0;
   uint64_t lock_sample = 0;
@@ -332,10 +342,12 @@ void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, dou
     }
     if ((run.n - lock_sample) % 4092 != 0) continue;
     const cg::TwinPhase hw = cg::slot_phase(slot);
+    const cg::TwinPhase exact = twins[0].phase();
     for (size_t k = 0; k < twins.size(); ++k) {
       const cg::TwinPhase tw = twins[k].phase();
       code_sq[k] += (hw.code_chips - tw.code_chips) * (hw.code_chips - tw.code_chips);
       carr_sq[k] += (hw.carr_cycles - tw.carr_cycles) * (hw.carr_cycles - tw.carr_cycles);
+      twin_sq[k] += (tw.carr_cycles - exact.carr_cycles) * (tw.carr_cycles - exact.carr_cycles);
     }
     double code = 0, carr = 0;
     run.errors(channel, sat, code, carr);
@@ -358,10 +370,195 @@ void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, dou
   for (size_t k = 0; k < twins.size(); ++k) std::printf(" %.5f", std::sqrt(carr_sq[k] / count));
   std::printf("; chip RMS");
   for (size_t k = 0; k < twins.size(); ++k) std::printf(" %.5f", std::sqrt(code_sq[k] / count));
+  std::printf("; twin cycle RMS from the exact twin");
+  for (size_t k = 1; k < twins.size(); ++k) std::printf(" %.5f", std::sqrt(twin_sq[k] / count));
   std::printf("\n");
   ++passes;
 }
 
+
+// Forty channels on eight Galileo satellites as in the top-level accuracy
+// runs: pull in at one level, drop to another once all are in lock, and
+// for every channel that leaves lock tell a slip of the loop from a lock
+// flag that tripped on a loop that still tracks
+void accuracy_study(double pull_cn0, double cn0, uint64_t seed, const tb::CommonPlan &common, int track_ms) {
+  std::printf("40 channels, pull-in at %.0f dB-Hz, tracking at %.0f dB-Hz, seed %llu\n", pull_cn0, cn0,
+              static_cast<unsigned long long>(seed));
+  Run run(seed, common.lock.cn0_dumps);
+  for (const tb::RegWrite &w : tb::common_writes(common)) run.write(w.first, w.second);
+  std::mt19937_64 rng(seed * 7919 + 13);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<int> sats;
+  const uint64_t apply = 8000;
+  for (int k = 0; k < 8; ++k) {
+    const int sat = run.synth.add_satellite(tb::SignalKind::kGalileoE1, 4, 25);
+    tb::Satellite &s = run.synth.sat(sat);
+    s.cn0_dbhz = pull_cn0;
+    s.doppler_hz = -4000.0 + 8000.0 * unit(rng);
+    s.carrier_phase_cycles = unit(rng);
+    s.first_period = 1000 + static_cast<uint32_t>(rng() % 100000);
+    s.code_phase_chips = 0.3 - s.code_rate() * static_cast<double>(apply) / tb::kSampleRate;
+    sats.push_back(sat);
+  }
+  const tb::LoopPlan plan = tb::loop_plan(4, track_ms, false);
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    const tb::Satellite &s = run.synth.sat(sats[channel % 8]);
+    cg::Settings settings;
+    settings.b6_invert = true;
+    settings.code_ms = 4;
+    settings.overlay_len = static_cast<uint16_t>(s.overlay.size());
+    settings.mask = tb::kTmbocMask;
+    settings.off_ve = -32;
+    settings.off_e = -16;
+    settings.off_l = 16;
+    settings.off_vl = 32;
+    settings.off_e6 = -6;
+    settings.off_l6 = 6;
+    settings.rho = 0x4000;
+    settings.beta = 0x1000;
+    settings.tlp_mode = plan.tlp_mode;
+    run.start(channel, sats[channel % 8], settings, plan, apply, 0, 0);
+  }
+
+  // Per channel: twin, lock flags in lock, phases against the signal
+  struct Follow {
+    cg::ChannelTwin twin;
+    uint64_t start = 0;
+    uint64_t left = 0;
+    int dumps = 0, pli_low = 0, cn0_low = 0, cn0_values = 0;
+    double cn0_sum = 0, pli_sum = 0;
+    std::string last_flags;
+    double carr_start = 0, carr_now = 0, carr_prev = 0, code_start = 0, code_now = 0;
+    double twin_carr_left = 0, twin_code_left = 0, hw_carr_left = 0, hw_code_left = 0;
+    double twin_carr_worst = 0, twin_code_worst = 0;
+    bool done = false;
+  };
+  std::vector<Follow> follow(cg::kNumChannels);
+  bool at_level = pull_cn0 == cn0;
+  uint64_t level_sample = at_level ? apply : 0;
+  const uint64_t window = 50 * kSamplesPerMs;
+  const uint64_t limit = 400 * kSamplesPerMs;
+
+  // Unwrapped carrier error of a slot against its signal, in cycles
+  auto signal_error = [&](int channel, double &code, double &carrier) {
+    run.errors(channel, sats[channel % 8], code, carrier);
+  };
+
+  while (run.n < limit) {
+    run.step();
+    auto &trace = run.loops.trace();
+    while (!trace.empty()) {
+      const cg::LoopTrace &t = trace.front();
+      Follow &f = follow[t.dump.channel];
+      if (f.start != 0 && f.left == 0 && t.dump.state == cg::kStateLock) {
+        ++f.dumps;
+        if (!(t.lock.lock & 1)) ++f.pli_low;
+        if (!(t.lock.lock & 2)) ++f.cn0_low;
+        f.pli_sum += t.lock.pli / 32768.0;
+        if (t.lock.cn0_valid) {
+          f.cn0_sum += t.lock.cn0;
+          ++f.cn0_values;
+        }
+        char text[64];
+        std::snprintf(text, sizeof text, " %c%c(pli %.2f cn0 %d)", t.lock.lock & 1 ? 'P' : 'p', t.lock.lock & 2 ? 'C' : 'c',
+                      t.lock.pli / 32768.0, t.lock.cn0);
+        f.last_flags += text;
+        if (f.last_flags.size() > 200) f.last_flags.erase(0, f.last_flags.size() - 200);
+      }
+      trace.pop_front();
+    }
+
+    if (!at_level) {
+      int locked = 0;
+      for (int channel = 0; channel < cg::kNumChannels; ++channel) locked += run.model.slot(channel).state == cg::kStateLock;
+      if (locked == cg::kNumChannels) {
+        for (int sat : sats) run.synth.sat(sat).cn0_dbhz = cn0;
+        at_level = true;
+        level_sample = run.n;
+        std::printf("  every channel in lock at %.1f ms, signal now %.0f dB-Hz\n", run.n / 40920.0, cn0);
+      }
+      continue;
+    }
+
+    int done = 0;
+    for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+      Follow &f = follow[channel];
+      const cg::SlotState &slot = run.model.slot(channel);
+      if (f.start == 0) {
+        if (slot.state != cg::kStateLock || slot.update_pending) continue;
+        const tb::Satellite &s = run.synth.sat(sats[channel % 8]);
+        cg::CoefSet track;
+        for (int k = 0; k < cg::kCoefWords; ++k) track[k] = run.loops.tlp().coef(channel, 0, 1, k);
+        f.twin.set_code(s.pilot_code, s.overlay);
+        f.twin.start(slot, run.loops.tlp().state(channel), track);
+        f.start = run.n;
+        double code = 0, carr = 0;
+        signal_error(channel, code, carr);
+        f.carr_start = f.carr_now = f.carr_prev = carr;
+        f.code_start = f.code_now = code;
+        continue;
+      }
+      if (f.done) {
+        ++done;
+        continue;
+      }
+      f.twin.strobe(run.n - 1, run.model.last_i(), run.model.last_q());
+      if ((run.n - f.start) % 4092 != 0) continue;
+
+      // Unwrap the slot's carrier error, then the twin's through the difference
+      double code = 0, carr = 0;
+      signal_error(channel, code, carr);
+      double d = carr - f.carr_prev;
+      d -= std::round(d);
+      f.carr_prev = carr;
+      const cg::TwinPhase hw = cg::slot_phase(slot);
+      const cg::TwinPhase tw = f.twin.phase();
+      if (f.left == 0) {
+        f.carr_now += d;
+        f.code_now = code;
+        f.hw_carr_left = hw.carr_cycles - tw.carr_cycles;
+        f.hw_code_left = hw.code_chips - tw.code_chips;
+      }
+      const double twin_carr = (f.left == 0 ? f.carr_now : f.carr_now + 0) - (hw.carr_cycles - tw.carr_cycles);
+      (void)twin_carr;
+      if (f.left == 0) {
+        f.twin_carr_worst = std::max(f.twin_carr_worst, std::fabs(f.carr_now - f.hw_carr_left - f.carr_start));
+        f.twin_code_worst = std::max(f.twin_code_worst, std::fabs(f.code_now - f.hw_code_left - f.code_start));
+      }
+      if (slot.state != cg::kStateLock && f.left == 0) f.left = run.n;
+      if (run.n - f.start >= window) f.done = true;
+    }
+    if (done == cg::kNumChannels) break;
+  }
+
+  // Classify every channel
+  int lost = 0;
+  for (int channel = 0; channel < cg::kNumChannels; ++channel) {
+    Follow &f = follow[channel];
+    if (f.start == 0) {
+      std::printf("  ch %2d: never back in lock after the level change\n", channel);
+      ++lost;
+      continue;
+    }
+    const double slot_carr = f.carr_now - f.carr_start;
+    const double slot_code = f.code_now - f.code_start;
+    const double twin_carr = slot_carr - f.hw_carr_left;
+    std::printf("  ch %2d: lock %5.1f ms after the change, %3d lock dumps, PLI low %3d, C/N0 low %3d, mean PLI %.2f, "
+                "mean C/N0 %.1f dB-Hz (%d values)",
+                channel, (f.start - level_sample) / 40920.0, f.dumps, f.pli_low, f.cn0_low,
+                f.dumps ? f.pli_sum / f.dumps : 0.0, f.cn0_values ? f.cn0_sum / f.cn0_values : 0.0, f.cn0_values);
+    if (f.left == 0) {
+      std::printf(", held\n");
+      continue;
+    }
+    ++lost;
+    std::printf("\n         left %.1f ms after lock; slot moved %+.3f cycle, %+.4f chip; twin moved %+.3f cycle, "
+                "slot-twin %+.3f cycle %+.4f chip; twin worst %.3f cycle %.4f chip\n         last flags:%s\n",
+                (f.left - f.start) / 40920.0, slot_carr, slot_code, twin_carr, f.hw_carr_left, f.hw_code_left,
+                f.twin_carr_worst, f.twin_code_worst, f.last_flags.c_str());
+  }
+  std::printf("  %d of 40 channels left lock\n", lost);
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -387,6 +584,15 @@ int main(int argc, char **argv) {
     }
     std::printf("%d passed, %d failed\n", passes, failures);
     return failures == 0 ? 0 : 1;
+  }
+
+  // Forty-channel lock study: pull-in level, tracking level, seed
+  if (argc > 3 && std::string(argv[1]) == "study") {
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+    tb::CommonPlan common = tb::common_plan();
+    common.lock.cn0_dumps = 4;
+    accuracy_study(std::atof(argv[2]), std::atof(argv[3]), argc > 4 ? std::strtoull(argv[4], nullptr, 0) : 1, common, 4);
+    return 0;
   }
 
   // Pull-in from the errors of an acquisition handoff: chips, Hz, seed, and l1c for the L1C pilot

@@ -273,19 +273,28 @@ Tracking loops:
   `tb/loops_accuracy_35_tracked` the 40 channels lock at 45 dB-Hz, the
   signal drops to 35 dB-Hz, and 20 channels leave lock during the 50 ms
   comparison. The 20 that stay are within 0.00095 chip and 0.00134 cycle RMS
-  of the twin. `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, runs to
-  the runner's 3,600 s limit, because a 35 dB-Hz pilot on 1 ms dumps does not
+  of the twin. The model and the twin on the same samples show that no loop
+  slips: every channel leaves lock because one C/N0 value of a 16 ms window
+  falls below the 30 dB-Hz threshold, while the tracked pilot reads only
+  about 31.6 dB-Hz, and the held value clears the code lock flag for the
+  three dumps of `LOSS_COUNT` (doc/unit_loop.rst, "Lock behaviour at low
+  C/N0"). `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, runs to the
+  runner's 3,600 s limit, because a 35 dB-Hz pilot on 1 ms dumps does not
   hold its lock flags. On 20 ms dumps the model's carrier phase stays 0.0054
-  cycle RMS from the twin (target 0.005), almost all of it from the 3-bit
-  carrier wipeoff. The causes of the lock losses have not been studied.
+  cycle RMS from the twin (target 0.005). The 16-phase carrier wipeoff table
+  causes all of it, and a 32-phase table with the same 3-bit amplitudes
+  leaves 0.00026 cycle.
 - The pull-in set of most closed-loop tests locks from a 20 or 30 Hz carrier
   error but not from 40 Hz or more within 200 ms. The set that
   `tb/acq_handoff` uses after a search (PLL 40 Hz and DLL 10 Hz for 1 ms
   dumps, FLL assist 0.05) locked from up to 0.25 chip and 125 Hz in 36 to
-  120 ms on 12 model runs, but one run (0.125 chip, 62.5 Hz, seed 3) left
-  lock 24 ms after entering it, and the cause has not been studied. A 5 Hz
-  error with 4 ms track dumps makes a channel leave lock about 28 ms after
-  it enters it.
+  120 ms on 12 model runs, but one run (-0.125 chip, 62.5 Hz, seed 3) left
+  lock 24 ms after entering it. A 5 Hz error with 4 ms track dumps makes a
+  channel leave lock 28 ms after it enters it. In both runs pull-in hands a
+  frequency error of 1.8 or 3.6 Hz to the 5 Hz track loop, whose phase error
+  grows until the phase lock flag clears. Neither loop slips. In the first
+  run the first lock dump, still integrated without the overlay wipe, also
+  puts the four-quadrant PLL half a cycle off.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
