@@ -376,10 +376,16 @@ void test_fe_agc(Harness &h) {
           from_high);
 
   // Frozen, the word holds through a step back
-  commit_soon(h, {{reg::kFeStage, kStageAgc | kStageAgcFreeze}});
+  // The loop can still take one step between the last settled read and the
+  // freeze sample, so the frozen word is read once the freeze is in force.
+  const uint64_t freeze = commit_soon(h, {{reg::kFeStage, kStageAgc | kStageAgcFreeze}});
+  while (h.sample() < freeze + 2) h.run_samples(1);
+  const uint32_t frozen = h.read(reg::kFeGain);
+  h.check(frozen + 1 >= stepped && frozen <= stepped + 1, "gain word %u at the freeze, %u before it", frozen,
+          stepped);
   h.synth().set_input_gain_db(0.0);
   h.run_samples(20u << kWindow);
-  h.check(h.read(reg::kFeGain) == stepped, "frozen gain word moved from %u to %u", stepped, h.read(reg::kFeGain));
+  h.check(h.read(reg::kFeGain) == frozen, "frozen gain word moved from %u to %u", frozen, h.read(reg::kFeGain));
   h.read(reg::kAgcWindows);
   run_dumps(h, kChannel, 1);
 }
