@@ -346,14 +346,16 @@ coefficient banks and the acquisition status.
        0.005 cycle unseen, because the accuracy runs moved to the longer
        tier.
      - high
-     - ``make test`` still measures every stated target once: the
-       40-channel accuracy runs at 45 and 35 dB-Hz from an accurate
-       handoff, the SNR losses, the 40-dump update time, the search times
-       and the seeded detection trials. ``make regress`` holds the longer
-       runs, and must be run after any change to the replica, code memory,
-       timebase, update delivery, loops, front end or acquisition engine.
-     - the test list of ``make test`` in the test plan and the processor
-       time of each CI stage printed by ``.ci/run``
+     - Planned: ``make test`` measures every stated target once. Not met
+       yet. Within the CI budget of 10,000 processor seconds ``make test``
+       measures the 40-dump update time, the search times and the seeded
+       detection trials, while the two 40-channel accuracy runs and the SNR
+       losses (about 3,500 processor seconds at the present simulation
+       speed) run in ``make regress``, which must be run after any change
+       to the replica, code memory, timebase, update delivery, loops, front
+       end or acquisition engine. The README lists this as a known issue.
+     - the tier table of the test plan and the processor time of each CI
+       stage printed by ``.ci/run``
    * - C2
      - An open-loop NCO command with a +1.5 chip code step applies one chip
        before a millisecond boundary. The step crosses the boundary and ends

@@ -27,36 +27,48 @@ The tier of a test is the third column of ``dv/test_weights.tsv``
 run of that top-level test with seed N. ``make regress`` builds only the
 suites that hold one of its tests.
 
-``make test`` runs every unit bench, the model self-tests and every
-directed and random top-level test, and it measures every stated target
-once:
+``make test`` runs every unit bench, the model self-tests and the directed
+and random top-level tests. The stated targets are measured by the tests
+below, in the tier shown. The accuracy and SNR-loss runs left ``make test``
+because the whole CI run must stay within 10,000 processor seconds (see
+`Run time of the checks`_), so a landing does not measure them, against
+review finding C1. They must be run with ``make regress``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Test
+     - Tier
    * - tracking accuracy at 45 dB-Hz, 40 channels
      - ``tb/loops_accuracy_45``
-   * - tracking accuracy at 35 dB-Hz from an accurate handoff, 50 ms
+     - regress
+   * - tracking accuracy at 35 dB-Hz after lock, 50 ms
      - ``tb/loops_accuracy_35_tracked`` (a known failure)
+     - regress
    * - replica SNR loss
      - ``tb/replica_snr_loss``
+     - regress
    * - dump-to-update time, 40 dumps on one sample
      - ``tb/loops_all40_latency``
+     - test
    * - search time
      - ``acq_top_tb/galileo``, ``acq_top_tb/l1c``
+     - test
    * - detection at 42 dB-Hz
      - ``model/acq_trials_galileo_42``, ``model/acq_trials_l1c_42``,
        ``acq_search/search_trials_galileo_42``,
        ``acq_search/search_trials_l1c_42``
+     - test
 
-The other closed-loop behaviours run there as the short tests
-``tb/loops_*_short``, which reach lock, the half-cycle step, the overlay
-match, the bump-jump step and the loss of lock within a few dumps of an
-accurate handoff (see `Tests`_). Each of them fails on the same broken loop
-as its long run, because every dump, TLP result and update is compared with
-the model.
+The short closed-loop tests ``tb/loops_*_short`` reach lock, the half-cycle
+step, the overlay match, the bump-jump step and the loss of lock within
+fewer dumps of an accurate handoff than their long runs (see `Tests`_), and
+compare every dump, TLP result and update with the model. They take about
+half the cycles of the long runs, which is still too long for the budget,
+so they run in ``make regress`` as well, together with
+``tb/loops_mode_change``, ``tb/accum_saturation``,
+``tb/multipath_discriminators`` and ``tb/dump_periods``.
 
 ``make regress`` holds the longer runs:
 
@@ -747,11 +759,12 @@ profile-fed build and eight jobs side by side, gave the results below
      - pass, worst dump-to-update time 2,722 core cycles (6.65 us)
      - 3.4 M, 286 s
    * - ``tb/loops_accuracy_45``
-     - pass, worst of 40 channels 0.00079 chip and 0.00048 cycle RMS
-     - 37.4 M, 2,248 s
+     - pass, worst of 40 channels 0.00091 chip and 0.00056 cycle RMS
+     - 35.8 M, 1,784 processor seconds
    * - ``tb/loops_accuracy_35_tracked``
-     - fail, 20 of 40 channels leave lock after the drop to 35 dB-Hz; the
-       other 20 within 0.00095 chip and 0.00134 cycle RMS
+     - fail, 30 of 40 channels leave lock after the drop to 35 dB-Hz in
+       the last run (20 in the run before); worst channel 0.00514 chip and
+       0.02088 cycle RMS, lost channels included
      - 37.4 M, 2,317 s
    * - ``tb/loops_accuracy_35``
      - stopped by the runner's 3,600 s limit
@@ -2874,55 +2887,45 @@ caches its compiled objects with ccache in the build folder
      - Measured by
    * - lint and elab
      - 500
-     - 68 and 46
-     - ``make lint``, ``make elab``
+     - 57 and 38
+     - ``.ci/run``
    * - test
      - 5,500
-     - not completed, see below
-     - ``make test JOBS=3``
+     - 11,533 with every target in the tier, about 6,200 after the moves
+     - ``.ci/run``
    * - coverage
      - 1,200
-     - not measured here
-     - ``make coverage``
+     - 1,088
+     - ``.ci/run``
    * - formal
      - 400
-     - not measured here
-     - ``make formal``
+     - 381, and 359 with the present proofs
+     - ``.ci/run``, ``make formal``
    * - mutants
      - 1,500
-     - 1,991
-     - ``make mutants JOBS=2``
+     - 1,955
+     - ``.ci/run``
    * - whole run
      - 10,000
-     - not measured
+     - 15,052 with every target in the tier, about 8,800 after the moves
      - ``.ci/run``
 
-The figures were taken on a copy of the checkout with an empty compiler
-cache, as in CI, on a machine shared with other jobs at a load average of
-25 to 35 on 8 cores. At that load each job got about a tenth of a core, so
-``make test`` did not finish in the time available,
-and the wall-clock limits stopped ``acq_search/search_trials_l1c_42`` (a
-known failure) after 180 s of processor time. The nine unit and model
-builds of ``make test`` took 570 s of processor time together (23 s for
-``fe_tb`` to 87 s for ``engine_tb``). Among the tests that finished,
-``acq_search/search_trials_galileo_42`` took 134 s, ``acq_top_tb/l1c``
-74 s, ``model/acq_trials_l1c_42`` 70 s and ``acq_top_tb/galileo`` 29 s.
-From the second column of ``dv/test_weights.tsv`` the tests of the
-``test`` tier add up to about 8,700 processor seconds, with the top-level
-rows at the rate of the older default build, and the top-level profile-fed
-build took 978 s with its training run. The tier is therefore expected well
-above its 5,500 s. In the same run of
-``make mutants`` the compiler cache answered 85 of the 390 compiles of the
-planted-fault builds, and the stage ended with 52 rows killed, 10 proved
-equivalent and 2 waived, in 1,991 s of processor time (``make mutants
-JOBS=2``, 3,727 s of wall time). The equivalence proof of M60 took 1,534 s
-of wall time at that load, and the shared top-level copy 2,420 s. Most of it is the two 40-channel accuracy runs
-(``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked``, about
-37 M core cycles each, 1,060 s in the weights file and about 1,400 s at the
-rate measured in `Closed-loop speed`_), the seven short closed-loop tests
-(about 3,000 s together, because each still takes about half the cycles of
-its long run), the profile-fed build, the whole-search trials and
-``tb/replica_snr_loss`` (450 s).
+The figures come from one full ``.ci/run`` on a clean checkout with an empty
+compiler cache on 8 cores at a load average of 7 to 10, which took 2,485 s
+of wall time. In it the profile-fed top-level bench ran at about 19,000 to
+20,000 core cycles per processor second, less than the second column of
+``dv/test_weights.tsv`` assumes. The builds, the profile training run and
+the runner of ``make test`` took about 3,300 processor seconds, and its
+tests 8,213. The largest were ``tb/loops_accuracy_45`` (1,784),
+``tb/loops_accuracy_35_tracked`` (1,804), ``tb/replica_snr_loss`` (900),
+``tb/accum_saturation`` (622), ``tb/loops_galileo_lock_short`` (452),
+``tb/multipath_discriminators`` (375) and ``tb/dump_periods`` (291). These
+seven moved to ``make regress``, after the other six short closed-loop runs
+and ``tb/loops_mode_change`` had moved, and the totals after the moves are
+the sum of the measured figures less those tests, not a second run. The
+mutation stage is over its share because every planted-fault copy of a
+testbench is compiled again, and the compiler cache answered only a few of
+those compiles.
 
 ``make test`` starts every build of its tier at once and queues the tests
 of a suite as soon as its own build is done, so the model and the unit

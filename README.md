@@ -144,22 +144,21 @@ make pnr       # layout of each unit in PNR_UNITS (outside CI)
 make pnr-table # layout figures of the unit build folders
 ```
 
-The tests come in two tiers. `make test` runs on every landing. It still
-measures every stated target once: the 40-channel accuracy at 45 dB-Hz and
-at 35 dB-Hz after an accurate handoff, the replica SNR losses, the 40-dump
-update time, the search times and the seeded detection trials. The other
-closed-loop behaviours (Galileo and L1C lock, large Doppler, half cycle,
-overlay search, bump-jump, loss and reacquisition) run there as short forms
-that start from an accurate handoff with lock settings that reach the
-decisive event within a few dumps, and every dump, TLP result and update is
-still compared bit for bit with the model. `make regress` holds the longer
-runs: the 35 dB-Hz pull-in run, the full closed-loop runs, the top-level
-handoff trial, the long acquisition cases and more front-end seeds. You must
-run `make regress` as well as `make test` before a release and after any
-change to the replica, code memory, timebase, update delivery, loops, front
-end or acquisition engine. The tier of every test is the third column of
-`dv/test_weights.tsv`, and a test that is not listed there belongs to
-`make test`.
+The tests come in two tiers. `make test` runs on every landing: every unit
+bench, the model self-tests, the directed and random top-level tests, the
+40-dump update time, the search times and the seeded detection trials in
+the model and on the whole-search bench. Every dump, TLP result and update
+is compared bit for bit with the model. `make regress` holds the longer
+runs: the two 40-channel accuracy runs, the replica SNR losses, the full
+closed-loop runs and their short forms, the 35 dB-Hz pull-in run, both
+handoff trials from the ADC port, the long acquisition cases, the
+saturation, multipath and dump-period runs and more seeds. The accuracy
+and SNR-loss targets are therefore measured by `make regress` only, which
+is a known issue below. You must run `make regress` as well as `make test`
+before a release and after any change to the replica, code memory,
+timebase, update delivery, loops, front end or acquisition engine. The
+tier of every test is the third column of `dv/test_weights.tsv`, and a
+test that is not listed there belongs to `make test`.
 
 CI runs `.ci/run`, which installs its packages and runs lint, elab, test,
 coverage, formal and mutants, and prints the wall time and processor time of
@@ -181,9 +180,9 @@ SymbiYosys.
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
-| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00079 chip and 0.00048 cycle RMS (targets 0.002 and 0.005) | `make test` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels pulled in at 45 dB-Hz: the 20 channels that stay in lock within 0.00095 chip and 0.00134 cycle RMS, 20 leave lock (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make test` (`tb/loops_accuracy_35_tracked`, `model/loop_selftest`) |
-| Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.012 dB of the model's value (target 0.3 dB), largest standard error 0.035 dB | `make test` (`tb/replica_snr_loss`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
@@ -271,9 +270,11 @@ Tracking loops:
 
 - The 35 dB-Hz accuracy target is missed after two attempts. In
   `tb/loops_accuracy_35_tracked` the 40 channels lock at 45 dB-Hz, the
-  signal drops to 35 dB-Hz, and 20 channels leave lock during the 50 ms
-  comparison. The 20 that stay are within 0.00095 chip and 0.00134 cycle RMS
-  of the twin. The model and the twin on the same samples show that no loop
+  signal drops to 35 dB-Hz, and 30 channels left lock during the 50 ms
+  comparison in the last run (20 in the run before the step-boundary and
+  ADC-port changes, which move the samples each channel sees). The
+  worst channel, lost ones included, was 0.00514 chip and 0.02088 cycle RMS
+  from the twin. In a model run of the same kind no loop
   slips: every channel leaves lock because one C/N0 value of a 16 ms window
   falls below the 30 dB-Hz threshold, while the tracked pilot reads only
   about 31.6 dB-Hz, and the held value clears the code lock flag for the
@@ -342,21 +343,21 @@ Replica performance and synthesis:
 Other:
 
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
-  in CI's 120 minutes on two cores, with at most 5,500 for `make test` and
-  1,500 for `make mutants`. `make mutants JOBS=2` took 1,991 processor
-  seconds (64 of 64 rows passed), over its share. `make test` has not been
-  run to its end since the tiers were split, because the shared machine gave
-  each job about a tenth of a core. `make lint` took 68 processor seconds,
-  `make elab` 46, the nine unit and model builds of `make test` 570 and its
-  profile-fed top-level build 978. From the weights file the tests of the
-  `make test` tier are expected near 8,700 processor seconds, well over its
-  share. The two 40-channel accuracy runs (1,060 to 1,400 s each), the seven
-  short closed-loop tests (about 3,000 s together, each about half the
-  cycles of its long run), the profile-fed top-level build, the
-  whole-search trials and `tb/replica_snr_loss` (450 s) take most of it.
-  `tb/loops_galileo_lock_short` (9.85 M core cycles against 19.7 M) and
-  `tb/loops_overlay_search_short` (14.75 M against 31.1 M) passed. The other
-  short tests have not finished a run.
+  in CI's 120 minutes on two cores. A full `.ci/run` on a clean checkout
+  with every target in `make test` took 15,052 processor seconds and
+  2,485 s of wall time on 8 cores: lint 57, elab 38, test 11,533, coverage
+  1,088, formal 381 and mutants 1,955. The profile-fed top-level bench ran
+  at about 19,000 to 20,000 core cycles per processor second in that run,
+  so `tb/loops_accuracy_45` took 1,784 processor seconds,
+  `tb/loops_accuracy_35_tracked` 1,804, `tb/replica_snr_loss` 900,
+  `tb/accum_saturation` 622, `tb/loops_galileo_lock_short` 452,
+  `tb/multipath_discriminators` 375 and `tb/dump_periods` 291, and the
+  builds, profile training and runner of `make test` about 3,300. These
+  seven runs, and the other six short closed-loop runs and
+  `tb/loops_mode_change`, were moved to `make regress` to bring the total
+  near 8,800 processor seconds. So `make test` no longer measures the
+  tracking-accuracy and SNR-loss targets on every landing, against review
+  finding C1, until the top-level simulation is faster.
 - The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
   the `cn0_dumps` in force, which the specification and the design refuse
   with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
