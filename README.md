@@ -342,6 +342,17 @@ Replica performance and synthesis:
 
 Other:
 
+- `make regress` has not been run in full since the step-boundary rule,
+  the 40-record dump buffer, the busy coefficient banks and the ADC-port
+  time reference were built. Of its tests, `tb/loops_accuracy_45`,
+  `tb/replica_snr_loss`, `tb/accum_saturation`,
+  `tb/multipath_discriminators`, `tb/dump_periods` and
+  `tb/loops_galileo_lock_short` passed on the present design and
+  `tb/loops_accuracy_35_tracked` failed as listed. The full closed-loop
+  runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
+  other short closed-loop runs and the long acquisition cases were not run
+  on it, so their figures in the results table come from the design before
+  those changes.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores. A full `.ci/run` on a clean checkout
   with every target in `make test` took 15,052 processor seconds and
