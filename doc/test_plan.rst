@@ -68,7 +68,11 @@ compare every dump, TLP result and update with the model. They take about
 half the cycles of the long runs, which is still too long for the budget,
 so they run in ``make regress`` as well, together with
 ``tb/loops_mode_change``, ``tb/accum_saturation``,
-``tb/multipath_discriminators`` and ``tb/dump_periods``.
+``tb/multipath_discriminators``, ``tb/dump_periods`` and
+``tb/records_tracking_one`` (``tb/records_tracking_all40`` stays).
+``tb/open_loop_one`` is also in ``make regress``, because every ``make
+test`` build runs it as the training run of the profile-fed bench, and a
+failure there fails the build.
 
 ``make regress`` holds the longer runs:
 
@@ -2770,7 +2774,10 @@ took 351.9 processor seconds in all, with a bench that did not need a
 rebuild. Across these and earlier runs the three long proofs took 18 to
 31 s (``dump``), 77 to 139 s (``fifo``) and 103 to 168 s (``tlp``), and
 ``rec`` took 34 to 44 s. On a busy machine, or with a bench built without
-a compiler cache, the total can therefore pass the 400 s budget.
+a compiler cache, the total can therefore pass the stage's share of 400 s.
+In a full ``.ci/run`` on a clean checkout it took 442.6 s (``tlp`` 183.4 s).
+A stage over its share is reported and does not fail, because ``.ci/run``
+fails on the budget of the whole run.
 
 .. list-table::
    :header-rows: 1

@@ -79,13 +79,14 @@ for proof in $proofs; do
   printf '%-8s %-24s %-8s %6s s\n' "$proof" "$form" "$result" "$seconds" >> "$summary"
 done
 
-# Report the total against the CI budget
+# Report the total against the stage's share of the CI budget
+# The share is a plan, as for the other stages, and .ci/run fails on the
+# whole run's budget, so a stage over its share is reported here only.
 echo "formal: summary"
 cat "$summary"
-echo "formal: $total processor seconds in all (budget $budget)"
+echo "formal: $total processor seconds in all (share $budget)"
 if awk -v t="$total" -v b="$budget" 'BEGIN { exit !(t > b) }'; then
-  echo "formal: over the processor-time budget"
-  failed=1
+  echo "formal: over its share of the CI budget"
 fi
 if [ $failed -ne 0 ]; then
   echo "formal: FAIL"

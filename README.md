@@ -366,7 +366,11 @@ Other:
   builds, profile training and runner of `make test` about 3,300. These
   seven runs, and the other six short closed-loop runs and
   `tb/loops_mode_change`, were moved to `make regress` to bring the total
-  near 8,800 processor seconds. So `make test` no longer measures the
+  near 8,800 processor seconds. A second full `.ci/run` after the moves
+  measured lint 64, elab 49, test 5,915, coverage 1,117 and formal 443
+  processor seconds (mutants below), and `tb/records_tracking_one` and
+  `tb/open_loop_one` then moved as well (the second still runs as the
+  training run of every profile-fed build). So `make test` no longer measures the
   tracking-accuracy and SNR-loss targets on every landing, against review
   finding C1, until the top-level simulation is faster.
 - The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
@@ -426,8 +430,9 @@ Other:
   stale sample that carries number zero would not be caught. The dump
   service bound is proved with the queue drained every fourth cycle, not
   at the TLP's one dump per 64 cycles. At a load average of 13 to 15 the whole
-  `make formal` took 386 and 352 of its 400 processor seconds, and on a
-  busier machine it can pass the budget.
+  `make formal` took 386 and 352 of its share of 400 processor seconds, and
+  442.6 in a full `.ci/run`, over its share, which the stage reports
+  without failing.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
