@@ -2898,7 +2898,7 @@ caches its compiled objects with ccache in the build folder
      - ``.ci/run``
    * - test
      - 5,500
-     - 11,533 with every target in the tier, about 6,200 after the moves
+     - 11,533 with every target in the tier, 5,915 after the moves
      - ``.ci/run``
    * - coverage
      - 1,200
@@ -2914,7 +2914,8 @@ caches its compiled objects with ccache in the build folder
      - ``.ci/run``
    * - whole run
      - 10,000
-     - 15,052 with every target in the tier, about 8,800 after the moves
+     - 15,052 with every target in the tier, 9,351 in a second run after
+       the moves, before two more short runs moved
      - ``.ci/run``
 
 The figures come from one full ``.ci/run`` on a clean checkout with an empty

@@ -367,8 +367,9 @@ Other:
   seven runs, and the other six short closed-loop runs and
   `tb/loops_mode_change`, were moved to `make regress` to bring the total
   near 8,800 processor seconds. A second full `.ci/run` after the moves
-  measured lint 64, elab 49, test 5,915, coverage 1,117 and formal 443
-  processor seconds (mutants below), and `tb/records_tracking_one` and
+  measured lint 64, elab 49, test 5,915, coverage 1,117, formal 443 and
+  mutants 1,763, 9,351 processor seconds and 1,846 s of wall time on 8
+  cores, and `tb/records_tracking_one` and
   `tb/open_loop_one` then moved as well (the second still runs as the
   training run of every profile-fed build). So `make test` no longer measures the
   tracking-accuracy and SNR-loss targets on every landing, against review
