@@ -13,6 +13,7 @@ echo "elab: reading $filelist with top $top"
 if ! yosys -q -l "$log" -p "
   read_verilog -sv syn/fakeram7_2048x39_blackbox.v
   read_verilog -sv syn/fakeram7_64x256_blackbox.v
+  read_verilog -sv syn/fakeram7_256x256_blackbox.v
   read_slang --top $top -f $filelist -DSYNTHESIS
   hierarchy -check -top $top
   proc

@@ -35,12 +35,14 @@ cat > "$work/proof.eqy" <<CONFIG
 [gold]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
 read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
+read_verilog -sv $root/syn/fakeram7_256x256_blackbox.v
 read_slang -DSYNTHESIS --top $module -f $work/gold.f
 prep -top $module
 
 [gate]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
 read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
+read_verilog -sv $root/syn/fakeram7_256x256_blackbox.v
 read_slang -DSYNTHESIS -Wno-error=index-oob --top $module -f $work/gate.f
 prep -top $module
 

@@ -85,6 +85,7 @@ read_side() {
   cat <<SCRIPT
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
 read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
+read_verilog -sv $root/syn/fakeram7_256x256_blackbox.v
 read_slang -DSYNTHESIS $defines --top $top $(cat "$work/$side.files")
 hierarchy -top $top
 proc

@@ -22,6 +22,8 @@ ACQ_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
+  dv/models/fakeram7_256x256.sv \
+  dv/models/fakeram7_64x256.sv \
   -f rtl/acq/acq.f \
   $(ACQ_TB_ROOT)/dv/acq_tb/tb_acq.sv
 
@@ -101,7 +103,8 @@ $(ACQ_SEARCH_BIN):
 	@echo "acq_search_tb: building in $(ACQ_SEARCH_BUILD)"
 	@mkdir -p $(ACQ_SEARCH_BUILD)
 	cd $(ACQ_TB_RTL_ROOT) && $(VERILATOR) $(ACQ_SEARCH_FLAGS) \
-	  rtl/pkg/cg_pkg.sv rtl/common/cg_ram_sp.sv dv/models/fakeram7_2048x39.sv -f rtl/acq/acq.f \
+	  rtl/pkg/cg_pkg.sv rtl/common/cg_ram_sp.sv dv/models/fakeram7_2048x39.sv \
+	  dv/models/fakeram7_256x256.sv dv/models/fakeram7_64x256.sv -f rtl/acq/acq.f \
 	  $(ACQ_TB_ROOT)/dv/acq_tb/tb_acq_search.sv \
 	  $(ACQ_SEARCH_CPP) $(ACQ_TB_ROOT)/dv/acq_tb/search_rtl.cpp
 

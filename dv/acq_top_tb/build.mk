@@ -22,6 +22,8 @@ ACQ_TOP_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
+  dv/models/fakeram7_256x256.sv \
+  dv/models/fakeram7_64x256.sv \
   -f rtl/acq/acq.f \
   $(ACQ_TOP_TB_ROOT)/dv/acq_top_tb/tb_acq_top.sv
 

@@ -13,6 +13,7 @@ VERILATOR ?= verilator
 CTRL_TB_RTL := \
   -f rtl/loop/ctrl_elab.f \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   rtl/loop/cg_lock_log_pkg.sv \
   rtl/loop/cg_lock_norm.sv \
   rtl/loop/cg_lock_div.sv \

@@ -21,6 +21,7 @@ ENGINE_TB_RTL := \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tb_engine.sv
 
 ENGINE_TB_CPP := \

@@ -25,6 +25,7 @@ FORMAL_TB_RTL := \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   -f rtl/record/record.f \
   dv/formal/cg_fv_dump.sv \
   dv/formal/cg_fv_fifo.sv \

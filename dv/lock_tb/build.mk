@@ -22,6 +22,7 @@ LOCK_TB_RTL := \
   rtl/pkg/cg_pkg.sv \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   rtl/loop/cg_lock_log_pkg.sv \
   rtl/loop/cg_lock_norm.sv \
   rtl/loop/cg_lock_div.sv \

@@ -18,6 +18,7 @@ REC_TB_RTL := \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   rtl/record/cg_rec_dump_buf.sv \
   $(REC_TB_ROOT)/dv/rec_tb/tb_rec_dump_buf.sv
 

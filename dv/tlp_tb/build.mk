@@ -27,6 +27,7 @@ TLP_TB_RTL := \
   rtl/common/cg_ram_sp.sv \
   dv/models/fakeram7_2048x39.sv \
   dv/models/fakeram7_64x256.sv \
+  dv/models/fakeram7_256x256.sv \
   $(TLP_TB_ROOT)/dv/tlp_tb/tb_tlp.sv
 
 TLP_TB_CPP := \

@@ -43,6 +43,10 @@ module cg_acq_fft_delay #(
     localparam int unsigned Words = Depth / 2;
     localparam int unsigned WordAddrWidth = $clog2(Words);
 
+    // Put a short line in one wide macro rather than a column of deep ones, whose rows it
+    // would mostly leave empty.
+    localparam int unsigned MacroDepth = (Words <= 64) ? 64 : (Words <= 256) ? 256 : 2048;
+
     logic                     phase_q;
     logic [WordAddrWidth-1:0] word_q;
     logic [WordAddrWidth-1:0] write_addr;
@@ -90,8 +94,9 @@ module cg_acq_fft_delay #(
     assign read_addr  = (word_q == WordAddrWidth'(Words - 1)) ? '0 : word_q + 1'b1;
 
     cg_ram_sp #(
-        .Depth(Words),
-        .Width(2 * Width)
+        .Depth     (Words),
+        .Width     (2 * Width),
+        .MacroDepth(MacroDepth)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),

@@ -3,7 +3,7 @@
 module cg_ram_sp #(
     parameter  int unsigned Depth      = 2048,
     parameter  int unsigned Width      = 39,
-    // Macro depth, 2048 (fakeram7_2048x39) or 64 (fakeram7_64x256)
+    // Macro depth, 2048 (fakeram7_2048x39), 256 (fakeram7_256x256) or 64 (fakeram7_64x256)
     parameter  int unsigned MacroDepth = 2048,
     localparam int unsigned AddrWidth  = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -16,7 +16,7 @@ module cg_ram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroWidth = (MacroDepth == 64) ? 256 : 39;
+  localparam int unsigned MacroWidth = (MacroDepth == 2048) ? 39 : 256;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned NumRows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned NumCols = (Width + MacroWidth - 1) / MacroWidth;
@@ -30,7 +30,7 @@ module cg_ram_sp #(
   if (NumRows * MacroDepth < Depth || PadWidth < Width) begin : gen_no_fit
     $error("cg_ram_sp: %0d x %0d does not fit %0d x %0d macros", Depth, Width, NumRows, NumCols);
   end
-  if (MacroDepth != 2048 && MacroDepth != 64) begin : gen_no_macro
+  if (MacroDepth != 2048 && MacroDepth != 256 && MacroDepth != 64) begin : gen_no_macro
     $error("cg_ram_sp: no macro of depth %0d", MacroDepth);
   end
   if (AddrWidth > MacroAddrWidth + RowWidth) begin : gen_addr_fit
@@ -59,6 +59,15 @@ module cg_ram_sp #(
     for (genvar c = 0; c < NumCols; c++) begin : gen_col
       if (MacroDepth == 64) begin : gen_shallow
         fakeram7_64x256 u_macro (
+            .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth]),
+            .addr_in(macro_addr),
+            .we_in  (we_i),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .clk    (clk),
+            .ce_in  (req_i && (row == RowWidth'(r)))
+        );
+      end else if (MacroDepth == 256) begin : gen_middle
+        fakeram7_256x256 u_macro (
             .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth]),
             .addr_in(macro_addr),
             .we_in  (we_i),
