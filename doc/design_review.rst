@@ -270,10 +270,10 @@ coefficient banks and the acquisition status.
      - The macro count of the acquisition memories was short.
      - medium
      - About 95 macros.
-     - the memory plan in the acquisition unit document (101 macros), and
-       ``make synth-cg_acq``, which gives 101 macros of 2,048 by 39 bits
-       (15 of them for the FFT delay lines), six more than the estimate,
-       because a row uses 32 of a macro's 39 bits
+     - the memory plan in the acquisition unit document (95 macros), and
+       ``make synth-cg_acq``, which counts 95 macros, among them two
+       ``fakeram7_256x256`` and one ``fakeram7_64x256`` that hold the FFT
+       delay lines of stages 4 to 6 in place of nine deep ones
    * - F1
      - An ADC reset clears the synchronized overflow toggle and the seen
        flop of the pulse synchronizer with some skew while both hold 1.

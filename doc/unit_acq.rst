@@ -184,9 +184,10 @@ Memory plan
 -----------
 
 Every array over 4,096 bits is placed behind ``cg_ram_sp``, which tiles
-``fakeram7_2048x39`` macros. The macro is single-port with no write mask,
-so every array is laid out to need at most one access per cycle, and a
-row is always written whole.
+``fakeram7_2048x39`` macros, or the wide ``fakeram7_256x256`` and
+``fakeram7_64x256`` macros for the short FFT delay lines. The macros are
+single-port with no write mask, so every array is laid out to need at most
+one access per cycle, and a row is always written whole.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +237,7 @@ row is always written whole.
      - two samples per row, so that one access per cycle serves a write
        and a read in alternate cycles
      - one
-     - 15
+     - 9
    * - FFT delay lines
      - delays of 64 samples and below
      - at most 4,096 bits each
@@ -256,10 +257,12 @@ row is always written whole.
      -
      - 0
 
-The engine therefore holds 101 macros. The FFT delay lines of stages 1 to
-3 fit two macros side by side and those of stages 4 to 6, with rails of 20
-to 22 bits, need three. Only the first of them fills its macros, because
-every delay line takes a whole macro column however short it is.
+The engine therefore holds 95 macros. The FFT delay lines of stages 1 to
+3 take two ``fakeram7_2048x39`` side by side. Stages 4 to 6 have rails of
+20 to 22 bits and only 256, 128 and 64 rows, so each takes one wide macro
+(``fakeram7_256x256`` for stages 4 and 5, ``fakeram7_64x256`` for stage 6)
+in place of a column of three deep ones, which they would leave mostly
+empty.
 
 The two bins of a spectrum row are the two outputs that leave the FFT in
 consecutive cycles. Because the output order is bit-reversed, those are
@@ -310,7 +313,7 @@ so the next frame can start at once. The input may also stop in the middle
 of a frame, in which case the whole pipeline waits.
 
 A delay line above 4,096 bits uses a macro of half its depth and twice the
-sample width. Pairs of samples are written on even steps and read on odd
+sample width, and the shallowest macro that holds its rows. Pairs of samples are written on even steps and read on odd
 steps. The word read is held in a register, because the write in the next
 step leaves the macro output undefined.
 
@@ -730,15 +733,16 @@ between registers.
      - 1,108.7
      - ``make synth-cg_acq_power``
    * - ``cg_acq``
-     - 288,552
-     - 101
-     - 379,946.2
-     - 736.8
-     - 747.7
+     - 287,504
+     - 95
+     - 356,498.9
+     - 631.2
+     - 764.1
      - ``make synth-cg_acq``
 
-The units are read from ``rtl/acq/acq_unit.f``. Synthesized alone, the
-FFT's worst path runs from ``valid_i`` through the step enable to
+The units are read from ``rtl/acq/acq_unit.f``. The FFT row predates the
+wide macros of stages 4 to 6 and counts their old deep macros. Synthesized
+alone, the FFT's worst path runs from ``valid_i`` through the step enable to
 ``valid_o`` and keeps only the part of the period that the port budgets
 leave, so the engine top registers the FFT's input and output handshakes.
 
@@ -748,17 +752,15 @@ Engine synthesis
 ``make synth-cg_acq`` synthesizes the whole engine hierarchically, as
 ``cg_top`` does, with the macros as black boxes from the fakeram Liberty
 files, and times it at 409.2 MHz at the WC corner. No path fails. The
-engine holds 288,552 cells, of which 29,957 are flops, and 101
-``fakeram7_2048x39`` macros. Of the 379,946.2 µm² of cell area, 342,084.8
-µm² is macros. Yosys takes about 25 minutes on one core and peaks at
-0.9 GB, and the timing report takes under two minutes.
+engine holds 287,504 cells, of which 29,961 are flops, and 95 macros (92
+``fakeram7_2048x39``, two ``fakeram7_256x256`` and one
+``fakeram7_64x256``). Of the 356,498.9 µm² of cell area, 318,744.1 µm² is
+macros. Yosys took 44 minutes on one core of a heavily loaded machine.
 
-The engine has the 101 macros of the memory plan, six more than the
-architecture's estimate of about 95. The estimate counts bits, while
-every array takes whole macros. A spectrum row or a snapshot row holds 32
-bits of a 39-bit macro word, and every FFT delay line takes a whole macro
-column however short it is, so the six FFT delay lines fill 15 macros with
-less than four macros' worth of bits.
+The engine has the 95 macros of the memory plan, which is the
+architecture's estimate. A spectrum row or a snapshot row still holds only
+32 bits of a 39-bit macro word. The FFT delay lines of stages 4 to 6 used to
+take three deep macros each, for 101 macros in all.
 
 .. list-table:: Memory in macros, from ``make synth-cg_acq``
    :header-rows: 1
@@ -794,15 +796,15 @@ less than four macros' worth of bits.
      - 159,744
      - 92 %
    * - FFT delay lines
-     - 15
+     - 9
      - 288,768
-     - 1,198,080
-     - 24 %
+     - 626,688
+     - 46 %
    * - Total
-     - 101
+     - 95
      - 5,940,224
-     - 8,067,072
-     - 74 %
+     - 7,495,680
+     - 79 %
 
 The macro counts per block come from the report, and the stored bits
 from the array sizes of the memory plan.
@@ -816,15 +818,15 @@ from the array sizes of the memory plan.
      - Flops
    * - FFT
      - ``u_search/u_fft``
-     - 118,779
+     - 117,606
      - 11,106
    * - product sums and spectrum banks
-     - ``u_search/u_sum`` with ``u_corr`` and its queues
-     - 61,446
-     - 3,690
+     - ``u_search/u_sum`` with ``u_corr``
+     - 61,028
+     - 3,691
    * - decimator
      - ``u_decim``
-     - 52,808
+     - 52,878
      - 10,058
    * - detection test
      - ``u_search/u_detect``
@@ -832,36 +834,37 @@ from the array sizes of the memory plan.
      - 287
    * - candidate list
      - ``u_search/u_cand``
-     - 9,442
+     - 9,803
      - 537
    * - search glue and queues
      - ``u_search`` with its frame, descriptor, pass, mixer and code
        queues
-     - 8,205
+     - 8,237
      - 1,790
    * - non-coherent row
      - ``u_search/u_power``
-     - 7,792
+     - 7,670
      - 556
    * - mixer
      - ``u_search/u_mix``
-     - 6,193
+     - 6,183
      - 344
    * - planner
      - ``u_search/u_plan``
-     - 5,774
+     - 5,744
      - 591
    * - registers and start check
      - ``cg_acq``
-     - 5,460
-     - 749
+     - 5,702
+     - 752
    * - spectrum store, code generator, snapshot
      - ``u_search/u_store``, ``u_search/u_code``, ``u_snap``
      - 2,860
      - 249
 
-The FFT maps to 118,779 cells inside the engine and to 105,193 when it is
-synthesized alone and flattened. The difference was not analysed further.
+The FFT maps to 117,606 cells inside the engine and mapped to 105,193 when
+it was synthesized alone and flattened with all its delay lines in deep
+macros. The difference was not analysed further.
 The decimator is the second largest block because its 201-sample history
 and the folded copy of it are flops (10,058 of them). The detection test
 runs three times per search, yet its half-width products take almost
@@ -878,37 +881,38 @@ tightest. Every one of them has over a third of the period to spare.
      - Logic depth
      - Worst path
    * - spectrum bank read
-     - 1,868.3
-     - 9
+     - 1,885.0
+     - 8
      - signal bank 14 through the 21:1 bank select to the correlator input
        register
    * - spectrum bank inputs
-     - 1,740.7
-     - 12
+     - 1,758.3
+     - 9
      - store output valid through the bank decode to a bank address
    * - planner lanes
-     - 1,520.3
-     - 17
+     - 1,499.1
+     - 16
      - phase through the twiddle octant lookup to a lane's cosine
    * - FFT ready to load
-     - 865.5
-     - 19
+     - 988.4
+     - 18
      - FFT flush flag through ``ready_o``, the load and the step enable to
        the position counter of stage 6
    * - FFT step
-     - 912.2
-     - 18
+     - 990.9
+     - 19
      - input register ``in_valid_q`` through the step enable to the same
        counter
 
-The worst path of the engine is a port path from ``tap_i`` into the
-decimator's folded history against the 40 % input budget (736.8 ps), and
-the worst register path runs from the FFT's input position counter to the
-position counter of stage 6 (747.7 ps, 22 cells). No path was pipelined.
+The worst path of the engine is a port path from the register bus
+(``reg_req_i``) into the accept flag against the 40 % input budget
+(631.2 ps), and the worst register path runs from the search settings
+(``cfg_q``) through the detection test's products to its peak register
+(764.1 ps, 35 cells). No path was pipelined.
 The slack is measured before placement, without wires, and the step enable
 of the FFT and the spectrum banks, with 62 macros behind one read select
 and one write bus, are where wires will take the most. The engine has not
-been laid out. Its 288,552 cells are about five times what the machine
+been laid out. Its 287,504 cells are about five times what the machine
 can route (60,000 cells take 18 GB), so it would have to be laid out in
 parts, as the correlator engine is.
 

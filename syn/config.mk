@@ -5,11 +5,22 @@ CG_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CG_ROOT := $(abspath $(CG_SYN_DIR)/..)
 
 # Pick the unit
+# A build other than the unit itself is a variant for the stitched top, with its own parameters
+# or with its sub-units left as black boxes.
 UNIT ?= cg_top
+CG_BUILD ?= $(UNIT)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
+export DESIGN_NICKNAME = $(CG_BUILD)
+export VERILOG_TOP_PARAMS ?=
+
+# Empty the units of a glue build
+# slang refuses a black box with type parameters, so the units are elaborated and then emptied.
+export CG_BOXES ?=
+ifneq ($(strip $(CG_BOXES)),)
+  export SYNTH_CANONICALIZE_TCL = $(CG_SYN_DIR)/synth_boxes.tcl
+endif
 
 # Expand the design file list
 # Nested -f lists are read recursively, relative to the repository root. A missing list or
@@ -40,7 +51,7 @@ endif
 # The macro has no RTL, so slang reads its port list from the blackbox and the flow takes the
 # Liberty view.
 export VERILOG_FILES = $(CG_SOURCES) $(CG_SYN_DIR)/fakeram7_2048x39_blackbox.v \
-  $(CG_SYN_DIR)/fakeram7_64x256_blackbox.v
+  $(CG_SYN_DIR)/fakeram7_256x256_blackbox.v $(CG_SYN_DIR)/fakeram7_64x256_blackbox.v
 export SDC_FILE = $(CG_SYN_DIR)/constraints.sdc
 
 # Read the RTL through slang
@@ -51,17 +62,16 @@ export ADDER_MAP_FILE :=
 # Synthesize the large units hierarchically
 # Their sub-blocks are mapped one at a time, which keeps run time and memory down. The small
 # units are flattened.
-ifneq ($(filter $(UNIT),cg_top cg_corr_engine cg_acq),)
+ifneq ($(filter $(CG_BUILD),cg_top cg_corr_engine cg_acq),)
   export SYNTH_HIERARCHICAL ?= 1
 else
   export SYNTH_HIERARCHICAL ?= 0
 endif
 
 # Add the SRAM macros
-export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef \
-  $(FLOW_HOME)/platforms/asap7/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
-  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_64x256.lib
+CG_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(CG_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CG_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Time setup at WC and hold at both corners
