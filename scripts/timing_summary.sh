@@ -75,7 +75,7 @@ for report in "$@"; do
 
   # Pick the checks each stage must have
   case "${info[stage]}" in
-    synth)
+    synth | stitched)
       checks=("WC setup")
       if ! has_section "$report" "reset-driven paths"; then
         fail "$report has no 'reset-driven paths' section"
@@ -192,8 +192,30 @@ for report in "$@"; do
     fi
   done
 
+  # List the units and the worst paths between them in the stitched top
+  if [[ "${info[stage]}" == stitched ]]; then
+    unit_rows=$(section_body "$report" units | tail -n +2)
+    unit_cells=$(awk -F'|' '{ total += $2 } END { print total + 0 }' <<<"$unit_rows")
+    if [[ -z "$unit_rows" || "$unit_cells" != "${info[cells]}" ]]; then
+      fail "$report has an unreadable 'units' section ($unit_cells cells listed, ${info[cells]} counted)"
+    else
+      echo
+      echo "Units (name | cells | flops | macros | area um2):"
+      sed 's/^/  /' <<<"$unit_rows"
+    fi
+
+    boundary=$(section_body "$report" "unit boundary paths WC setup" | tail -n +2)
+    if [[ -z "$boundary" ]]; then
+      fail "$report lists no path between units"
+    else
+      echo
+      echo "Worst paths between units, WC setup (slack ps | logic depth | start unit | end unit | start | end):"
+      sed 's/^/  /' <<<"$boundary"
+    fi
+  fi
+
   # Name the paths that wait for a buffered reset
-  if [[ "${info[stage]}" == synth ]]; then
+  if [[ "${info[stage]}" != final ]]; then
     reset_paths=$(section_body "$report" "reset-driven paths" | tail -n +2)
     if [[ -n "$reset_paths" ]]; then
       echo "Paths through reset nets, timed after layout (unbuffered slack ps | start | end):"

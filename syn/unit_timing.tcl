@@ -13,6 +13,10 @@ if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   set ::sta_recovery_removal_checks_enabled 0
   set checks {{WC max}}
+} elseif {$stage eq "stitched"} {
+  load_design 1_stitched.v 1_stitched.sdc
+  set ::sta_recovery_removal_checks_enabled 0
+  set checks {{WC max}}
 } elseif {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
@@ -62,15 +66,25 @@ proc logic_depth {path_end} {
 }
 
 # Name the block that holds an instance
-# The leading module instances (u_*) of the name, at most three deep, name the block. A flat
-# netlist joins them with dots and a hierarchical one with slashes.
-proc instance_block {name} {
+# The leading module instances (u_*) of the name, at most $depth deep, name the block. A flat
+# netlist joins them with dots and a hierarchical one with slashes. A generate scope (gen_*)
+# stays with the instance below it.
+proc instance_block {name {depth 3}} {
   set path {}
+  set scope ""
   foreach part [lrange [split $name ./] 0 end-1] {
-    if {[llength $path] == 3 || ![regexp {^u_} $part]} {
+    if {[llength $path] == $depth} {
       break
     }
-    lappend path $part
+    if {[regexp {^gen_} $part]} {
+      append scope "$part."
+      continue
+    }
+    if {![regexp {^u_} $part]} {
+      break
+    }
+    lappend path "$scope$part"
+    set scope ""
   }
   if {[llength $path] == 0} {
     return top
@@ -145,6 +159,28 @@ foreach owner [lsort [array names block_figures]] {
   puts $out [format "%s|%d|%d|%d|%.1f" $owner $owner_cells $owner_flops $owner_macros $owner_area]
 }
 
+# Add up the blocks of each unit of the stitched top
+if {$stage eq "stitched"} {
+  array set unit_figures {}
+  foreach owner [array names block_figures] {
+    set unit [lindex [split $owner /] 0]
+    if {![info exists unit_figures($unit)]} {
+      set unit_figures($unit) {0 0 0 0.0}
+    }
+    set total {}
+    foreach figure $unit_figures($unit) part $block_figures($owner) {
+      lappend total [expr {$figure + $part}]
+    }
+    set unit_figures($unit) $total
+  }
+  section units
+  puts $out "unit|cells|flops|macros|area_um2"
+  foreach unit [lsort [array names unit_figures]] {
+    lassign $unit_figures($unit) unit_cells unit_flops unit_macros unit_area
+    puts $out [format "%s|%d|%d|%d|%.1f" $unit $unit_cells $unit_flops $unit_macros $unit_area]
+  }
+}
+
 # Check the routing
 # The router writes one "violation type" entry per violation, and an empty file when it
 # leaves none.
@@ -191,7 +227,7 @@ proc pin_or_port {name} {
 # also uses it as data would show the delay of that unbuffered net. Such paths are listed here
 # and timed after layout, once the net is buffered.
 set reset_driven_ends {}
-if {$stage eq "synth"} {
+if {$stage ne "final"} {
   array set reset_nets {}
   foreach pin_name {RESETN SETN} {
     foreach net [get_nets -quiet -of_objects [get_pins -quiet -hierarchical */$pin_name]] {
@@ -347,6 +383,40 @@ foreach check $checks {
     sta::redirect_file_end
   }
   set out [open $report_file a]
+}
+
+# Time the paths between units
+# Every path from one unit to another runs through a net of the top level, which is the only
+# kind of net without a slash in its name once the units are linked in.
+if {$stage eq "stitched"} {
+  set top_nets {}
+  foreach net [get_nets *] {
+    if {[string first / [get_full_name $net]] < 0} {
+      lappend top_nets $net
+    }
+  }
+  if {[llength $top_nets] == 0} {
+    error "unit_timing: no net at the top level"
+  }
+  section "unit boundary paths WC setup"
+  puts $out "slack_ps|depth|start_block|end_block|start|end"
+  set listed 0
+  foreach row [path_rows -path_delay max -scenes WC -through $top_nets -sort_by_slack \
+                 -group_path_count 5000 -endpoint_path_count 1] {
+    lassign $row slack depth start end
+    set start_block [instance_block $start 1]
+    set end_block [instance_block $end 1]
+    if {$start_block eq "top" || $end_block eq "top" || $start_block eq $end_block} {
+      continue
+    }
+    puts $out [format "%.1f|%d|%s|%s|%s|%s" $slack $depth $start_block $end_block $start $end]
+    if {[incr listed] == 10} {
+      break
+    }
+  }
+  if {$listed == 0} {
+    error "unit_timing: no path between two units among the 5000 worst through the top level"
+  }
 }
 
 # List the crossings outside the synchronizers

@@ -214,10 +214,14 @@ module tb_top
   assign m_bready  = m_axi_req.bready;
 
   // Preload the acquisition snapshot between core edges
+  // A synthesized netlist has no preload tasks, so its build leaves them out and its tests must
+  // not preload.
+`ifndef CG_GATE_LEVEL
   always @(negedge clk_core) begin
     if (acq_preload_valid) dut.u_acq.preload_snapshot_row(acq_preload_row, acq_preload_word);
     if (acq_hold_valid) dut.u_acq.hold_preloaded_snapshot(acq_hold_date, acq_hold_length);
   end
+`endif
 
   cg_top dut (
       .clk_adc   (clk_adc),
@@ -237,11 +241,23 @@ module tb_top
   );
 
   // Observation points
+  // Synthesis splits the wide nets of the top into bits, so the gate-level build reads them
+  // through the tap macros that the stitch script writes beside the netlist.
+`ifdef CG_GATE_LEVEL
+`include "cg_gate_taps.svh"
+`else
+`define CG_TAP_STROBE dut.strobe
+`define CG_TAP_DUMP_OUT dut.dump_out
+`define CG_TAP_TLP_RESULT dut.tlp_result
+`define CG_TAP_LOCK_RESULT dut.lock_result
+`define CG_TAP_LOOP_UPDATE dut.loop_update
+`endif
+
   cg_strobe_t strobe;
   cg_dump_t   dump;
 
-  assign strobe = dut.strobe;
-  assign dump = dut.dump_out;
+  assign strobe = `CG_TAP_STROBE;
+  assign dump = `CG_TAP_DUMP_OUT;
   assign dump_valid = dut.dump_out_valid;
   assign dump_ready = dut.dump_out_ready;
 
@@ -291,13 +307,13 @@ module tb_top
   cg_update_t      update;
 
   assign loop_chain = 1'b1;
-  assign tlp = dut.tlp_result;
+  assign tlp = `CG_TAP_TLP_RESULT;
   assign tlp_valid = dut.tlp_result_valid;
   assign tlp_ready = dut.tlp_result_ready;
-  assign lock = dut.lock_result;
+  assign lock = `CG_TAP_LOCK_RESULT;
   assign lock_valid = dut.lock_result_valid;
   assign lock_ready = dut.lock_result_ready;
-  assign update = dut.loop_update;
+  assign update = `CG_TAP_LOOP_UPDATE;
   assign update_valid = dut.loop_update_valid;
   assign update_ready = dut.loop_update_ready;
 
