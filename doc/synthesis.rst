@@ -6,8 +6,9 @@ ASAP7 PDK. One flow configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``) serve every unit. You choose the unit with the
 ``UNIT`` variable, and the flow elaborates it from the design file list
 ``rtl/cg_top.f`` with that unit as the top module and its default parameters.
-The whole block is close to a million cells, so layout is done unit by unit,
-while synthesis and timing also run on the full design.
+The whole block is close to a million cells, so layout is done unit by unit.
+Synthesis is done unit by unit too, and ``make synth`` then stitches the unit
+netlists into one ``cg_top`` netlist, which is timed whole.
 
 Running the flow
 ----------------
@@ -23,9 +24,24 @@ the repository (``SYN_WORK``), one subfolder per unit.
    * - Target
      - What it does
    * - ``make synth``
-     - synthesizes ``cg_top`` and times it before placement
+     - synthesizes every unit and engine part alone, stitches the netlists
+       into ``cg_top`` and times it before placement
+   * - ``make netlist-BUILD``
+     - synthesizes one netlist of the stitched top, for example
+       ``make netlist-cg_corr_engine_e1``
    * - ``make synth-UNIT``
-     - the same for one unit, for example ``make synth-cg_corr_engine``
+     - synthesizes one unit and times it alone, for example
+       ``make synth-cg_corr_engine``
+   * - ``make synth-whole``
+     - synthesizes ``cg_top`` in one hierarchical run and times it
+   * - ``make gate-reset``
+     - releases the reset of each unit netlist of the stitched top from
+       unknown state in Icarus
+   * - ``make gate-reset-top``
+     - the same for the whole stitched netlist
+   * - ``make gate-open-loop``
+     - runs ``open_loop_one`` on the stitched netlist in the top-level
+       testbench
    * - ``make synth-units``
      - ``synth-UNIT`` for every unit in ``SYN_UNITS``
    * - ``make synth-engine-parts``
@@ -62,12 +78,26 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - the two accumulator parts, the pipeline, the registers, the dump
        buffer, the update store and the measurement latches
      - units for ``synth-engine-parts``
+   * - ``TOP_UNITS``
+     - every unit that ``cg_top`` instantiates, the engine left out
+     - units of the stitched top
+   * - ``ENGINE_BLOCKS``
+     - the engine parts that do not read ``EngineIndex``, with the replica
+       generator
+     - engine parts of the stitched top
+   * - ``ENGINE_INDICES``
+     - 0 1 2 3
+     - engines of the stitched top
+   * - ``GATE_TIMEOUT``, ``GATE_MEMORY_KB``
+     - 2400 and 8000000
+     - time and memory limits of the ``gate-open-loop`` build
 
 The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
 too large to lay out whole, and it joins the list once it can be built at a
 reduced size. Until then its replica generator is laid out on its own. One
-engine will stand for all four, because they differ only in their
-``EngineIndex`` parameter.
+engine will stand for all four, because they differ only in the first
+channel number that ``EngineIndex`` sets in the engine top and the update
+store.
 Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
 land.
 
@@ -83,12 +113,82 @@ Keep to one flow job at a time on a shared machine. Synthesis of one engine
 takes about six minutes on one core and of ``cg_top`` about 30 minutes, with a
 peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB.
 
+Stitched top
+------------
+
+``make synth`` builds ``cg_top`` from the netlists below, each synthesized
+alone with the same configuration and constraints. Every build has its own
+folder in ``SYN_WORK``, and it is made again when a source file, a file
+list, ``syn/config.mk`` or ``syn/constraints.sdc`` is newer than its
+netlist. You can run two builds side by side with ``make -j2 synth``.
+
+.. list-table:: Builds of the stitched top
+   :header-rows: 1
+
+   * - Build
+     - Top module
+     - Parameters
+     - Left as black boxes
+   * - every unit of ``TOP_UNITS``
+     - the unit
+     - defaults
+     -
+   * - every part of ``ENGINE_BLOCKS``
+     - the part
+     - defaults
+     -
+   * - ``cg_engine_update_e0`` to ``_e3``
+     - ``cg_engine_update``
+     - ``EngineIndex`` 0 to 3
+     -
+   * - ``cg_corr_engine_e0`` to ``_e3``
+     - ``cg_corr_engine``
+     - ``EngineIndex`` 0 to 3
+     - ``ENGINE_BLOCKS`` and ``cg_engine_update``
+   * - ``cg_top_glue``
+     - ``cg_top``
+     - defaults
+     - ``TOP_UNITS`` and ``cg_corr_engine``
+
+The glue builds keep the logic of the top module itself. In ``cg_top`` that
+is the reset and event synchronizers, the dump queue, the update routing and
+the interrupt collection, and in the engine the three selects of the engine
+top.
+
+``cg_top`` gives its units only type parameters, which equal their defaults,
+except for the ``EngineIndex`` of the four engines. Inside the engine,
+``EngineIndex`` reaches only the engine top and the update store, where it
+sets the first channel of the engine, a constant that is added to the slot
+of a dump and subtracted from the channel of an update. Because the
+constant changes gates, both are synthesized once per engine rather than
+shown to be alike. The code memory also has an ``EngineIndex`` parameter,
+which ``cg_top`` leaves at its default and which nothing reads.
+
+slang cannot leave a module with type parameters as a black box, so a glue
+build elaborates its units in full and ``syn/synth_boxes.tcl`` empties them
+before synthesis. ``scripts/synth_stitch.py`` then joins the netlists. It
+names the top module of each per-engine build after the build, points every
+emptied instance at the netlist of its unit, and stops when a module is
+defined twice or an instance has no netlist. OpenROAD links the joined
+netlist, ``syn/unit_timing.tcl`` times it as the stage ``stitched`` with
+``syn/constraints.sdc``, and ``scripts/timing_summary.sh`` prints the
+result. As for a unit, this timing is before placement, at the WC corner,
+on data pins only.
+
+The stitched report has two more sections. ``units`` gives the cells, flops,
+macros and area of each instance in ``cg_top``, and ``unit boundary paths
+WC setup`` lists the worst paths that start in one instance and end in
+another. Such a path always passes a net of the top level, so the report
+searches the 5,000 worst endpoints through those nets, and it fails when
+none of them joins two instances.
+
 Reports
 -------
 
 After synthesis or layout the flow runs ``syn/unit_timing.tcl``, which writes
 ``cg_timing_synth.rpt`` or ``cg_timing_final.rpt`` in the unit's build
-folder. ``scripts/timing_summary.sh`` then prints the slack table, the worst
+folder, or ``cg_timing_stitched.rpt`` in ``cg_top_stitched`` for
+``make synth``. ``scripts/timing_summary.sh`` then prints the slack table, the worst
 paths and the failing register groups from it. The summary fails when the
 report or any of its sections is missing or cannot be read, when a clock
 crossing has no exception, or when an endpoint is unconstrained. For
@@ -109,6 +209,9 @@ an unrouted net or on a router DRC violation.
    * - ``blocks``
      - cells, flops, macros and area of each block, named by up to three
        levels of module instances
+   * - ``units``
+     - cells, flops, macros and area of each instance in ``cg_top``, for
+       ``make synth`` only
    * - ``named paths``
      - the worst path of each path group that the unit names in
        ``syn/unit_timing.tcl``
@@ -121,6 +224,9 @@ an unrouted net or on a router DRC violation.
        budgets
    * - ``reset-driven paths``
      - data paths through a reset net, before placement only
+   * - ``unit boundary paths WC setup``
+     - the ten worst paths from one instance of ``cg_top`` to another, for
+       ``make synth`` only
    * - ``failing groups``
      - every failing endpoint, grouped by start and end register with the bit
        index removed
@@ -184,13 +290,17 @@ Flow settings
      - adders go to the flow's parallel-prefix carry logic rather than to
        chains of full-adder cells
    * - ``SYNTH_HIERARCHICAL``
-     - 1 for ``cg_top``, ``cg_corr_engine`` and ``cg_acq``, else 0
+     - 1 for the whole ``cg_top``, ``cg_corr_engine`` and ``cg_acq``, else 0
      - the sub-blocks of a large unit are mapped one at a time, which keeps
        run time and memory down
+   * - ``SYNTH_CANONICALIZE_TCL``
+     - ``syn/synth_boxes.tcl`` in a glue build
+     - empties the units of a glue build after elaboration
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_2048x39``, ``fakeram7_64x256``
-     - the code memory and coefficient macro, and the channel state macro of
-       the TLP, the lock estimators and the channel controller
+     - ``fakeram7_2048x39``, ``fakeram7_256x256``, ``fakeram7_64x256``
+     - the code memory and coefficient macro, the short FFT delay lines, and
+       the channel state macro of the TLP, the lock estimators and the
+       channel controller
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
      - setup at the slow corner, hold at both
@@ -208,10 +318,10 @@ Flow settings
      - at 45 % the part was far from routing clean after the first pass
        of detailed routing
 
-The macros have no RTL. ``syn/fakeram7_2048x39_blackbox.v`` and
-``syn/fakeram7_64x256_blackbox.v`` give slang their ports, and the flow
-replaces them with the Liberty views. ``cg_ram_sp`` picks the macro with its
-``MacroDepth`` parameter (2048 or 64).
+The macros have no RTL. The files ``syn/fakeram7_*_blackbox.v`` give slang
+their ports, and the flow replaces them with the Liberty views.
+``cg_ram_sp`` picks the macro with its ``MacroDepth`` parameter (2048, 256
+or 64).
 
 Constraints
 -----------
@@ -325,8 +435,169 @@ Measured results
 ----------------
 
 Synthesis figures are before placement, at the WC corner, with data pins
-only. The worst slack includes the port budgets above, and the register
-column gives the worst path between registers.
+only.
+
+Stitched top
+~~~~~~~~~~~~
+
+``make synth`` on the present design gives the figures below, and no path
+fails.
+
+.. list-table:: ``cg_top`` from ``make synth``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 1,312,861, of which 206,254 are flops
+   * - Macros
+     - 120 (109 ``fakeram7_2048x39``, 2 ``fakeram7_256x256`` and 9
+       ``fakeram7_64x256``), 8,984,576 bits
+   * - Area
+     - 572,405.2 µm², of which 388,771.5 µm² is macros
+   * - Worst setup slack
+     - +381.6 ps, inside the channel controller, from the overlay match
+       confirmation (``u_overlay.confirm_2q``) to the winning rotation
+       (``u_overlay.winner_o``), 44 cells
+   * - Worst path between units
+     - +807.8 ps, from the settling counter of the timebase
+       (``settle_q``) to the ring registers of the record writer
+       (``u_regs.next_o``), 31 cells
+   * - Failing endpoints, paths through reset nets, unsynchronized
+       crossings, unconstrained endpoints
+     - none
+   * - Run time
+     - 102 minutes of Yosys over the 26 builds, one at a time on a loaded
+       machine, 44 of them for the acquisition engine, at most 0.9 GB,
+       then 12.5 minutes and 8.8 GB to stitch and time
+
+.. list-table:: Instances of ``cg_top`` from ``make synth``
+   :header-rows: 1
+
+   * - Instance
+     - Netlist
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+   * - ``gen_engine[0].u_engine``
+     - ``cg_corr_engine_e0`` and the engine parts
+     - 185,159
+     - 34,736
+     - 0
+     - 26,935.3
+   * - ``gen_engine[1].u_engine``
+     - ``cg_corr_engine_e1`` and the engine parts
+     - 185,188
+     - 34,736
+     - 0
+     - 26,945.8
+   * - ``gen_engine[2].u_engine``
+     - ``cg_corr_engine_e2`` and the engine parts
+     - 185,720
+     - 34,736
+     - 0
+     - 27,005.3
+   * - ``gen_engine[3].u_engine``
+     - ``cg_corr_engine_e3`` and the engine parts
+     - 185,209
+     - 34,736
+     - 0
+     - 26,940.5
+   * - ``gen_engine[0..3].u_code_mem``
+     - ``cg_code_mem``, each
+     - 1,748
+     - 214
+     - 4
+     - 13,761.1
+   * - ``u_acq``
+     - ``cg_acq``
+     - 287,504
+     - 29,961
+     - 95
+     - 356,498.9
+   * - ``u_tlp``
+     - ``cg_tlp``
+     - 92,154
+     - 10,506
+     - 2
+     - 16,634.6
+   * - ``u_lock_est``
+     - ``cg_lock_est``
+     - 68,283
+     - 11,715
+     - 2
+     - 12,980.9
+   * - ``u_chan_ctrl``
+     - ``cg_chan_ctrl``
+     - 37,511
+     - 2,846
+     - 2
+     - 7,866.2
+   * - ``u_frontend``
+     - ``cg_frontend``
+     - 32,236
+     - 3,179
+     - 0
+     - 4,229.2
+   * - ``u_rec_writer``
+     - ``cg_rec_writer``
+     - 16,271
+     - 2,627
+     - 3
+     - 6,939.6
+   * - ``u_timebase``
+     - ``cg_timebase``
+     - 6,571
+     - 1,312
+     - 0
+     - 1,005.6
+   * - ``u_dump_arb``
+     - ``cg_dump_arb``
+     - 3,814
+     - 814
+     - 0
+     - 670.5
+   * - ``u_dump_fifo``
+     - ``cg_top_glue``
+     - 3,239
+     - 3,239
+     - 0
+     - 1,227.8
+   * - ``u_host_if``
+     - ``cg_host_if``
+     - 2,273
+     - 247
+     - 0
+     - 269.7
+   * - ``u_reset_adc``, ``u_reset_core``, ``u_event_sync``
+     - ``cg_top_glue``
+     - 8
+     - 8
+     - 0
+     - 3.1
+   * - top level
+     - ``cg_top_glue``
+     - 14,729
+     - 0
+     - 0
+     - 1,207.9
+
+The four engines differ by a few hundred cells because their first channel
+is a different constant in the dump and update paths. An engine has 4,522
+cells of its own (the three selects of the engine top). The blocks section
+of the report gives its parts, for example 34,333 cells for the pipeline
+and 32,014 for the settings and commands.
+The worst slack of the stitched top is that of a register path inside a
+unit, because no port budget applies between units, and the worst path
+between two units still has a third of the period to spare.
+
+Units synthesized alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit synthesized and timed alone gives the figures below. The worst
+slack includes the port budgets above, and the register column gives the
+worst path between registers.
 
 .. list-table::
    :header-rows: 1
@@ -387,19 +658,12 @@ column gives the worst path between registers.
      - 229.5
      - 1973.4
      - ``make synth-cg_dump_arb``
-   * - ``cg_top``
-     - 901,590
-     - 16
-     - 173,099.2
-     - 1028.5
-     - 1028.5
-     - ``make synth``
    * - ``cg_tlp``
-     - 90,716
+     - 92,154
      - 2
-     - 16,443.6
-     - 150.4
-     - 885.3
+     - 16,634.6
+     - 166.0
+     - 604.3
      - ``make synth-cg_tlp``
    * - ``cg_lock_est``
      - 68,283
@@ -444,11 +708,11 @@ column gives the worst path between registers.
      - 1,108.7
      - ``make synth-cg_acq_power``
    * - ``cg_acq``
-     - 288,552
-     - 101
-     - 379,946.2
-     - 736.8
-     - 747.7
+     - 287,504
+     - 95
+     - 356,498.9
+     - 631.2
+     - 764.1
      - ``make synth-cg_acq``
 
 The record writer gives its figures in its own unit document. The lock
@@ -460,35 +724,31 @@ The acquisition units are read from ``rtl/acq/acq_unit.f``, which holds
 the engine and the wrappers it needs without the rest of the design. The
 engine (``cg_acq``) is synthesized hierarchically, as it is inside
 ``cg_top``, and its cells, macros and memory are given in the acquisition
-engine document. The FFT's 15 macros are the delay lines of stages 1 to
-6, each a macro of half the delay and twice the sample width. Synthesized
-alone, the FFT's worst path is a port path from ``valid_i`` through the
-step enable to ``valid_o``, which keeps only the 20 % of the period that
-the port budgets leave. Inside the engine ``valid_i`` comes from a
-register, and the same step enable has 912.2 ps of slack. The engine's
-worst path is the tap input of the decimator against its 40 % input
-budget, and its worst register path is the FFT's input position counter
-into the position counter of stage 6.
+engine document. The FFT row was measured when its six macro delay lines
+took 15 deep macros, before stages 4 to 6 moved to one wide macro each,
+which leaves 9. Synthesized alone, the FFT's worst path is a port path from
+``valid_i`` through the step enable to ``valid_o``, which keeps only the
+20 % of the period that the port budgets leave. Inside the engine
+``valid_i`` comes from a register, and the same step enable has 990.9 ps of
+slack. The engine's worst path is the register bus input against its 40 %
+input budget, and its worst register path runs from the search settings
+through the detection test's products.
 
-No path fails at synthesis. In the run measured above, one path of
+No path fails at synthesis. In an earlier whole-design run, one path of
 ``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
 synchronized core reset itself, so the output sat behind the reset net of
 the whole core (about 61,000 loads on one inverter before placement). The
 output now comes from its own flop, which rises one cycle after the core
-leaves reset.
+leaves reset, and the stitched top sets no path aside.
 
-The ``cg_top`` row is from the design before the TLP, the lock estimators,
-the channel controller and the record writer were connected. ``make synth``
-on the connected design has not completed. A first run was stopped after 55
-minutes, with about 110 of the design's modules technology-mapped one at a
-time, on a machine shared with other jobs. A second run was stopped after
-16 minutes, still in the generic optimization passes, so that the rebuilt
-engine could be measured first. The engine alone then took 32 minutes of
-wall time at about a third of three cores, so the full design was left to a
-run on an otherwise idle machine. Until then the units are measured one at
-a time. Expect well over the 901,590 cells above, since the TLP alone adds
-90,716 and the lock estimators 68,283, while the one-hot selects take
-about 37,000 cells out of each of the four engines.
+The whole design in one run (``make synth-whole``) has not completed on
+the connected design. Two earlier attempts were stopped after 55 and 16
+minutes on a machine shared with other jobs, which is why ``make synth``
+builds the top from its units. The rows of ``cg_frontend``,
+``cg_timebase``, ``cg_host_if``, ``cg_code_mem``, ``cg_corr_engine``,
+``cg_replica``, ``cg_dump_arb`` and ``cg_chan_ctrl`` are from earlier
+runs of their targets. The ``cg_tlp``, ``cg_lock_est`` and ``cg_acq`` rows
+were measured again with the present design.
 
 The tightest path of the engine is its command issue check (``u_regs``, 26
 cells from the register bus through the slot decode, the parameter select
@@ -517,6 +777,45 @@ table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 
 ``make pnr`` over ``PNR_UNITS`` has not been run. One engine part has
 been laid out on its own, as described at the end of this document.
+
+Gate-level checks
+-----------------
+
+Both checks run on the stitched netlist that ``make synth`` writes, with the
+ASAP7 cell models of the flow (its ``*_RVT_*.v`` files and ``empty.v``) and
+the macro models of ``dv/models``. They are outside CI.
+
+``make gate-reset`` checks each instance of ``cg_top`` alone in Icarus,
+because the whole netlist needs more memory than the machine can give
+Icarus. The instances are the units of ``TOP_UNITS`` and the four engines,
+each engine with its parts. ``scripts/gate_reset_bench.py`` writes a
+testbench for each from the ports of its netlist, in which every flop and
+macro starts unknown. The testbench holds the resets for 40 core cycles
+with the clocks running and every other input at zero, releases them, and
+then checks every core cycle for 400 cycles that the control outputs are
+known. The control outputs are every output of up to 16 bits, which covers
+the valid, ready, event, select and slot outputs, and the handshake bits
+inside the wider struct ports: the valid, ready and error bits at the top
+of each register bus, refill and acquisition read struct, and the
+``awvalid``, ``wvalid``, ``bready``, ``awready``, ``wready``, ``bvalid``,
+``arready`` and ``rvalid`` fields of the AXI ports. The script stops when
+such a port does not have the width it expects. For any other wide output,
+which carries data, the testbench only prints how many of its bits are
+still unknown at the end. The target fails when any control output of any
+instance is ever unknown.
+
+``make gate-reset-top`` runs the same check on the whole netlist with
+``dv/gate/tb_gate_reset.sv``, which picks the control fields of the host
+and memory ports by their bit positions.
+
+``make gate-open-loop`` builds the top-level testbench (``dv/tb``) on the
+netlist with Verilator and runs ``open_loop_one`` with seed 1, which compares
+every dump with the model. The testbench is built with ``CG_GATE_LEVEL``
+defined. This leaves out the acquisition preload tasks, which a netlist does
+not have, and reads the observation points through the tap macros that
+``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
+splits the wide nets of the top into single bits. The build fails when it
+runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
 
 Engine layout plan
 ------------------

@@ -54,6 +54,8 @@ def main():
     used = {}
     tap_widths = {}
     lines_out = []
+    pieces = results / "builds"
+    pieces.mkdir(exist_ok=True)
 
     # Read and rename each netlist
     for build in builds:
@@ -65,6 +67,7 @@ def main():
         top = variant.group(1) if variant else None
         index = variant.group(2) if variant else None
         glue = build == "cg_top_glue" or top == "cg_corr_engine"
+        first_line = len(lines_out)
         for line in path.read_text().splitlines():
             split = SPLIT_WIRE.match(line)
             if split and build == "cg_top_glue" and split.group(1) in TAPS:
@@ -86,6 +89,9 @@ def main():
                 used.setdefault(cell, build)
                 line = f"{indent}{cell} {name} ("
             lines_out.append(line)
+
+        # Keep each renamed netlist on its own for the gate-level checks of one unit
+        (pieces / f"{build}.v").write_text("\n".join(lines_out[first_line:]) + "\n")
 
     # Check that every unit instance has its netlist
     for cell, build in sorted(used.items()):

@@ -62,7 +62,7 @@ define syn_timing
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
-.PHONY: synth synth-whole gate-netlist gate-reset gate-open-loop synth-units synth-engine-parts pnr pnr-table flow-check
+.PHONY: synth synth-whole gate-netlist gate-reset gate-reset-top gate-open-loop synth-units synth-engine-parts pnr pnr-table flow-check
 
 flow-check:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -117,15 +117,44 @@ GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
 GATE_CELLS = $(GATE_CELL_MODELS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MODELS = $(addprefix $(CG_REPO)/dv/models/,fakeram7_2048x39.sv fakeram7_256x256.sv \
   fakeram7_64x256.sv)
-GATE_TIMEOUT ?= 7200
-GATE_MEMORY_KB ?= 14000000
+GATE_TIMEOUT ?= 2400
+GATE_MEMORY_KB ?= 8000000
 
 gate-netlist: flow-check
 	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth"; exit 1; }
 	@test "$(words $(GATE_CELL_MODELS))" = 5 || { echo "gate: ASAP7 cell models not found"; exit 1; }
 
-# Release the reset of the netlist from unknown state in Icarus
+# Release the reset of each unit netlist from unknown state in Icarus
+# The whole netlist needs more memory than Icarus can have here, so every instance of cg_top is
+# checked alone, each engine with its parts.
+GATE_UNITS ?= $(TOP_UNITS) $(addprefix cg_corr_engine_e,$(ENGINE_INDICES))
+GATE_PIECES = $(dir $(GATE_NETLIST))builds
+gate_unit_builds = $(if $(filter cg_corr_engine_e%,$(1)),$(1) $(ENGINE_BLOCKS) \
+  cg_engine_update_$(lastword $(subst _, ,$(1))),$(1))
+
+# A unit that fails does not stop the others, and the target fails at the end.
+define gate_unit_reset
+	rm -f $(GATE_DIR)/reset_$(1).log
+	-$(CG_REPO)/scripts/gate_reset_bench.py $(1) $(GATE_DIR)/tb_$(1).sv \
+	  $(addprefix $(GATE_PIECES)/,$(addsuffix .v,$(call gate_unit_builds,$(1)))) && \
+	iverilog -g2012 -s tb_gate_unit -o $(GATE_DIR)/reset_$(1).vvp $(GATE_DIR)/tb_$(1).sv \
+	  $(addprefix $(GATE_PIECES)/,$(addsuffix .v,$(call gate_unit_builds,$(1)))) $(GATE_MODELS) \
+	  $(GATE_CELLS) 2> $(GATE_DIR)/reset_$(1).warnings && \
+	vvp -n $(GATE_DIR)/reset_$(1).vvp | tee $(GATE_DIR)/reset_$(1).log
+
+endef
+
 gate-reset: gate-netlist
+	mkdir -p $(GATE_DIR)
+	$(foreach unit,$(GATE_UNITS),$(call gate_unit_reset,$(unit)))
+	@failed=""; for unit in $(GATE_UNITS); do \
+	  grep -qs "^gate_reset: $$unit PASS" $(GATE_DIR)/reset_$$unit.log || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-reset: FAIL:$$failed"; exit 1; fi; \
+	echo "gate-reset: every unit leaves reset with its control outputs known"
+
+# Release the reset of the whole netlist in Icarus
+gate-reset-top: gate-netlist
 	mkdir -p $(GATE_DIR)
 	iverilog -g2012 -s tb_gate_reset -o $(GATE_DIR)/reset.vvp $(CG_REPO)/dv/gate/tb_gate_reset.sv \
 	  $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS)

@@ -96,7 +96,9 @@ module tb_gate_reset;
     repeat (RunCycles) begin
       @(negedge clk_core);
       cycle++;
-      if ($isunknown(control)) begin
+      // Icarus reports $isunknown true on some concatenations of known nets, so the check
+      // reduces with XOR, which gives X for any unknown bit.
+      if ((^control) === 1'bx) begin
         unknown_cycles++;
         if (unknown_cycles <= 10) begin
           $display("gate_reset: cycle %0d control outputs %b", cycle, control);

@@ -139,7 +139,9 @@ make coverage  # line, branch and cover-point coverage
 make formal    # SymbiYosys proofs
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its fastest killing test
 make model     # Murphi models of the record rings with Rumur (outside CI)
-make synth     # synthesis and timing before placement (outside CI)
+make synth     # every unit synthesized alone, stitched into cg_top and timed before placement (outside CI)
+make gate-reset      # stitched netlist leaves reset from X in Icarus (outside CI)
+make gate-open-loop  # open_loop_one on the stitched netlist in Verilator (outside CI)
 make pnr       # layout of each unit in PNR_UNITS (outside CI)
 make pnr-table # layout figures of the unit build folders
 ```
@@ -195,8 +197,9 @@ SymbiYosys.
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 0.00 samples (from the centre of the reported quarter chip) and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make regress` (`tb/acq_handoff`) |
 | Top-level trial from the ADC port, L1C pilot alone at 42 dB-Hz | search 7,234,688 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 +0.30 samples and -0.36 bins from the truth and detected, lock 100 ms after the handoff with every dump bit-exact, 70.0 M core cycles | `make regress` (`tb/acq_handoff_l1c`) |
 | Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 26,300 core cycles per processor second on `open_loop_all40` (1,368,363 core cycles, 40 slots) at a load average of about 30; earlier, on the first 5 M cycles of `loops_galileo_lock`, 33,200 to 35,100 at a load average of 15 to 28, and 23,785 to 30,971 for the default build before the acquisition engine was connected | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build` |
-| Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
-| Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2) before the bank-busy counters; `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154 with the former four-entry dump FIFO, not measured since the 40-record buffer (3 macros) replaced it; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
+| Whole design at 409.2 MHz, WC corner, before placement, every unit synthesized alone and stitched | 1,312,861 cells (206,254 flops), 120 macros, 572,405.2 um2 (388,771.5 um2 in macros); worst setup slack +381.6 ps (channel controller overlay match), worst path between units +807.8 ps (timebase to record writer), no failing endpoint | `make synth` |
+| Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
+| Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), or 89.6 % and 93.7 % with every point in, 10 of 13 cover points hit, in 1,147 processor seconds (budget 1,200) | `make coverage` |
@@ -229,8 +232,8 @@ Acquisition:
   delays measurement and event records in ring 0 by one record, which no
   top-level test covers. The preload hook of the testbenches writes the
   snapshot macros directly and checks nothing.
-- The whole engine meets 409.2 MHz before placement with 736.8 ps to spare
-  (`make synth-cg_acq`, 288,552 cells and 101 macros), but it has not been
+- The whole engine meets 409.2 MHz before placement with 631.2 ps to spare
+  (`make synth-cg_acq`, 287,504 cells and 95 macros), but it has not been
   placed. The FFT step enable (about 11,000 flops) and the 62 bank macros
   behind one read select and one write bus will lose the most slack once
   wires are added.
@@ -244,9 +247,7 @@ Acquisition:
   and `search_strong` have been run again since the reset `ACQ_CFAR` and
   the target's definition changed. The top-level Galileo trial
   `tb/acq_handoff` has not been run again either.
-- The memory plan needs 101 macros against the architecture's estimate of
-  about 95, because a row uses 32 of a macro's 39 bits. The FFT flushes
-  itself after eight idle cycles at a frame boundary. The decimator starts
+- The FFT flushes itself after eight idle cycles at a frame boundary. The decimator starts
   only on an exact match of the start sample.
 
 Front end:
