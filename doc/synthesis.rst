@@ -258,10 +258,13 @@ The summary also fails when the macro table does not add up to the macro
 count, when the block table does not add up to the cell count, and when a
 named path group matches no cell or no path. A macro's words and bits are
 read from its name, so a macro named other than ``fakeram7_WORDSxBITS``
-stops the report. The block table is only useful for a unit that is
-synthesized hierarchically, because a flat netlist keeps the instance
+stops the report. A generate scope, such as
+``gen_engine[0]``, stays with the instance below it in a block name. The
+block table is only useful for a unit that is synthesized hierarchically
+or stitched, because a flat netlist keeps the instance
 names of its flops but not of its gates, and those gates are counted in
-``top``.
+``top``. For ``make synth`` the summary also fails when the ``units`` table
+does not add up to the cell count or when no path between units is listed.
 
 Before placement only data pins are timed, at the WC corner. The resets are
 not buffered yet, so their recovery and removal checks are left to the laid
@@ -816,6 +819,70 @@ not have, and reads the observation points through the tap macros that
 ``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
 splits the wide nets of the top into single bits. The build fails when it
 runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
+
+.. list-table:: Reset from unknown state, from ``make gate-reset``
+   :header-rows: 1
+
+   * - Instance
+     - Control outputs checked
+     - Result
+     - Wide outputs still unknown at the end (bits)
+   * - ``u_frontend``
+     - 8
+     - known in every cycle
+     -
+   * - ``u_timebase``
+     - 10
+     - known in every cycle
+     -
+   * - each ``u_code_mem``
+     - 6
+     - known in every cycle
+     -
+   * - ``u_dump_arb``
+     - 2
+     - known in every cycle
+     - ``out_o`` (808 of 808)
+   * - ``u_tlp``
+     - 4
+     - known in every cycle
+     - ``result_o`` (445 of 445)
+   * - ``u_lock_est``
+     - 2
+     - known in every cycle
+     -
+   * - ``u_chan_ctrl``
+     - 6
+     - known in every cycle
+     - ``update_o`` (171 of 177)
+   * - ``u_host_if``
+     - 20
+     - known in every cycle
+     -
+   * - ``u_rec_writer``
+     - 14
+     - known in every cycle
+     - ``m_axi_req_o`` (99 of 140, the address, data and other payload)
+   * - ``u_acq``
+     - 7
+     - known in every cycle
+     -
+   * - each engine with its parts
+     - 9
+     - known in every cycle
+     - ``dump_o`` (802 of 808), ``meas_rd_data_o`` (157 of 157)
+
+Every wide output that is still unknown is a payload that goes with a
+known valid signal. The whole target took 19.5 minutes and at most 3.2 GB
+in Icarus, under four minutes for any one instance. The whole netlist was tried with ``make gate-reset-top`` and stopped when
+Icarus had grown to 13.8 GB after 2 minutes 45 seconds of elaboration,
+because the machine's memory is shared with a layout run.
+
+``make gate-open-loop`` has not run. Verilator parsed the netlist and the
+cell models and then ran out of its 8 GB limit 86 seconds into
+elaboration (``std::bad_alloc``), so no model was built. The netlist has
+1,312,861 cell instances, each an instance of a cell model with its own
+gates.
 
 Engine layout plan
 ------------------

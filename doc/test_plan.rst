@@ -2869,6 +2869,18 @@ on it), so it covers the context control only. The check that every loop read
 finds its coefficient bank busy is one of the TLP's own simulation
 assertions, so only the bench checks it.
 
+Gate-level checks
+-----------------
+
+Two checks run on the synthesized netlist of ``make synth``, outside CI,
+and the synthesis document describes them. ``make gate-reset`` releases
+the reset of every unit netlist of ``cg_top`` from unknown state in Icarus
+and requires every control output to be known in each of the 400 cycles
+after it. ``make gate-open-loop`` is meant to run ``open_loop_one`` on the
+whole netlist in the top-level testbench, and it has not run, because
+Verilator ran out of memory while elaborating the netlist. The README lists
+both limits among the known issues.
+
 Run time of the checks
 ----------------------
 

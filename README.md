@@ -199,6 +199,7 @@ SymbiYosys.
 | Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 26,300 core cycles per processor second on `open_loop_all40` (1,368,363 core cycles, 40 slots) at a load average of about 30; earlier, on the first 5 M cycles of `loops_galileo_lock`, 33,200 to 35,100 at a load average of 15 to 28, and 23,785 to 30,971 for the default build before the acquisition engine was connected | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build` |
 | Whole design at 409.2 MHz, WC corner, before placement, every unit synthesized alone and stitched | 1,312,861 cells (206,254 flops), 120 macros, 572,405.2 um2 (388,771.5 um2 in macros); worst setup slack +381.6 ps (channel controller overlay match), worst path between units +807.8 ps (timebase to record writer), no failing endpoint | `make synth` |
 | Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
+| Reset from X in Icarus, each unit netlist of the stitched top alone (ten units and the four engines with their parts) | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
@@ -315,11 +316,11 @@ Replica performance and synthesis:
   multipath test's clean pilot settles 0.0099 chip behind the direct path
   against its 0.01 chip limit, and the combined early and late values are
   checked only through the code error.
-- The full `make synth` of `cg_top` has not completed in two attempts on a
-  shared machine, and a third was not started because it could not finish
-  beside a layout run in the time available. Every unit is synthesized
-  alone. The engine's command-issue path has 157 ps of slack before
-  placement.
+- `make synth` times the whole design before placement only, on data
+  pins at the WC corner, from netlists synthesized unit by unit. The
+  synthesis of `cg_top` in one run (`make synth-whole`) has not completed
+  on the connected design. The engine's command-issue path has 157 ps of
+  slack when the engine is timed alone with its port budgets.
 - One unit has been laid out. `cg_engine_acc_boc6` passed
   `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`
   with the earlier register budgets of 15 % and 85 % between engine parts:
@@ -331,15 +332,24 @@ Replica performance and synthesis:
   setup slack +106.7 ps (WC) and +279.8 ps (BC), and worst hold slack
   +52.9 ps (WC) and +49.3 ps (BC).
 - Not run: the layout of the other engine parts and of the units in
-  `PNR_UNITS` (so `make pnr` as a whole), the stitched `cg_top` netlist, and
-  the gate-level checks (one top-level test on the synthesized netlist and
-  the reset check from X in Icarus).
-- The whole engine has not been synthesized again since the step dump
-  moved the dump claim into pipeline stage S1. The pipeline part alone, run
-  through the flow steps of `make synth-cg_engine_pipe`, has its worst
+  `PNR_UNITS` (so `make pnr` as a whole).
+- Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`).
+  Verilator parsed the netlist and the ASAP7 cell models and then ran out
+  of its 8 GB limit 86 seconds into elaboration, so no model was built.
+  The netlist has 1.3 million cell instances, and the machine's 23 GB are
+  shared with a layout run.
+- The reset check from X runs on each unit netlist alone (`make
+  gate-reset`), not on the whole netlist, because Icarus passed 13.8 GB
+  while elaborating the whole one (`make gate-reset-top`) and was stopped.
+  The logic of `cg_top` itself (reset and event synchronizers, dump queue,
+  update routing and interrupt collection) is therefore not checked from
+  X.
+- The whole engine has not been synthesized alone again since the step
+  dump moved the dump claim into pipeline stage S1. The pipeline part alone,
+  run through the flow steps of `make synth-cg_engine_pipe`, has its worst
   slack of 81.3 ps on an output port (83.6 ps before) and 1,149.9 ps on its
   worst register path (1,209.1 ps before), with 34,333 cells instead of
-  30,591.
+  30,591. The stitched top of `make synth` uses the present parts.
 
 Other:
 
