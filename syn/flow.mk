@@ -171,7 +171,8 @@ gate-open-loop: gate-netlist
 	ulimit -v $(GATE_MEMORY_KB) && timeout $(GATE_TIMEOUT) /usr/bin/time -v \
 	  $(MAKE) --no-print-directory -C $(CG_REPO) -f dv/tb/Makefile FILELIST=$(GATE_DIR)/tb.f \
 	  BUILD=$(GATE_DIR)/tb build 2>&1 | tee $(GATE_DIR)/build.log; test $${PIPESTATUS[0]} -eq 0
-	cd $(GATE_DIR)/tb && ./cg_tb open_loop_one 1 | tee $(GATE_DIR)/open_loop_one.log
+	cd $(GATE_DIR)/tb && ./cg_tb open_loop_one 1 | tee $(GATE_DIR)/open_loop_one.log; \
+	  test $${PIPESTATUS[0]} -eq 0
 
 # Lay out every unit
 # A failing unit does not stop the others, and the target fails at the end.
