@@ -89,6 +89,18 @@ ifeq ($(UNIT),cg_engine_acc_boc6)
   # as many violations after the first pass, so they are not used.
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.50
+else ifeq ($(UNIT),cg_host_if)
+  # Size the host interface by its pins
+  # Its 1,382 ports need a perimeter of about 133 um at two tracks per pin, so the die is set by
+  # the pins rather than by its 211 um2 of cells.
+  export CORE_UTILIZATION ?= 12
+  export PLACE_DENSITY ?= 0.60
+else ifeq ($(UNIT),cg_dump_arb)
+  # Size the dump arbiter by its pins
+  # Its four dump inputs and one output give 4,052 ports, which need a perimeter of about
+  # 390 um, against 677 um2 of cells.
+  export CORE_UTILIZATION ?= 6
+  export PLACE_DENSITY ?= 0.60
 else ifneq ($(filter $(UNIT),cg_top cg_code_mem),)
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.55
