@@ -394,6 +394,12 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
      - 3,000 peaks with the noise sum within two of the threshold, zero
        peaks and the largest factor
      - the detection formula
+   * - ``candidate_merges``
+     - cells that outrank two or three listed entries on either side of
+       them, in one bin, in two bins, across the end of the code period and
+       in a full list, then 600 cells in dense clusters of rising value
+     - model candidate list after every cell, and at least one kept cell
+       that removed two entries
 
 Every test above passes. The planted faults M45 to M48 fall on these
 units. M45 to M47 are killed by ``capture`` and ``fft_random``, and M48 is
@@ -620,6 +626,12 @@ time.
      - Galileo and L1C trial of seed 1 on a preloaded snapshot
      - at most 8,184,000 cycles from the ``ACQ_START`` write to
        ``ACQ_DONE``, printed
+   * - ``search_window_exponents``
+     - a preloaded snapshot of random samples whose size changes from one
+       millisecond to the next, with a silent millisecond, ``K`` = 4,
+       ``M`` = 1, ``N`` = 1
+     - window exponents from the model that differ across the search,
+       every result register and bytes 4 to 63 of the record bit-exact
 
 ``make test`` runs the suite as ``acq_search``. To stay within its budget
 it leaves ``search_strong``, ``search_review_a1``, ``search_review_a2``,

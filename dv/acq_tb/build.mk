@@ -28,6 +28,7 @@ ACQ_TB_RTL := \
 ACQ_TB_CPP := \
   $(ACQ_TB_ROOT)/dv/acq_tb/main.cpp \
   $(ACQ_TB_ROOT)/dv/acq_tb/bench.cpp \
+  $(ACQ_TB_ROOT)/dv/acq_tb/candidate_merges.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_search.cpp
@@ -71,6 +72,7 @@ CXX ?= g++
 
 ACQ_SEARCH_CPP := \
   $(ACQ_TB_ROOT)/dv/acq_tb/search_main.cpp \
+  $(ACQ_TB_ROOT)/dv/acq_tb/search_exponents.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_search.cpp \

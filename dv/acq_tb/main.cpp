@@ -17,6 +17,10 @@
 #include "cg_acq_model.h"
 #include "cg_acq_search.h"
 
+namespace acq_tb {
+int check_candidate_merges(Bench &bench, std::mt19937_64 &rng);
+}  // namespace acq_tb
+
 using acq_tb::Bench;
 using acq_tb::FftJob;
 using acq_tb::Frame;
@@ -470,6 +474,7 @@ const std::vector<Test> &tests() {
       {"noncoherent_row", 11, [](Bench &bench, std::mt19937_64 &rng) { return check_power(bench, rng); }},
       {"detection", 12, [](Bench &bench, std::mt19937_64 &rng) { return check_detection(bench, rng); }},
       {"capture", 6, [](Bench &bench, std::mt19937_64 &rng) { return check_captures(bench, rng); }},
+      {"candidate_merges", 13, acq_tb::check_candidate_merges},
   };
   return list;
 }

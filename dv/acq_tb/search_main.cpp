@@ -14,6 +14,10 @@
 #include "search_bench.h"
 #include "synth.h"
 
+namespace acq_tb {
+int search_window_exponents(int argc, char **argv);
+}  // namespace acq_tb
+
 namespace {
 
 namespace acq = cg::acq;
@@ -845,6 +849,7 @@ int main(int argc, char **argv) {
       {"search_reset_mid_capture", test_reset_mid_capture},
       {"search_reset_mid_search", test_reset_mid_search},
       {"search_time", test_search_time},
+      {"search_window_exponents", [] { case_failures += acq_tb::search_window_exponents(argc_saved, argv_saved); }},
   };
   std::vector<std::string> selected;
   for (int i = 1; i < argc; ++i) {

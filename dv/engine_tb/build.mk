@@ -33,6 +33,7 @@ ENGINE_TB_CPP := \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_acq.cpp \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_steps.cpp \
   $(ENGINE_TB_ROOT)/dv/engine_tb/tests_boundary.cpp \
+  $(ENGINE_TB_ROOT)/dv/engine_tb/tests_corners.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_model.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_model_rec.cpp \
   $(ENGINE_TB_ROOT)/dv/model/cg_fe_model.cpp
