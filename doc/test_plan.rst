@@ -251,6 +251,15 @@ Tests
        its update is discarded with ``UPDATE_DISCARD``, the host's carrier
        word stays, and the next dump carries ``restart`` and the new
        ``cmd_seq``
+   * - ``engine_tb/saturation_stopped_code``
+     - full-scale samples (7, 7 after the requantizer) on a slot whose code
+       NCO is stopped on one chip, until the model flags saturation after
+       about 1.2 M samples. The code NCO is then restarted, and the dump
+       that closes the integration carries the saturated flag and clamped
+       values, bit-exact with the model. The next dump is not saturated
+   * - ``engine_tb/nco_on_code_epoch``
+     - host NCO commands applied on the sample that opens a code period with
+       a dump, and one sample before and after it, every dump bit-exact
    * - ``tb/reg_smoke``
      - identification, reset values, SLVERR rules, W1C and ``irq``
    * - ``tb/axil_random``
@@ -390,6 +399,13 @@ Tests
      - 24 ADC resets alone, of 1 to 24 ADC cycles at random phases, every
        second one after a real overflow: ``FIFO_OVERFLOW`` stays clear and
        ``SAMPLE_GAP`` is raised each time
+   * - ``tb/fe_stages_short``
+     - every cleaning stage on together for eight AGC windows of 256 samples
+       with a DC offset, pulse pairs and the RF gain model, the gain word
+       written to 0 and then 63, a scale that clips, window exponents below
+       and above their range, the bypass with the loop frozen, a cancelled
+       commit and an immediate one. The harness compares every strobe and
+       register access with the model, with no channel running
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -598,6 +614,11 @@ Tests
        ±65, -128 and 127 on the shared dump sample of 40 channels and up to
        two samples before and after it, every dump bit-exact, no
        ``DUMP_OVERRUN``
+   * - ``tb/dump_burst_short``
+     - twelve channels, three on each engine, at half a chip per sample dump
+       on one sample twice, so the dump arbiter and the four-entry TLP queue
+       fill and wait. All 24 dump records reach ring 1, each compared with
+       the model byte for byte
    * - ``tb/integrity_host_step``
      - four closed-loop channels take a host step forward on the first
        sample of the last chip before a dump boundary: the step dump carries
@@ -940,7 +961,7 @@ Corner cases of the requirements
    * - Case
      - Test
    * - An NCO write on a code-epoch sample
-     - ``tb/cmd_on_epoch``
+     - ``tb/cmd_on_epoch``, ``engine_tb/nco_on_code_epoch``
    * - A replica or mask change at a dump
      - ``tb/commit_protocol``, ``tb/handoff_new_length``
    * - An overlay bit transition
@@ -948,7 +969,8 @@ Corner cases of the requirements
    * - Side-peak lock
      - ``tb/loops_bump_jump``
    * - Accumulator saturation under a strong jammer
-     - ``tb/accum_saturation``, ``tb/fe_jammer_saturation``
+     - ``tb/accum_saturation``, ``engine_tb/saturation_stopped_code``,
+       ``tb/fe_jammer_saturation``
 
 Front end
 ---------
@@ -1562,7 +1584,9 @@ are the cover points of the acquisition unit testbench.
      - ``cg_engine_pipe``
      - an NCO command executes on the sample where a slot opens a code
        period with a dump
-     - hit by ``engine_tb/update_and_cmd_same_sample``
+     - hit by ``engine_tb/nco_on_code_epoch``. ``engine_tb/update_and_cmd_same_sample``
+       aims at a millisecond boundary that its random start decides, and no
+       longer lands on a code epoch
    * - ``replica_change_at_dump``
      - ``cg_engine_pipe``
      - settings with a new pilot selection or BOC(6,1) blanking or sign are
@@ -1585,7 +1609,7 @@ are the cover points of the acquisition unit testbench.
    * - ``accumulator_saturation``
      - ``cg_engine_pipe``
      - a dump record with its saturated flag
-     - missed. Only ``tb/accum_saturation`` saturates an accumulator, and it is not run (190 s on an idle core without coverage)
+     - hit by ``engine_tb/saturation_stopped_code``
    * - ``coherent_sum_saturated``
      - ``cg_acq_corr``
      - the sum of the lanes is beyond the range of the coherent sum
@@ -1606,12 +1630,12 @@ are the cover points of the acquisition unit testbench.
    * - ``candidate_replaces_two``
      - ``cg_acq_cand``
      - a kept cell that removes two neighbouring entries
-     - missed by every test run
+     - hit by ``acq_tb/candidate_merges``
    * - ``windows_with_different_exponents``
      - ``cg_acq_search``
      - a window exponent that differs from an earlier window of the same
        search
-     - missed by every test run
+     - hit by ``acq_search/search_window_exponents``
 
 Runs
 ~~~~
@@ -1634,7 +1658,8 @@ budget on a coverage build.
      - ``reg_smoke``, ``axil_random``, ``axi_mem_check``,
        ``records_irq_quiet``, ``records_pps_events``,
        ``records_stall_state``, ``records_ring_full``,
-       ``records_error_restart``, ``fe_adc_reset_overflow``
+       ``records_error_restart``, ``fe_adc_reset_overflow``,
+       ``fe_stages_short``, ``dump_burst_short``
      - The closed-loop, accuracy and handoff runs (``loops_*``,
        ``acq_handoff``) take 4 to 35 minutes each on the fast build without
        coverage. ``replica_snr_loss``, ``accum_saturation``,
@@ -1651,11 +1676,25 @@ budget on a coverage build.
        took 13 to 143 processor seconds each, and those with per-test data
        (``cmd_on_epoch``, ``epoch_drop``, ``meas_read_during_stall``) added
        8 points (``cmd_on_epoch``, 125 processor seconds) or none. The others
-       were not measured.
+       were not measured. ``fe_stage_bypass`` and ``fe_dc_removal`` were
+       stopped after about 60 processor seconds on the coverage build
+       before they ended. The coverage build of the top level ran at 4,400
+       to 6,300 core cycles per second here, so each 1 ms dump that these
+       tests wait for (409,200 core cycles) costs over a minute. ``fe_stages_short`` and ``dump_burst_short`` were written for
+       the front end and the dump path instead, and ``fe_count_clear_short``
+       is a known failure
    * - ``engine_tb``
-     - every test but two
-     - ``random_mix`` and ``reset_mid_traffic`` added no point over the
-       other measured tests
+     - ``update_and_cmd_same_sample``, ``late_update``,
+       ``update_overrun``, ``dump_backpressure``,
+       ``all_slots_same_sample``, ``code_step_window``, ``acq_reads``,
+       ``random_mix_tight``, ``saturation_stopped_code``,
+       ``nco_on_code_epoch``
+     - ``update_basic``, ``second_cmd_pending`` and
+       ``stale_update_after_handoff`` together added no point over the
+       others run, on the per-test data of a run that held them.
+       ``random_mix`` and ``reset_mid_traffic`` added no point in an earlier
+       measurement. The seven ``step_*`` and ``host_step_*`` tests were not
+       measured
    * - ``tlp_tb``, ``ctrl_tb``, ``lock_tb``, ``fe_tb``, ``acq_tb``
      - every test
      - none
@@ -1664,7 +1703,7 @@ budget on a coverage build.
      - ``reset`` added no point, and ``galileo`` and ``l1c`` are search
        trials of 60 and 130 s on an idle core without coverage
    * - ``acq_search``
-     - ``search_start_checks``
+     - ``search_start_checks``, ``search_window_exponents``
      - ``search_silent``, ``search_snapshot_length``, ``search_peak_wrap``
        and ``search_reset_mid_capture`` added 2 points or none each over the
        other measured tests. The trials, review cases and the other searches

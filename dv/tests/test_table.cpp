@@ -86,6 +86,9 @@ const std::vector<TestCase> &test_table() {
       {"loops_overlay_search_short", test_loops_overlay_search_short, 30'000'000},
       {"loops_bump_jump_short", test_loops_bump_jump_short, 30'000'000},
       {"loops_loss_reacq_short", test_loops_loss_reacq_short, 60'000'000},
+      {"fe_stages_short", test_fe_stages_short, 600'000},
+      {"fe_count_clear_short", test_fe_count_clear_short, 600'000},
+      {"dump_burst_short", test_dump_burst_short, 1'500'000},
   };
   return table;
 }

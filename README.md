@@ -265,6 +265,13 @@ Front end:
   event now leaves a flop) cannot be shown by a zero-delay simulation, so
   `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
   no channel, so it compares strobes only.
+- `tb/fe_count_clear_short` fails and is listed in `dv/known_failures.txt`.
+  It clears `BLANK_COUNT` and `REQ_CLIPS` while pulse pairs are being
+  blanked and then changes the stages. Every strobe and every read matches
+  the model until the stages are turned off, and then `BLANK_COUNT` reads
+  1,148 where the model gives 1,151 (seed 1). The same run without the
+  clears (`tb/fe_stages_short`) passes. The cause has not been traced to
+  the design, the model or the harness.
 
 Tracking loops:
 
