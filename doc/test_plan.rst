@@ -406,6 +406,11 @@ Tests
        and above their range, the bypass with the loop frozen, a cancelled
        commit and an immediate one. The harness compares every strobe and
        register access with the model, with no channel running
+   * - ``tb/fe_count_clear_short``
+     - the run of ``fe_stages_short`` with ``BLANK_COUNT`` and ``REQ_CLIPS``
+       cleared by host writes while pulse pairs are being blanked. It fails
+       and is a known issue: after the stages are turned off,
+       ``BLANK_COUNT`` reads three below the model
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1541,6 +1546,11 @@ line, or a region from one match to the next), so it does not depend on line
 numbers. The report prints how many points each rule took out and warns about
 a rule that takes none.
 
+Every rule was compared with the merged data of the run given under Results
+below. No rule takes out only points that a test hits, so none was removed. Some
+points of two rules are hit: the preload hook by the testbenches that call
+it, and the TLP program checks by the start-up assertion of ``cg_tlp``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1600,7 +1610,7 @@ are the cover points of the acquisition unit testbench.
      - ``cg_engine_pipe``
      - the overlay bit of a slot's wiped dump differs from that of its
        previous wiped dump
-     - hit by ``engine_tb/code_step_window`` and four other ``engine_tb`` tests
+     - hit by ``engine_tb/random_mix_tight`` and four other ``engine_tb`` tests
    * - ``side_peak_jump_early``, ``side_peak_jump_late``
      - ``cg_chan_ctrl``
      - a bump-jump step toward the very early or very late tap in the lock
@@ -1621,16 +1631,18 @@ are the cover points of the acquisition unit testbench.
    * - ``candidate_equal_value``
      - ``cg_acq_cand``
      - a cell equal in value to a listed entry
-     - hit by ``acq_tb/candidates`` and ``acq_top_tb/preload``
+     - hit by ``acq_tb/candidates``, ``acq_tb/candidate_merges`` and
+       ``acq_search/search_window_exponents``
    * - ``candidate_neighbour_across_period_end``
      - ``cg_acq_cand``
      - a cell that is a neighbour of an entry only across the end of the
        code period
-     - hit by ``acq_tb/candidates``
+     - hit by ``acq_tb/candidates`` and ``acq_tb/candidate_merges``
    * - ``candidate_replaces_two``
      - ``cg_acq_cand``
      - a kept cell that removes two neighbouring entries
-     - hit by ``acq_tb/candidate_merges``
+     - hit by ``acq_tb/candidate_merges`` and
+       ``acq_search/search_window_exponents``
    * - ``windows_with_different_exponents``
      - ``cg_acq_search``
      - a window exponent that differs from an earlier window of the same
@@ -1658,8 +1670,7 @@ budget on a coverage build.
      - ``reg_smoke``, ``axil_random``, ``axi_mem_check``,
        ``records_irq_quiet``, ``records_pps_events``,
        ``records_stall_state``, ``records_ring_full``,
-       ``records_error_restart``, ``fe_adc_reset_overflow``,
-       ``fe_stages_short``, ``dump_burst_short``
+       ``fe_adc_reset_overflow``, ``fe_stages_short``, ``dump_burst_short``
      - The closed-loop, accuracy and handoff runs (``loops_*``,
        ``acq_handoff``) take 4 to 35 minutes each on the fast build without
        coverage. ``replica_snr_loss``, ``accum_saturation``,
@@ -1680,21 +1691,27 @@ budget on a coverage build.
        stopped after about 60 processor seconds on the coverage build
        before they ended. The coverage build of the top level ran at 4,400
        to 6,300 core cycles per second here, so each 1 ms dump that these
-       tests wait for (409,200 core cycles) costs over a minute. ``fe_stages_short`` and ``dump_burst_short`` were written for
-       the front end and the dump path instead, and ``fe_count_clear_short``
-       is a known failure
+       tests wait for (409,200 core cycles) costs over a minute.
+       ``fe_stages_short`` and ``dump_burst_short`` were written for the
+       front end and the dump path instead, and ``fe_count_clear_short`` is
+       a known failure. ``records_error_restart`` (19 processor seconds on
+       the coverage build) adds one branch of ``cg_rec_regs`` and is left
+       out to keep the budget
    * - ``engine_tb``
      - ``update_and_cmd_same_sample``, ``late_update``,
-       ``update_overrun``, ``dump_backpressure``,
-       ``all_slots_same_sample``, ``code_step_window``, ``acq_reads``,
-       ``random_mix_tight``, ``saturation_stopped_code``,
-       ``nco_on_code_epoch``
-     - ``update_basic``, ``second_cmd_pending`` and
-       ``stale_update_after_handoff`` together added no point over the
-       others run, on the per-test data of a run that held them.
-       ``random_mix`` and ``reset_mid_traffic`` added no point in an earlier
-       measurement. The seven ``step_*`` and ``host_step_*`` tests were not
-       measured
+       ``dump_backpressure``, ``acq_reads``, ``random_mix_tight``,
+       ``saturation_stopped_code``, ``nco_on_code_epoch``,
+       ``step_back_then_forward``, ``host_step_stale_update``,
+       ``host_step_stale_dump``
+     - ``update_basic``, ``second_cmd_pending``,
+       ``stale_update_after_handoff``, ``update_overrun``,
+       ``all_slots_same_sample`` and ``code_step_window`` together add no
+       point over the tests run, on per-test data (``code_step_window``
+       alone took 56 processor seconds). ``step_back_dump_20ms`` adds one
+       branch for 6 processor seconds. ``random_mix`` and
+       ``reset_mid_traffic`` added no point in an earlier measurement, and
+       ``step_boundary_sizes``, ``step_boundary_periods`` and
+       ``step_boundary_sweep`` were not measured
    * - ``tlp_tb``, ``ctrl_tb``, ``lock_tb``, ``fe_tb``, ``acq_tb``
      - every test
      - none
@@ -1703,8 +1720,10 @@ budget on a coverage build.
      - ``reset`` added no point, and ``galileo`` and ``l1c`` are search
        trials of 60 and 130 s on an idle core without coverage
    * - ``acq_search``
-     - ``search_start_checks``, ``search_window_exponents``
-     - ``search_silent``, ``search_snapshot_length``, ``search_peak_wrap``
+     - ``search_window_exponents``
+     - ``search_start_checks`` (38 processor seconds) adds five points of
+       the start checks in ``cg_acq`` and is left out to keep the budget.
+       ``search_silent``, ``search_snapshot_length``, ``search_peak_wrap``
        and ``search_reset_mid_capture`` added 2 points or none each over the
        other measured tests. The trials, review cases and the other searches
        (``search_trials_*``, ``search_review_*``, ``search_record_hold``, ``search_reset_mid_search``, ``search_time``,
@@ -1715,9 +1734,10 @@ budget on a coverage build.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage JOBS=4`` on a clean
-build folder, with an empty compiler cache, at a load average of 25 to 32 on
-8 cores. ``make coverage`` prints the same table per file as well.
+The figures below were measured with ``make coverage JOBS=2`` in a new
+build folder, with an empty compiler cache, at a load average of 20 to 26
+on 8 cores. ``make coverage`` prints the same table per
+file as well.
 
 .. list-table::
    :header-rows: 1
@@ -1728,30 +1748,30 @@ build folder, with an empty compiler cache, at a load average of 25 to 32 on
      - Lines, exclusions out
      - Branches, exclusions out
    * - ``rtl/acq``
-     - 93.6 % (633 of 676)
-     - 94.7 % (432 of 456)
-     - 98.3 % (625 of 636)
-     - 96.0 % (432 of 450)
+     - 93.3 % (631 of 676)
+     - 95.0 % (433 of 456)
+     - 98.0 % (623 of 636)
+     - 96.2 % (433 of 450)
    * - ``rtl/code_mem``
      - 97.1 % (66 of 68)
      - 100.0 % (48 of 48)
      - 97.1 % (66 of 68)
      - 100.0 % (48 of 48)
    * - ``rtl/common``
-     - 100.0 % (30 of 30)
+     - 100.0 % (36 of 36)
      - 100.0 % (28 of 28)
-     - 100.0 % (30 of 30)
+     - 100.0 % (36 of 36)
      - 100.0 % (28 of 28)
    * - ``rtl/engine``
-     - 99.8 % (402 of 403)
-     - 97.4 % (187 of 192)
-     - 99.8 % (402 of 403)
-     - 97.4 % (187 of 192)
+     - 99.8 % (419 of 420)
+     - 97.7 % (217 of 222)
+     - 99.8 % (419 of 420)
+     - 97.7 % (217 of 222)
    * - ``rtl/frontend``
-     - 78.7 % (277 of 352)
-     - 78.3 % (155 of 198)
-     - 78.7 % (277 of 352)
-     - 78.3 % (155 of 198)
+     - 94.1 % (337 of 358)
+     - 94.6 % (193 of 204)
+     - 94.1 % (337 of 358)
+     - 94.6 % (193 of 204)
    * - ``rtl/host``
      - 98.9 % (86 of 87)
      - 100.0 % (48 of 48)
@@ -1763,48 +1783,73 @@ build folder, with an empty compiler cache, at a load average of 25 to 32 on
      - 98.1 % (509 of 519)
      - 97.5 % (197 of 202)
    * - ``rtl/record``
-     - 71.4 % (197 of 276)
-     - 94.9 % (129 of 136)
-     - 71.4 % (197 of 276)
-     - 94.9 % (129 of 136)
+     - 86.7 % (247 of 285)
+     - 95.0 % (152 of 160)
+     - 86.7 % (247 of 285)
+     - 95.0 % (152 of 160)
    * - ``rtl/replica``
      - 97.8 % (177 of 181)
      - 100.0 % (82 of 82)
      - 97.8 % (177 of 181)
      - 100.0 % (82 of 82)
    * - ``rtl/timebase``
-     - 100.0 % (89 of 89)
-     - 96.2 % (75 of 78)
-     - 100.0 % (89 of 89)
-     - 96.2 % (75 of 78)
+     - 100.0 % (101 of 101)
+     - 89.0 % (89 of 100)
+     - 100.0 % (101 of 101)
+     - 89.0 % (89 of 100)
    * - ``rtl/tlp``
-     - 77.0 % (389 of 505)
-     - 92.1 % (164 of 178)
-     - 96.8 % (363 of 375)
-     - 98.1 % (157 of 160)
+     - 77.7 % (404 of 520)
+     - 92.3 % (168 of 182)
+     - 96.9 % (378 of 390)
+     - 98.2 % (161 of 164)
    * - ``rtl/top``
      - 100.0 % (45 of 45)
-     - 79.2 % (19 of 24)
+     - 100.0 % (24 of 24)
      - 100.0 % (45 of 45)
-     - 79.2 % (19 of 24)
+     - 100.0 % (24 of 24)
    * - all of ``rtl``
-     - 89.6 % (2,900 of 3,238)
-     - 93.7 % (1,564 of 1,670)
-     - 93.7 % (2,866 of 3,060)
-     - 94.6 % (1,557 of 1,646)
+     - 92.6 % (3,058 of 3,303)
+     - 95.6 % (1,679 of 1,756)
+     - 96.8 % (3,024 of 3,125)
+     - 96.5 % (1,672 of 1,732)
 
-Both targets are met with the exclusions out (93.7 % of lines and 94.6 % of
-branches), and the branch target is met with every point in. Some units are
-below 90 % on their own: the front end outside the notch (``cg_fe_agc``,
-``cg_fe_blank``, ``cg_fe_dc``, ``cg_fe_regs``, ``cg_fe_requant``), whose
-tests with dumps are not run, the record builder's lines (``cg_rec_build``
-44 %, the acquisition and dump record layouts), and the branches of
-``rtl/top`` (``cg_dump_arb`` and ``cg_dump_fifo`` under many dumps on one
-sample). ``build/coverage/missed.txt`` lists every point that was not hit.
+Both targets are met with the exclusions out (96.8 % of lines and 96.5 % of
+branches), and with every point in (92.6 % and 95.6 %). All 13 cover points
+are hit. The front end outside the notch (94.1 % of lines and 94.6 % of
+branches for ``rtl/frontend``), the dump arbiter and queue (100 % of
+``rtl/top``) and the record path's branches are now above 90 %, through
+``tb/fe_stages_short`` and ``tb/dump_burst_short``.
 
-The whole run took 1,147 processor seconds (``/usr/bin/time`` around
-``make coverage``), against the budget of 1,200, and 1,375 s of wall time.
-The builds took 900 of them.
+Two units stay below 90 % with the exclusions out:
+
+* ``rtl/record`` lines (86.7 %). ``cg_rec_build`` is at 73.0 %, because the
+  acquisition record layout needs a search at the top level
+  (``tb/records_acq``, 64 s on an idle core without coverage, several
+  times that on the coverage build). The lines of the measurement record
+  layout are not hit either, although ``tb/records_stall_state`` writes two
+  measurement records that match the model. Why Verilator counts those
+  lines as missed was not looked into.
+* ``rtl/timebase`` branches (89.0 %). The missed branches of
+  ``cg_timebase_marks`` set and clear the ``PPS_STATUS`` invalid and skip
+  bits, which ``tb/time_ref_*`` and the ``time_tb`` bench exercise. Neither
+  is in the subset (``time_tb`` and ``rec_tb`` are not coverage suites),
+  and their cost on the coverage build was not measured.
+
+Within the units, ``cg_acq_plan`` and ``cg_acq_queue`` (the unmeasured
+search trials), ``cg_acq_store`` and ``cg_engine_acc_lane`` branches,
+``cg_fe_dc`` and ``cg_fe_requant`` lines (the saturation of the DC
+estimate and of the requantizer input), ``cg_rec_regs`` branches and
+``cg_timebase_marks`` branches stay below 90 % on their own.
+``build/coverage/missed.txt`` lists every point that was not hit.
+
+The whole run took 1,059 processor seconds (``/usr/bin/time`` around
+``make coverage``), against the budget of 1,200, and 1,035 s of wall time.
+The builds took 827 of them. An earlier run that also held
+``engine_tb/code_step_window``, ``engine_tb/all_slots_same_sample``,
+``engine_tb/update_overrun``, ``tb/records_error_restart`` and
+``acq_search/search_start_checks``, but not the three step tests, took
+1,300 processor seconds at a load average of 27 to 36, so those five were
+left out.
 
 .. list-table::
    :header-rows: 1
@@ -1813,32 +1858,36 @@ The builds took 900 of them.
      - Build, processor seconds
      - Tests, processor seconds
    * - ``tb``
-     - 393
-     - 60
+     - 355
+     - 69
    * - ``engine_tb``
-     - 109
-     - 112
+     - 105
+     - 101
    * - ``tlp_tb``
-     - 91
-     - 3
+     - 62
+     - 4
    * - ``ctrl_tb``
-     - 77
+     - 63
      - 0
    * - ``lock_tb``
-     - 37
+     - 31
      - 0
    * - ``fe_tb``
-     - 9
+     - 7
      - 0
    * - ``acq_tb``
-     - 57
-     - 6
+     - 60
+     - 7
    * - ``acq_top_tb``
-     - 65
-     - 19
+     - 72
+     - 22
    * - ``acq_search``
-     - 62
-     - 35
+     - 72
+     - 17
+
+``engine_tb/saturation_stopped_code`` takes 66 of the 101 processor seconds
+of its suite, because the saturation needs about 1.2 M samples of 10 core
+cycles each.
 
 A first top-level coverage build, without the checkers and with the C++
 optimization of ``make test``, took 714 processor seconds, and the same
