@@ -1670,6 +1670,7 @@ budget on a coverage build.
      - ``reg_smoke``, ``axil_random``, ``axi_mem_check``,
        ``records_irq_quiet``, ``records_pps_events``,
        ``records_stall_state``, ``records_ring_full``,
+       ``time_ref_adc_window``, ``time_ref_pps_lead``,
        ``fe_adc_reset_overflow``, ``fe_stages_short``, ``dump_burst_short``
      - The closed-loop, accuracy and handoff runs (``loops_*``,
        ``acq_handoff``) take 4 to 35 minutes each on the fast build without
@@ -1696,7 +1697,8 @@ budget on a coverage build.
        front end and the dump path instead, and ``fe_count_clear_short`` is
        a known failure. ``records_error_restart`` (19 processor seconds on
        the coverage build) adds one branch of ``cg_rec_regs`` and is left
-       out to keep the budget
+       out to keep the budget, and ``time_ref_resets`` adds no point over
+       the other two ``time_ref`` tests
    * - ``engine_tb``
      - ``update_and_cmd_same_sample``, ``late_update``,
        ``dump_backpressure``, ``acq_reads``, ``random_mix_tight``,
@@ -1735,7 +1737,7 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``make coverage JOBS=2`` in a new
-build folder, with an empty compiler cache, at a load average of 20 to 26
+build folder, with an empty compiler cache, at a load average of 20 to 29
 on 8 cores. ``make coverage`` prints the same table per
 file as well.
 
@@ -1794,9 +1796,9 @@ file as well.
      - 100.0 % (82 of 82)
    * - ``rtl/timebase``
      - 100.0 % (101 of 101)
-     - 89.0 % (89 of 100)
+     - 95.0 % (95 of 100)
      - 100.0 % (101 of 101)
-     - 89.0 % (89 of 100)
+     - 95.0 % (95 of 100)
    * - ``rtl/tlp``
      - 77.7 % (404 of 520)
      - 92.3 % (168 of 182)
@@ -1809,42 +1811,42 @@ file as well.
      - 100.0 % (24 of 24)
    * - all of ``rtl``
      - 92.6 % (3,058 of 3,303)
-     - 95.6 % (1,679 of 1,756)
+     - 96.0 % (1,685 of 1,756)
      - 96.8 % (3,024 of 3,125)
-     - 96.5 % (1,672 of 1,732)
+     - 96.9 % (1,678 of 1,732)
 
-Both targets are met with the exclusions out (96.8 % of lines and 96.5 % of
-branches), and with every point in (92.6 % and 95.6 %). All 13 cover points
+Both targets are met with the exclusions out (96.8 % of lines and 96.9 % of
+branches), and with every point in (92.6 % and 96.0 %). All 13 cover points
 are hit. The front end outside the notch (94.1 % of lines and 94.6 % of
 branches for ``rtl/frontend``), the dump arbiter and queue (100 % of
 ``rtl/top``) and the record path's branches are now above 90 %, through
-``tb/fe_stages_short`` and ``tb/dump_burst_short``.
+``tb/fe_stages_short`` and ``tb/dump_burst_short``, and so are the
+timebase's branches (95.0 %), through ``tb/time_ref_adc_window`` and
+``tb/time_ref_pps_lead``.
 
-Two units stay below 90 % with the exclusions out:
-
-* ``rtl/record`` lines (86.7 %). ``cg_rec_build`` is at 73.0 %, because the
-  acquisition record layout needs a search at the top level
-  (``tb/records_acq``, 64 s on an idle core without coverage, several
-  times that on the coverage build). The lines of the measurement record
-  layout are not hit either, although ``tb/records_stall_state`` writes two
-  measurement records that match the model. Why Verilator counts those
-  lines as missed was not looked into.
-* ``rtl/timebase`` branches (89.0 %). The missed branches of
-  ``cg_timebase_marks`` set and clear the ``PPS_STATUS`` invalid and skip
-  bits, which ``tb/time_ref_*`` and the ``time_tb`` bench exercise. Neither
-  is in the subset (``time_tb`` and ``rec_tb`` are not coverage suites),
-  and their cost on the coverage build was not measured.
+One unit stays below 90 % with the exclusions out. The lines of
+``rtl/record`` reach 86.7 %, and ``cg_rec_build`` is at 73.0 %, because the
+acquisition record layout needs a search at the top level
+(``tb/records_acq``, 64 s on an idle core without coverage, several times
+that on the coverage build). The lines of the measurement record layout are
+not hit either, although ``tb/records_stall_state`` writes two measurement
+records that match the model. Why Verilator counts those lines as missed
+was not looked into. ``time_tb`` and ``rec_tb`` are not coverage suites.
 
 Within the units, ``cg_acq_plan`` and ``cg_acq_queue`` (the unmeasured
 search trials), ``cg_acq_store`` and ``cg_engine_acc_lane`` branches,
 ``cg_fe_dc`` and ``cg_fe_requant`` lines (the saturation of the DC
-estimate and of the requantizer input), ``cg_rec_regs`` branches and
-``cg_timebase_marks`` branches stay below 90 % on their own.
+estimate and of the requantizer input) and ``cg_rec_regs`` branches stay
+below 90 % on their own.
 ``build/coverage/missed.txt`` lists every point that was not hit.
 
-The whole run took 1,059 processor seconds (``/usr/bin/time`` around
-``make coverage``), against the budget of 1,200, and 1,035 s of wall time.
-The builds took 827 of them. An earlier run that also held
+The whole run took 824 processor seconds (``/usr/bin/time`` around
+``make coverage``), against the budget of 1,200, and 765 s of wall time.
+The builds took 647 of them. The run before it, without the two
+``time_ref`` tests and otherwise the same, took 1,059 processor seconds at
+a load average of 20 to 26, of which 827 in the builds, so the figure
+varies by about a quarter from run to run on this shared machine. An earlier
+run that also held
 ``engine_tb/code_step_window``, ``engine_tb/all_slots_same_sample``,
 ``engine_tb/update_overrun``, ``tb/records_error_restart`` and
 ``acq_search/search_start_checks``, but not the three step tests, took
@@ -1858,34 +1860,34 @@ left out.
      - Build, processor seconds
      - Tests, processor seconds
    * - ``tb``
-     - 355
-     - 69
+     - 312
+     - 45
    * - ``engine_tb``
-     - 105
-     - 101
+     - 120
+     - 96
    * - ``tlp_tb``
-     - 62
-     - 4
+     - 41
+     - 3
    * - ``ctrl_tb``
-     - 63
+     - 41
      - 0
    * - ``lock_tb``
-     - 31
+     - 22
      - 0
    * - ``fe_tb``
-     - 7
+     - 5
      - 0
    * - ``acq_tb``
-     - 60
-     - 7
+     - 33
+     - 3
    * - ``acq_top_tb``
-     - 72
-     - 22
+     - 35
+     - 11
    * - ``acq_search``
-     - 72
-     - 17
+     - 38
+     - 10
 
-``engine_tb/saturation_stopped_code`` takes 66 of the 101 processor seconds
+``engine_tb/saturation_stopped_code`` takes 53 of the 96 processor seconds
 of its suite, because the saturation needs about 1.2 M samples of 10 core
 cycles each.
 

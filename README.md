@@ -199,7 +199,7 @@ SymbiYosys.
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2) before the bank-busy counters; `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154 with the former four-entry dump FIFO, not measured since the 40-record buffer (3 macros) replaced it; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.5 % of branches (target 90 % each), or 92.6 % and 95.6 % with every point in, 13 of 13 cover points hit, in 1,059 processor seconds (budget 1,200). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 89.0 % | `make coverage` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
 
 ## Known issues
@@ -423,14 +423,14 @@ Other:
   residual only in its form for a simulation without delays, because their
   clocks have no jitter and their synchronizers never resolve late.
 - `make coverage` runs a short subset of the tests to stay within its
-  budget of 1,200 processor seconds. Two units stay under 90 % on their
+  budget of 1,200 processor seconds. One unit stays under 90 % on its
   own. The lines of `rtl/record` reach 86.7 %, because the acquisition
   record layout needs a top-level search, and the measurement record
   layout's lines are counted as missed although two measurement records
-  are written. The branches of `rtl/timebase` reach 89.0 %, because the
-  `PPS_STATUS` invalid and skip bits are set only by tests outside the
-  subset. The test plan lists the modules under 90 % and the tests left
-  out with their cost.
+  are written. The test plan lists the modules under 90 % and the tests
+  left out with their cost. The figure of processor time varies by about
+  a quarter from run to run on a shared machine (824 and 1,059 for two
+  runs of nearly the same tests).
 - The proofs of the record writer are bounded (25 cycles for the whole
   writer and 13 for its burst engine). The writer proof reaches the first
   response and the cycle after it, but no pointer move or record of two
