@@ -409,7 +409,9 @@ Tests
    * - ``tb/fe_count_clear_short``
      - the run of ``fe_stages_short`` with ``BLANK_COUNT`` and ``REQ_CLIPS``
        cleared by host writes while pulse pairs are being blanked. It fails
-       and is a known issue: after the stages are turned off,
+       and is a known issue. The design clears the count at the blanker, up
+       to three samples ahead of the last strobe, and the harness clears the
+       model's count at that strobe, so after the stages are turned off
        ``BLANK_COUNT`` reads three below the model
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC

@@ -266,12 +266,14 @@ Front end:
   `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
   no channel, so it compares strobes only.
 - `tb/fe_count_clear_short` fails and is listed in `dv/known_failures.txt`.
-  It clears `BLANK_COUNT` and `REQ_CLIPS` while pulse pairs are being
-  blanked and then changes the stages. Every strobe and every read matches
-  the model until the stages are turned off, and then `BLANK_COUNT` reads
-  1,148 where the model gives 1,151 (seed 1). The same run without the
-  clears (`tb/fe_stages_short`) passes. The cause has not been traced to
-  the design, the model or the harness.
+  It clears `BLANK_COUNT` while pulse pairs are being blanked. The design
+  clears the count at the blanker, up to three samples ahead of the last
+  strobe, and the harness clears the model's count at the last strobe, so
+  the model counts the blanked samples in between again. Once the blanker
+  is off, `BLANK_COUNT` reads 1,148 and the model 1,151 (seed 1). The
+  specification does not say which sample a clearing write belongs to, and
+  the harness allows a lead for front-end reads but not for writes. The
+  same run without the clears (`tb/fe_stages_short`) passes.
 
 Tracking loops:
 
