@@ -203,7 +203,7 @@ SymbiYosys.
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 93.7 % of lines and 94.6 % of branches (target 90 % each), or 89.6 % and 93.7 % with every point in, 10 of 13 cover points hit, in 1,147 processor seconds (budget 1,200) | `make coverage` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
 
 ## Known issues
@@ -267,6 +267,15 @@ Front end:
   event now leaves a flop) cannot be shown by a zero-delay simulation, so
   `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
   no channel, so it compares strobes only.
+- `tb/fe_count_clear_short` fails and is listed in `dv/known_failures.txt`.
+  It clears `BLANK_COUNT` while pulse pairs are being blanked. The design
+  clears the count at the blanker, up to three samples ahead of the last
+  strobe, and the harness clears the model's count at the last strobe, so
+  the model counts the blanked samples in between again. Once the blanker
+  is off, `BLANK_COUNT` reads 1,148 and the model 1,151 (seed 1). The
+  specification does not say which sample a clearing write belongs to, and
+  the harness allows a lead for front-end reads but not for writes. The
+  same run without the clears (`tb/fe_stages_short`) passes.
 
 Tracking loops:
 
@@ -427,12 +436,14 @@ Other:
   residual only in its form for a simulation without delays, because their
   clocks have no jitter and their synchronizers never resolve late.
 - `make coverage` runs a short subset of the tests to stay within its
-  budget of 1,200 processor seconds, so the front end outside the notch
-  (about 78 % of lines and branches), the record builder's lines (44 %) and
-  the branches of the dump arbiter and queue (79 %) stay under 90 % on
-  their own. The cover points of accumulator saturation, a candidate that
-  replaces two entries and windows with different exponents are missed by
-  the tests it runs.
+  budget of 1,200 processor seconds. One unit stays under 90 % on its
+  own. The lines of `rtl/record` reach 86.7 %, because the acquisition
+  record layout needs a top-level search, and the measurement record
+  layout's lines are counted as missed although two measurement records
+  are written. The test plan lists the modules under 90 % and the tests
+  left out with their cost. The figure of processor time varies by about
+  a quarter from run to run on a shared machine (824 and 1,059 for two
+  runs of nearly the same tests).
 - The proofs of the record writer are bounded (25 cycles for the whole
   writer and 13 for its burst engine). The writer proof reaches the first
   response and the cycle after it, but no pointer move or record of two
