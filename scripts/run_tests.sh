@@ -314,6 +314,24 @@ echo "test: processor time $build_cpu s in builds and $test_cpu s in tests"
 grep -v '/build \|/list ' "$logs/results.txt" | sort -k4,4nr | head -8 \
   | awk '{ printf "test: took %-32s %4d s from %4d s, %4d s of processor time\n", $2, $4, $3, $5 }'
 
+# Failed parts of a test whose every error lies in a part listed as a known
+# issue (suite/test:part), one a line; nothing when any error lies elsewhere
+# A test with parts prints "part NAME: FAIL with N errors" for each, and the
+# errors of its final line must add up to those of the failed parts.
+known_parts() {
+  local name=$1 log="$logs/${1/\//.}.log" total parts part count sum=0
+  [ -f "$known_file" ] && [ -f "$log" ] || return 1
+  total=$(grep -oE "^\[${name#*/}\] FAIL: [0-9]+ errors" "$log" | tail -1 | awk '{ print $3 }')
+  parts=$(grep -oE 'part [A-Za-z0-9_]+: FAIL with [0-9]+ errors' "$log" | awk '{ sub(/:$/, "", $2); print $2, $5 }')
+  [ -n "$total" ] && [ -n "$parts" ] || return 1
+  while read -r part count; do
+    grep -q "^$name:$part " "$known_file" || return 1
+    sum=$((sum + count))
+  done <<< "$parts"
+  [ "$sum" -eq "$total" ] || return 1
+  echo "$parts" | awk '{ print $1 }'
+}
+
 # Sort out known issues
 passed=0
 failed=0
@@ -324,6 +342,11 @@ while read -r verdict name rest; do
   elif [ -f "$known_file" ] && grep -q "^$name " "$known_file"; then
     known=$((known + 1))
     echo "test: known issue $name: $(grep "^$name " "$known_file" | cut -d' ' -f2-)"
+  elif parts=$(known_parts "$name"); then
+    known=$((known + 1))
+    for part in $parts; do
+      echo "test: known issue $name:$part: $(grep "^$name:$part " "$known_file" | cut -d' ' -f2-)"
+    done
   else
     failed=$((failed + 1))
     case $name in
@@ -340,6 +363,13 @@ if [ -f "$known_file" ]; then
     if grep -q "^PASS $name " "$logs/results.txt"; then
       echo "test: $name is listed as a known issue but passes"
     fi
+    case $name in
+      *:*)
+        if grep -q "^PASS ${name%%:*} " "$logs/results.txt" \
+          || grep -q "part ${name#*:}: PASS" "$logs/${name%%:*}.log" 2>/dev/null; then
+          echo "test: part $name is listed as a known issue but passes"
+        fi ;;
+    esac
   done < "$known_file"
 fi
 

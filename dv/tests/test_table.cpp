@@ -73,6 +73,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_accuracy_45", test_loops_accuracy_45, 110'000'000, Build::kFast},
       {"loops_accuracy_35", test_loops_accuracy_35, 110'000'000, Build::kFast},
       {"loops_accuracy_35_tracked", test_loops_accuracy_35_tracked, 110'000'000, Build::kFast},
+      {"loops_accuracy_levels", test_loops_accuracy_levels, 100'000'000, Build::kFast},
       {"acq_handoff", test_acq_handoff, 100'000'000, Build::kFast},
       {"integrity_dump_burst", test_integrity_dump_burst, 3'000'000},
       {"integrity_step_burst", test_integrity_step_burst, 2'000'000},

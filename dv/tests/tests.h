@@ -113,6 +113,7 @@ void test_loops_mode_change(Harness &h);
 void test_loops_accuracy_45(Harness &h);
 void test_loops_accuracy_35(Harness &h);
 void test_loops_accuracy_35_tracked(Harness &h);
+void test_loops_accuracy_levels(Harness &h);
 
 // Forty channels dumping on one sample
 void test_integrity_dump_burst(Harness &h);
