@@ -50,6 +50,17 @@ TB_HDR := $(wildcard $(ROOT)/dv/tb/*.h $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/*.h
 BIN := $(BUILD)/cg_tb
 TB_CFLAGS := -std=c++20 -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests -I$(ROOT)/dv/model
 
+# Tests, model and stimulus never include the design's headers, so they are
+# compiled once, outside Verilator, with flags of their own. Every build of
+# the bench (both passes of the profile-fed build, the coverage build and
+# the planted-fault copies) then links the same objects, or takes them from
+# the compiler cache.
+BENCH_OPT ?= -O2
+DESIGN_SRC := $(ROOT)/dv/tb/harness.cpp $(ROOT)/dv/tb/main.cpp
+BENCH_SRC := $(filter-out $(DESIGN_SRC),$(TB_SRC)) $(MODEL_SRC)
+BENCH_OBJ := $(patsubst $(ROOT)/%.cpp,$(BUILD)/bench/%.o,$(BENCH_SRC))
+BENCH_LIB := $(BUILD)/bench/libbench.a
+
 # Assertions on and X replaced by random values; the harness also draws the
 # initial flop values from the test seed
 # The model is split into many small files, so the compile runs in parallel and
@@ -63,9 +74,19 @@ VFLAGS := --cc --exe --build -O3 --assert --x-assign $(X_ASSIGN) --x-initial uni
           -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=$(CXX_OPT)" \
           -j $(BUILD_JOBS) -Mdir $(BUILD)/obj -o $(BIN)
 
-.PHONY: build pgo test list clean
+.PHONY: build pgo test list clean bench-lib
 
 build: $(BIN)
+
+bench-lib: $(BENCH_LIB)
+
+$(BUILD)/bench/%.o: $(ROOT)/%.cpp $(TB_HDR)
+	@mkdir -p $(dir $@)
+	$(OBJCACHE) $(CXX) $(BENCH_OPT) $(TB_CFLAGS) -c -o $@ $<
+
+$(BENCH_LIB): $(BENCH_OBJ)
+	rm -f $@
+	ar rcs $@ $^
 
 # Build with profile feedback in one folder: instrumented build, a short
 # training run, then the final build from the profile, skipped when no
@@ -83,13 +104,16 @@ $(BUILD)/pgo.done: $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB
 	cd $(BUILD) && ./cg_tb open_loop_one 1 > pgo_training.log
 	rm -f $(BIN) $(BUILD)/obj/*.o $(BUILD)/obj/*.a $(BUILD)/obj/*.gch
 	$(MAKE) -C $(BUILD)/obj -f Vtb_top.mk -j $(BUILD_JOBS) \
-	  VM_USER_CFLAGS="$(CXX_OPT) $(PGO_USE_CFLAGS) $(TB_CFLAGS)" VM_USER_LDLIBS= \
+	  VM_USER_CFLAGS="$(CXX_OPT) $(PGO_USE_CFLAGS) $(TB_CFLAGS)" VM_USER_LDLIBS=$(BENCH_LIB) \
 	  OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)
 	touch $@
 
+# Compile the bench library on every job first, because make test calls
+# this makefile without -j
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
-	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(MODEL_SRC)
+	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) -j $(BUILD_JOBS) bench-lib
+	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(ROOT)/dv/tb/tb_top.sv $(DESIGN_SRC) $(BENCH_LIB)
 
 test: $(BIN)
 	$(BIN) --jobs $(TEST_JOBS) $(TEST) $(SEED)
