@@ -28,11 +28,11 @@ run of that top-level test with seed N. ``make regress`` builds only the
 suites that hold one of its tests.
 
 ``make test`` runs every unit bench, the model self-tests and the directed
-and random top-level tests. The stated targets are measured by the tests
-below, in the tier shown. The accuracy and SNR-loss runs left ``make test``
-because the whole CI run must stay within 10,000 processor seconds (see
-`Run time of the checks`_), so a landing does not measure them, against
-review finding C1. They must be run with ``make regress``.
+and random top-level tests, and it measures every stated target once but
+the replica SNR loss, in the tests below. The SNR-loss run stays in
+``make regress`` because the whole CI run would otherwise use more than
+10,000 processor seconds (see `Run time of the checks`_), which leaves part
+of review finding C1 open. You must run it with ``make regress``.
 
 .. list-table::
    :header-rows: 1
@@ -40,12 +40,10 @@ review finding C1. They must be run with ``make regress``.
    * - Target
      - Test
      - Tier
-   * - tracking accuracy at 45 dB-Hz, 40 channels
-     - ``tb/loops_accuracy_45``
-     - regress
-   * - tracking accuracy at 35 dB-Hz after lock, 50 ms
-     - ``tb/loops_accuracy_35_tracked`` (a known failure)
-     - regress
+   * - tracking accuracy at 45 dB-Hz and at 35 dB-Hz, 40 channels, 50 ms
+       after lock
+     - ``tb/loops_accuracy_levels`` (its 35 dB-Hz part is a known failure)
+     - test
    * - replica SNR loss
      - ``tb/replica_snr_loss``
      - regress
@@ -60,6 +58,26 @@ review finding C1. They must be run with ``make regress``.
        ``acq_search/search_trials_galileo_42``,
        ``acq_search/search_trials_l1c_42``
      - test
+
+``tb/loops_accuracy_levels`` hands 40 channels off exactly onto eight
+Galileo pilots at 45 dB-Hz (five channels each) with lock settings that
+reach lock a few dumps after the first C/N0 estimate (``PULL_QUAL`` 1,
+``OVL_CONFIRM`` 2, ``OVL_ERRORS`` 0). Each channel is compared with a twin
+started from its slot for 50 ms, the signal then drops to 35 dB-Hz, and
+fresh twins compare another 50 ms. Every channel must be beside its twin
+within 150 ms of the handoff and within 5 ms of the drop. The run replaces
+``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked`` in
+``make test`` at the cost of one pull-in, and both stay in
+``make regress``.
+
+The test prints ``part 45_dBHz`` and ``part 35_dBHz`` with the errors of
+each level. A known issue can name one part (``suite/test:part`` in
+``dv/known_failures.txt``), and the runner then counts the failure as known
+only when the errors of the failed parts add up to all of the test's
+errors. A failure at 45 dB-Hz, a crash or a failed closing check therefore
+fails ``make test`` while the 35 dB-Hz part is a listed failure. Note that
+an assertion that fires in the design during the 35 dB-Hz part is counted
+in that part.
 
 The short closed-loop tests ``tb/loops_*_short`` reach lock, the half-cycle
 step, the overlay match, the bump-jump step and the loss of lock within

@@ -145,20 +145,21 @@ make pnr-table # layout figures of the unit build folders
 ```
 
 The tests come in two tiers. `make test` runs on every landing: every unit
-bench, the model self-tests, the directed and random top-level tests, the
-40-dump update time, the search times and the seeded detection trials in
-the model and on the whole-search bench. Every dump, TLP result and update
-is compared bit for bit with the model. `make regress` holds the longer
-runs: the two 40-channel accuracy runs, the replica SNR losses, the full
-closed-loop runs and their short forms, the 35 dB-Hz pull-in run, both
-handoff trials from the ADC port, the long acquisition cases, the
-saturation, multipath and dump-period runs and more seeds. The accuracy
-and SNR-loss targets are therefore measured by `make regress` only, which
-is a known issue below. You must run `make regress` as well as `make test`
-before a release and after any change to the replica, code memory,
-timebase, update delivery, loops, front end or acquisition engine. The
-tier of every test is the third column of `dv/test_weights.tsv`, and a
-test that is not listed there belongs to `make test`.
+bench, the model self-tests and the directed and random top-level tests.
+It measures the targets with the two-level accuracy run (40 channels locked
+at 45 dB-Hz and compared with their twins for 50 ms, then for another 50 ms
+at 35 dB-Hz), the 40-dump update time, the search times and the seeded
+detection trials in the model and on the whole-search bench. Every dump,
+TLP result and update is compared bit for bit with the model. The replica
+SNR losses are measured by `make regress` only, which is a known issue
+below. `make regress` holds the longer runs: the SNR-loss run, the separate
+accuracy runs, the full closed-loop runs and their short forms, the 35 dB-Hz pull-in run, both handoff trials from the ADC port, the
+long acquisition cases, the saturation, multipath and dump-period runs and
+more seeds. You must run `make regress` as well as `make test` before a
+release and after any change to the replica, code memory, timebase, update
+delivery, loops, front end or acquisition engine. The tier of every test is
+the third column of `dv/test_weights.tsv`, and a test that is not listed
+there belongs to `make test`.
 
 CI runs `.ci/run`, which installs its packages and runs lint, elab, test,
 coverage, formal and mutants, and prints the wall time and processor time of
@@ -167,9 +168,28 @@ every core, with lint and elab side by side. On six or more cores the tests
 take all cores but two, and the other stages run beside them on two jobs.
 The run fails when its stages together use more than 10,000 processor
 seconds, which keeps it within CI's 120 minutes on a two-core machine, and
-it then names the stages that used the most. The tools it expects on the
+it then names the stages that used the most. It also prints the minutes
+that its processor time needs on two cores. The tools it expects on the
 machine are Verilator 5.052, slang, Yosys with `read_slang`, eqy and
 SymbiYosys.
+
+| Stage | Processor s | Wall s | Measured by |
+|---|---|---|---|
+| lint | 53 | 134 | `.ci/run` |
+| elab | 41 | 44 | `.ci/run` |
+| test, without `tb/loops_accuracy_levels` | 4,906 (1,453 in builds, 3,427 in tests) | 4,100 | `.ci/run` |
+| `tb/loops_accuracy_levels` alone | 2,031 | 3,209 | `cg_tb loops_accuracy_levels 1` |
+| coverage | 1,117 | not kept | `.ci/run`, earlier run |
+| formal | 443 | not kept | `.ci/run`, earlier run |
+| mutants | 1,763 | not kept | `.ci/run`, earlier run |
+
+The `.ci/run` figures of lint, elab and test come from one run of the
+design before the two-level accuracy run was added, on 8 cores at a load
+average of about 30. The other three stages come from an earlier full run
+(9,351 processor seconds and 1,846 s of wall time on 8 cores), because the
+later run had not finished them. Together with the two-level run they add
+up to about 10,350 processor seconds, or 86 minutes on two cores, less what
+the shared bench library saves. No full `.ci/run` of this set was made.
 
 ## Measured results
 
@@ -182,6 +202,7 @@ SymbiYosys.
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make test` (`tb/loops_accuracy_levels`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
@@ -194,7 +215,7 @@ SymbiYosys.
 | Acquisition whole-search trials on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected, every result word bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 0.00 samples (from the centre of the reported quarter chip) and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make regress` (`tb/acq_handoff`) |
 | Top-level trial from the ADC port, L1C pilot alone at 42 dB-Hz | search 7,234,688 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 +0.30 samples and -0.36 bins from the truth and detected, lock 100 ms after the handoff with every dump bit-exact, 70.0 M core cycles | `make regress` (`tb/acq_handoff_l1c`) |
-| Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 26,300 core cycles per processor second on `open_loop_all40` (1,368,363 core cycles, 40 slots) at a load average of about 30; earlier, on the first 5 M cycles of `loops_galileo_lock`, 33,200 to 35,100 at a load average of 15 to 28, and 23,785 to 30,971 for the default build before the acquisition engine was connected | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build` |
+| Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 23,900 core cycles per processor second on `loops_accuracy_levels` (48.5 M core cycles, 40 channels and their twins), 22,000 and 25,700 on `open_loop_all40` (1,351,913 core cycles), against 14,300 to 20,100 for the same build without profile feedback, at a load average of 20 to 30 on 8 cores | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build VARIANT=fast` |
 | Worst setup slack at 409.2 MHz, WC corner, before placement | engine +157 ps, `cg_tlp` +150 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps alone, `cg_acq` +736.8 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Cells (macros) | engine 184,179 (none), in eight layout parts of 4,553 to 34,332; `cg_tlp` 90,716 (2) before the bank-busy counters; `cg_lock_est` 68,283 (2); `cg_chan_ctrl` 37,511 (2); `cg_rec_writer` 28,154 with the former four-entry dump FIFO, not measured since the 40-record buffer (3 macros) replaced it; `cg_frontend` 31,951; `cg_acq_fft` 105,193 (15) alone; `cg_acq` 288,552 (101) | the same targets and `make synth-engine-parts` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
@@ -354,26 +375,20 @@ Other:
   on it, so their figures in the results table come from the design before
   those changes.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
-  in CI's 120 minutes on two cores. A full `.ci/run` on a clean checkout
-  with every target in `make test` took 15,052 processor seconds and
-  2,485 s of wall time on 8 cores: lint 57, elab 38, test 11,533, coverage
-  1,088, formal 381 and mutants 1,955. The profile-fed top-level bench ran
-  at about 19,000 to 20,000 core cycles per processor second in that run,
-  so `tb/loops_accuracy_45` took 1,784 processor seconds,
-  `tb/loops_accuracy_35_tracked` 1,804, `tb/replica_snr_loss` 900,
-  `tb/accum_saturation` 622, `tb/loops_galileo_lock_short` 452,
-  `tb/multipath_discriminators` 375 and `tb/dump_periods` 291, and the
-  builds, profile training and runner of `make test` about 3,300. These
-  seven runs, and the other six short closed-loop runs and
-  `tb/loops_mode_change`, were moved to `make regress` to bring the total
-  near 8,800 processor seconds. A second full `.ci/run` after the moves
-  measured lint 64, elab 49, test 5,915, coverage 1,117, formal 443 and
-  mutants 1,763, 9,351 processor seconds and 1,846 s of wall time on 8
-  cores, and `tb/records_tracking_one` and
-  `tb/open_loop_one` then moved as well (the second still runs as the
-  training run of every profile-fed build). So `make test` no longer measures the
-  tracking-accuracy and SNR-loss targets on every landing, against review
-  finding C1, until the top-level simulation is faster.
+  in CI's 120 minutes on two cores. The measured parts of a run with
+  `tb/loops_accuracy_levels` in `make test` add up to about 10,350
+  processor seconds (see the table under "Running the checks"), over the
+  limit, so
+  `tb/replica_snr_loss` (900 processor seconds in a full run) stays in
+  `make regress` and `make test` does not measure the SNR-loss target,
+  against review finding C1. The short forms of the other closed-loop runs
+  (about 4,500 processor seconds together) are not in `make test` either.
+  The top-level bench spends about 92 % of its time in the design itself
+  (profile of `tb/loops_accuracy_levels` with its 40 twins running), 2.6 %
+  in the Verilator runtime, 1.7 % in the harness, 1.7 % in the twins, 1.2 %
+  in the model and 0.2 % in the signal synthesizer, so only a faster design
+  evaluation can bring the rest back. The processor times were measured
+  on a shared machine at a load average of 20 to 30, which raises them.
 - The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
   the `cn0_dumps` in force, which the specification and the design refuse
   with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
