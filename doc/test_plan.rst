@@ -792,6 +792,17 @@ profile-fed build and eight jobs side by side, gave the results below
      - stopped by the runner's 3,600 s limit
      - 3,600 s
 
+``tb/loops_accuracy_levels`` was run alone on the profile-fed build
+(``cg_tb loops_accuracy_levels 1``). Every channel was beside its twin by
+core cycle 8.1 M. At 45 dB-Hz the worst channel was 0.00049 chip and
+0.00137 cycle RMS from its twin (targets 0.002 and 0.005) and no channel
+left lock, so that part passed. After the drop to 35 dB-Hz, 30 of the 40
+channels left lock during the comparison, and the worst channel was
+0.00550 chip and 0.02002 cycle RMS with the lost ones included, so that
+part failed as listed. All 1,735 TLP results and updates were bit-exact,
+the worst dump-to-update time was 2,712 core cycles, and the run took
+48.5 M core cycles and 2,031 processor seconds.
+
 The accuracy tests run for about 36 M core cycles at 45 dB-Hz: the 40
 channels reach lock by core cycle 16.1 M, and each then spends 51 ms beside
 its twin. With 40 channels the bench runs at about 20,000 core cycles/s with
@@ -2907,51 +2918,110 @@ caches its compiled objects with ccache in the build folder
    :header-rows: 1
 
    * - Stage
-     - Budget, processor s
-     - Measured, processor s
+     - Share, processor s
+     - Processor s
+     - Wall s
      - Measured by
    * - lint and elab
      - 500
-     - 57 and 38
+     - 53 and 41
+     - 134 and 44
      - ``.ci/run``
-   * - test
+   * - test, without ``tb/loops_accuracy_levels``
      - 5,500
-     - 11,533 with every target in the tier, 5,915 after the moves
+     - 4,906 (1,453 in builds, 3,427 in tests)
+     - 4,100
      - ``.ci/run``
+   * - ``tb/loops_accuracy_levels``
+     - in test
+     - 2,031
+     - 3,209
+     - ``cg_tb loops_accuracy_levels 1``
    * - coverage
      - 1,200
-     - 1,088
-     - ``.ci/run``
+     - 1,117
+     - not kept
+     - ``.ci/run``, earlier run
    * - formal
      - 400
-     - 381, and 359 with the present proofs
-     - ``.ci/run``, ``make formal``
+     - 443
+     - not kept
+     - ``.ci/run``, earlier run
    * - mutants
      - 1,500
-     - 1,955
-     - ``.ci/run``
+     - 1,763
+     - not kept
+     - ``.ci/run``, earlier run
    * - whole run
      - 10,000
-     - 15,052 with every target in the tier, 9,351 in a second run after
-       the moves, before two more short runs moved
-     - ``.ci/run``
+     - about 10,350, summed from the rows above
+     - not measured
+     - none
 
-The figures come from one full ``.ci/run`` on a clean checkout with an empty
-compiler cache on 8 cores at a load average of 7 to 10, which took 2,485 s
-of wall time. In it the profile-fed top-level bench ran at about 19,000 to
-20,000 core cycles per processor second, less than the second column of
-``dv/test_weights.tsv`` assumes. The builds, the profile training run and
-the runner of ``make test`` took about 3,300 processor seconds, and its
-tests 8,213. The largest were ``tb/loops_accuracy_45`` (1,784),
-``tb/loops_accuracy_35_tracked`` (1,804), ``tb/replica_snr_loss`` (900),
-``tb/accum_saturation`` (622), ``tb/loops_galileo_lock_short`` (452),
-``tb/multipath_discriminators`` (375) and ``tb/dump_periods`` (291). These
-seven moved to ``make regress``, after the other six short closed-loop runs
-and ``tb/loops_mode_change`` had moved, and the totals after the moves are
-the sum of the measured figures less those tests, not a second run. The
-mutation stage is over its share because every planted-fault copy of a
-testbench is compiled again, and the compiler cache answered only a few of
-those compiles.
+The lint, elab and test rows come from one ``.ci/run`` of the design
+before the two-level accuracy run was added, on a clean checkout with an
+empty compiler cache, on 8 cores at a load average of about 30. The
+profile-fed build took 952 processor seconds of the 1,453 in builds and
+ended at 1,159 s, and the top-level tests took 2,186 processor seconds and
+the others 1,241. The coverage, formal and mutants rows come from an
+earlier full run (9,351 processor seconds and 1,846 s of wall time on 8
+cores), because the later run had not finished those stages. The two-level
+run was measured alone on the profile-fed build at a load average of 20 to
+30 (48.5 M core cycles, 23,900 core cycles per processor second).
+
+The sum is about 10,350 processor seconds, or 86 minutes on two cores,
+which is over the 10,000 that ``.ci/run`` allows. The shared bench library
+below saves one of the two compiles of the tests and model in the
+profile-fed build and lets the coverage and planted-fault builds of the
+top level take them from the cache, but no full ``.ci/run`` has measured
+the result. ``tb/replica_snr_loss`` (900 processor seconds in a full run) and
+the short closed-loop runs (about 4,500 together) therefore stay in
+``make regress``. On 8 cores the two-level run makes the longest path of a
+CI run about 1,200 s of profile-fed build followed by 2,000 to 3,200 s of
+simulation, well over the half hour that the stages in parallel would
+otherwise take.
+
+A CI run compiles these builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Builds
+   * - test
+     - eleven unit, model and acquisition builds of one compile each, and
+       the profile-fed top level (an instrumented compile, a training run
+       of ``open_loop_one`` and a second compile of the same generated
+       C++ with the profile)
+   * - coverage
+     - one coverage build of each of the nine suites
+   * - mutants
+     - one shared copy of each testbench that has planted faults, one copy
+       for each fault whose line cannot carry a select, and the copies that
+       eqy and SymbiYosys read
+   * - formal
+     - the proof harnesses
+
+No two builds of a stage use the same flags on the same sources. The
+coverage builds differ from the test builds in their coverage flags, and
+every planted-fault copy differs in its RTL. The compiler cache shares what
+is identical. A copy of ``engine_tb`` that held one fault alone took 17 of
+its 21 compiles from the cache of a build of the checkout, and the shared
+``engine_tb`` copy 14 of 34 (the Verilator runtime and the bench C++). The
+compiles name generated files relative to the object folder, so no base
+folder (``CCACHE_BASEDIR``) is needed for these hits. The shared copy adds
+a package of fault selects, which changes a header that every generated
+file of the design includes, so those files never hit.
+
+The tests, model and stimulus of the top-level bench never include a
+header of the design. ``dv/tb/Makefile`` compiles them at ``-O2`` into a
+library of their own (``bench/libbench.a`` in the build folder), outside
+Verilator, and every build of the top level links it, so the two compiles
+of the profile-fed build no longer compile them twice at ``-O3``. With one
+compile job each at a load average of about 25, the library took 109
+processor seconds at ``-O2`` and 125 at ``-O3`` with the profile
+instrumentation. Their code takes about 4 % of a run (see `Where the time
+goes`_), so the profile feedback is kept for the design.
 
 ``make test`` starts every build of its tier at once and queues the tests
 of a suite as soon as its own build is done, so the model and the unit
@@ -3115,8 +3185,48 @@ The bench spends nearly all of its time in the design, so no change to the
 harness or the model can make it more than a few percent faster, and none
 was made. The largest single item outside the generated code is the check
 of the assertion switch, which Verilator makes for every assertion on
-every evaluation. The double-precision twins of the accuracy runs were not
-profiled, because they start only once a channel is in lock.
+every evaluation.
+
+Two later profiles split the time further. The first covers the whole of
+``open_loop_all40`` on the ``-O3`` build without profile feedback
+(``make -f dv/tb/Makefile build VARIANT=fast``). The second covers 60 s of
+``loops_accuracy_levels`` on the profile-fed build during the 45 dB-Hz
+comparison, with all 40 twins running (``perf record -F 499 -p PID``).
+Both were taken at a load average of about 23 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share of samples
+     - ``open_loop_all40``
+     - ``loops_accuracy_levels``
+   * - Verilated design (RTL evaluation and assertion sampling)
+     - 93.3 %
+     - 91.5 %
+   * - Verilator runtime, mostly the assertion switch
+     - 2.7 %
+     - 2.6 %
+   * - Harness
+     - 1.7 %
+     - 1.7 %
+   * - Reference model
+     - 1.0 %
+     - 1.2 %
+   * - Double-precision twins
+     - none running
+     - 1.7 %
+   * - Signal synthesizer
+     - 0.2 %
+     - 0.2 %
+   * - C++ library, ``libm`` and kernel
+     - 1.0 %
+     - 1.1 %
+
+The sampling of the concurrent assertions' values
+(``_eval_sample``) alone takes 5.2 % of ``open_loop_all40``, because
+Verilator copies them on every evaluation, the falling core edge and both
+ADC edges included. The twins cost about as much as the harness, so the 40-channel
+comparison adds almost nothing to the time of the design.
 
 Inside the design no single function stands out. The three largest
 combinational functions (``_nba_comb__TOP__0`` to ``2``) take 13.7 % of the
@@ -3249,3 +3359,29 @@ and 46,053 core cycles per processor second recorded before the engine was
 connected, and the weights file still uses 41,000. The idle engine's logic
 shares the largest evaluation functions (see `Where the time goes`_), but
 its share of the slowdown was not measured apart.
+
+With the bench library, the profile-fed build and the ``-O3`` build
+without profile feedback were run in turn on ``cg_tb open_loop_all40 1``
+(1,351,913 core cycles), twice each, beside one other simulation of this
+project at a load average of 20 to 23 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Processor s
+     - Core cycles per processor second
+   * - profile-fed, ``make -f dv/tb/Makefile pgo VARIANT=fast``
+     - 52.6 and 61.5
+     - 25,700 and 22,000
+   * - ``-O3`` without profile feedback, ``make -f dv/tb/Makefile build
+       VARIANT=fast``
+     - 67.2 and 94.5
+     - 20,100 and 14,300
+
+The whole ``tb/loops_accuracy_levels`` took 2,031 processor seconds for
+48.5 M core cycles on the profile-fed build (23,900 core cycles per
+processor second), and its 3,209 s of wall time at a load average of 20 to
+30 show how far a shared machine stretches it. The profile feedback costs
+the instrumented compile and a training run of about 150 s in every
+``make test``, and it saves more than that on this one run alone.
