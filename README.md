@@ -295,7 +295,10 @@ Tracking loops:
   comparison in the last run (20 in the run before the step-boundary and
   ADC-port changes, which move the samples each channel sees). The
   worst channel, lost ones included, was 0.00514 chip and 0.02088 cycle RMS
-  from the twin. In a model run of the same kind no loop
+  from the twin. The 35 dB-Hz part of `tb/loops_accuracy_levels` in
+  `make test` fails in the same way (30 of 40 channels left lock, worst
+  channel 0.00550 chip and 0.02002 cycle RMS) and is listed as a known
+  failure of that part alone, while its 45 dB-Hz part passes. In a model run of the same kind no loop
   slips: every channel leaves lock because one C/N0 value of a 16 ms window
   falls below the 30 dB-Hz threshold, while the tracked pilot reads only
   about 31.6 dB-Hz, and the held value clears the code lock flag for the
