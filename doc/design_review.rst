@@ -346,16 +346,16 @@ coefficient banks and the acquisition status.
        0.005 cycle unseen, because the accuracy runs moved to the longer
        tier.
      - high
-     - Planned: ``make test`` measures every stated target once. Not met
-       yet. Within the CI budget of 10,000 processor seconds ``make test``
-       measures the 40-dump update time, the search times and the seeded
-       detection trials, while the two 40-channel accuracy runs and the SNR
-       losses (about 3,500 processor seconds at the present simulation
-       speed) run in ``make regress``, which must be run after any change
-       to the replica, code memory, timebase, update delivery, loops, front
-       end or acquisition engine. The README lists this as a known issue.
-     - the tier table of the test plan and the processor time of each CI
-       stage printed by ``.ci/run``
+     - Partly met. ``make test`` measures the tracking accuracy at 45 and
+       at 35 dB-Hz in one 40-channel run (``tb/loops_accuracy_levels``,
+       whose 35 dB-Hz part is a listed failure that cannot hide a failure
+       at 45 dB-Hz), the 40-dump update time, the search times and the
+       seeded detection trials. The SNR losses (about 900 processor
+       seconds) still run in ``make regress`` only, because the measured
+       stages already add up to about 10,350 of the 10,000 processor
+       seconds that CI allows. The README lists this as a known issue.
+     - ``tb/loops_accuracy_levels``, the tier table of the test plan and
+       the processor time of each CI stage printed by ``.ci/run``
    * - C2
      - An open-loop NCO command with a +1.5 chip code step applies one chip
        before a millisecond boundary. The step crosses the boundary and ends
