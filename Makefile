@@ -41,11 +41,13 @@ elab:
 	OUT=$(BUILD)/elab scripts/elab.sh
 
 # Self-checking tests, the per-landing tier and the longer runs
+# Pass TESTS unexpanded, because make would read the "$|" of a pattern such
+# as '^tb/a$|^tb/b$' as one of its own variables.
 test:
-	BUILD=$(BUILD) JOBS=$(JOBS) TIER=test scripts/run_tests.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) TIER=test TESTS='$(value TESTS)' scripts/run_tests.sh
 
 regress:
-	BUILD=$(BUILD) JOBS=$(JOBS) TIER=regress scripts/run_tests.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) TIER=regress TESTS='$(value TESTS)' scripts/run_tests.sh
 
 # Line, branch and cover-point coverage of the RTL from coverage builds of the suites
 coverage:
