@@ -75,9 +75,8 @@ each level. A known issue can name one part (``suite/test:part`` in
 ``dv/known_failures.txt``), and the runner then counts the failure as known
 only when the errors of the failed parts add up to all of the test's
 errors. A failure at 45 dB-Hz, a crash or a failed closing check therefore
-fails ``make test`` while the 35 dB-Hz part is a listed failure. Note that
-an assertion that fires in the design during the 35 dB-Hz part is counted
-in that part.
+fails ``make test`` while the 35 dB-Hz part is a listed failure, and so
+does a failed assertion of the design in either part.
 
 The short closed-loop tests ``tb/loops_*_short`` reach lock, the half-cycle
 step, the overlay match, the bump-jump step and the loss of lock within

@@ -317,10 +317,12 @@ grep -v '/build \|/list ' "$logs/results.txt" | sort -k4,4nr | head -8 \
 # Failed parts of a test whose every error lies in a part listed as a known
 # issue (suite/test:part), one a line; nothing when any error lies elsewhere
 # A test with parts prints "part NAME: FAIL with N errors" for each, and the
-# errors of its final line must add up to those of the failed parts.
+# errors of its final line must add up to those of the failed parts. A
+# failed assertion of the design never counts as a known part.
 known_parts() {
   local name=$1 log="$logs/${1/\//.}.log" total parts part count sum=0
   [ -f "$known_file" ] && [ -f "$log" ] || return 1
+  grep -q 'Assertion failed' "$log" && return 1
   total=$(grep -oE "^\[${name#*/}\] FAIL: [0-9]+ errors" "$log" | tail -1 | awk '{ print $3 }')
   parts=$(grep -oE 'part [A-Za-z0-9_]+: FAIL with [0-9]+ errors' "$log" | awk '{ sub(/:$/, "", $2); print $2, $5 }')
   [ -n "$total" ] && [ -n "$parts" ] || return 1

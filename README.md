@@ -392,11 +392,6 @@ Other:
   in the model and 0.2 % in the signal synthesizer, so only a faster design
   evaluation can bring the rest back. The processor times were measured
   on a shared machine at a load average of 20 to 30, which raises them.
-- A known issue can name one part of a test, and the runner then takes a
-  failure as known only when the failed parts hold all of its errors. An
-  assertion of the design that fires during the 35 dB-Hz part of
-  `tb/loops_accuracy_levels` is counted in that part, so it would pass as
-  the listed failure until that part is fixed.
 - The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
   the `cn0_dumps` in force, which the specification and the design refuse
   with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
