@@ -3004,9 +3004,12 @@ A CI run compiles these builds:
 No two builds of a stage use the same flags on the same sources. The
 coverage builds differ from the test builds in their coverage flags, and
 every planted-fault copy differs in its RTL. The compiler cache shares what
-is identical. A copy of ``engine_tb`` that held one fault alone took 17 of
-its 21 compiles from the cache of a build of the checkout, and the shared
-``engine_tb`` copy 14 of 34 (the Verilator runtime and the bench C++). The
+is identical. After one build of ``engine_tb`` from the checkout, a build
+from an unchanged copy of the RTL took all 32 of its compiles from the
+cache. With one fault planted in that copy, 17 of the 21 files that
+Verilator wrote again came from the cache, and the shared ``engine_tb``
+copy took 14 of its 34 compiles from it (the Verilator runtime and the
+bench C++). The
 compiles name generated files relative to the object folder, so no base
 folder (``CCACHE_BASEDIR``) is needed for these hits. The shared copy adds
 a package of fault selects, which changes a header that every generated
