@@ -352,8 +352,8 @@ coefficient banks and the acquisition status.
        at 45 dB-Hz), the 40-dump update time, the search times and the
        seeded detection trials. The SNR losses (about 900 processor
        seconds) still run in ``make regress`` only, because the measured
-       stages already add up to about 10,350 of the 10,000 processor
-       seconds that CI allows. The README lists this as a known issue.
+       stages already add up to about 10,350 to 10,600 processor seconds,
+       against the 10,000 that CI allows. The README lists this as a known issue.
      - ``tb/loops_accuracy_levels``, the tier table of the test plan and
        the processor time of each CI stage printed by ``.ci/run``
    * - C2

@@ -2948,12 +2948,12 @@ caches its compiled objects with ccache in the build folder
      - ``.ci/run``, earlier run
    * - mutants
      - 1,500
-     - 1,763
-     - not kept
-     - ``.ci/run``, earlier run
+     - 2,004, and 1,763 in the earlier run
+     - 1,483
+     - ``make mutants JOBS=2``, ``.ci/run``
    * - whole run
      - 10,000
-     - about 10,350, summed from the rows above
+     - about 10,350 to 10,600, summed from the rows above
      - not measured
      - none
 
@@ -2968,7 +2968,15 @@ cores), because the later run had not finished those stages. The two-level
 run was measured alone on the profile-fed build at a load average of 20 to
 30 (48.5 M core cycles, 23,900 core cycles per processor second).
 
-The sum is about 10,350 processor seconds, or 86 minutes on two cores,
+``make mutants JOBS=2`` was run alone on this design with the shared bench
+library at a load average of about 22. All 64 rows passed (52 killed, 10
+proved equivalent, 2 waived), its builds ended at 909 s, and the compiler
+cache answered 92 of their 285 compiles. The shared ``tb`` copy took 604 s
+of wall time to build, and the faults M12, M18, M36 and M37 were built
+alone because their lines cannot carry a select.
+
+The sum is about 10,350 to 10,600 processor seconds, or 87 to 89 minutes on
+two cores,
 which is over the 10,000 that ``.ci/run`` allows. The shared bench library
 below saves one of the two compiles of the tests and model in the
 profile-fed build and lets the coverage and planted-fault builds of the

@@ -181,15 +181,17 @@ SymbiYosys.
 | `tb/loops_accuracy_levels` alone | 2,031 | 3,209 | `cg_tb loops_accuracy_levels 1` |
 | coverage | 1,117 | not kept | `.ci/run`, earlier run |
 | formal | 443 | not kept | `.ci/run`, earlier run |
-| mutants | 1,763 | not kept | `.ci/run`, earlier run |
+| mutants | 2,004, and 1,763 in the earlier run | 1,483 | `make mutants JOBS=2` on this design, `.ci/run` |
 
 The `.ci/run` figures of lint, elab and test come from one run of the
 design before the two-level accuracy run was added, on 8 cores at a load
 average of about 30. The other three stages come from an earlier full run
 (9,351 processor seconds and 1,846 s of wall time on 8 cores), because the
-later run had not finished them. Together with the two-level run they add
-up to about 10,350 processor seconds, or 86 minutes on two cores, less what
-the shared bench library saves. No full `.ci/run` of this set was made.
+later run had not finished them. `make mutants` was run again alone with
+the shared bench library, at a load average of about 22, and passed all 64
+rows. Together with the two-level run the stages add up to about 10,350 to
+10,600 processor seconds, or 87 to 89 minutes on two cores. No full
+`.ci/run` of this set was made.
 
 ## Measured results
 
@@ -379,8 +381,8 @@ Other:
   those changes.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores. The measured parts of a run with
-  `tb/loops_accuracy_levels` in `make test` add up to about 10,350
-  processor seconds (see the table under "Running the checks"), over the
+  `tb/loops_accuracy_levels` in `make test` add up to about 10,350 to
+  10,600 processor seconds (see the table under "Running the checks"), over the
   limit, so
   `tb/replica_snr_loss` (900 processor seconds in a full run) stays in
   `make regress` and `make test` does not measure the SNR-loss target,
