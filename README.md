@@ -382,18 +382,19 @@ Other:
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores. The measured parts of a run with
   `tb/loops_accuracy_levels` in `make test` add up to about 10,350 to
-  10,600 processor seconds (see the table under "Running the checks"), over the
-  limit, so
-  `tb/replica_snr_loss` (900 processor seconds in a full run) stays in
-  `make regress` and `make test` does not measure the SNR-loss target,
-  against review finding C1. The short forms of the other closed-loop runs
-  (about 4,500 processor seconds together) are not in `make test` either.
-  The top-level bench spends about 92 % of its time in the design itself
-  (profile of `tb/loops_accuracy_levels` with its 40 twins running), 2.6 %
-  in the Verilator runtime, 1.7 % in the harness, 1.7 % in the twins, 1.2 %
-  in the model and 0.2 % in the signal synthesizer, so only a faster design
-  evaluation can bring the rest back. The processor times were measured
-  on a shared machine at a load average of 20 to 30, which raises them.
+  10,600 processor seconds (see the table under "Running the checks"), so
+  a full `.ci/run` is expected to fail its processor-time check by a few
+  percent. The processor times were measured on a shared machine at a load
+  average of 20 to 30, and no full run of this set was made.
+  `tb/replica_snr_loss` (900 processor seconds in a full run) therefore
+  stays in `make regress`, and `make test` does not measure the SNR-loss
+  target, against review finding C1. The short forms of the other
+  closed-loop runs (about 4,500 processor seconds together) are not in
+  `make test` either. The top-level bench spends about 92 % of its time in
+  the design itself (profile of `tb/loops_accuracy_levels` with its 40
+  twins running), 2.6 % in the Verilator runtime, 1.7 % in the harness,
+  1.7 % in the twins, 1.2 % in the model and 0.2 % in the signal
+  synthesizer, so only a faster design evaluation can bring the rest back.
 - The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
   the `cn0_dumps` in force, which the specification and the design refuse
   with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
