@@ -382,10 +382,12 @@ Other:
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores. The measured parts of a run with
   `tb/loops_accuracy_levels` in `make test` add up to about 10,350 to
-  10,600 processor seconds (see the table under "Running the checks"), so
-  a full `.ci/run` is expected to fail its processor-time check by a few
-  percent. The processor times were measured on a shared machine at a load
-  average of 20 to 30, and no full run of this set was made.
+  10,600 processor seconds (see the table under "Running the checks"),
+  over the limit. They were measured on a shared machine at a load average
+  of 20 to 30, which raises processor time (the mutation stage took 1,763
+  processor seconds in a CI run at a load of 7 to 10 and 2,004 alone at a
+  load of 22), so a full `.ci/run` on a quieter machine can end on either
+  side of the limit. No full run of this set was made.
   `tb/replica_snr_loss` (900 processor seconds in a full run) therefore
   stays in `make regress`, and `make test` does not measure the SNR-loss
   target, against review finding C1. The short forms of the other
