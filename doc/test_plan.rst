@@ -3056,9 +3056,11 @@ runs. ``BUILD`` can be relative to the checkout or absolute.
 
 Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
-longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (3,600 by
+longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (5,400 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
-that never ends on its own inside the budget. ``loops_accuracy_35`` (in
+that never ends on its own inside the budget. It was 3,600 s until
+``tb/loops_accuracy_levels`` joined ``make test``, which took 3,209 s of
+wall time at a load average of 20 to 30. ``loops_accuracy_35`` (in
 ``make regress``) stops by itself as soon as a channel that is not yet in
 lock could no longer get its 51 ms beside the twin before the 260 ms limit,
 which gives the verdict of the limit at 85 M instead of 106 M core cycles.

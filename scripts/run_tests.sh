@@ -231,7 +231,7 @@ run_one() {
 }
 base_limit=${TEST_TIMEOUT:-1200}
 limit_factor=${TEST_TIMEOUT_FACTOR:-4}
-limit_cap=${TEST_TIMEOUT_CAP:-3600}
+limit_cap=${TEST_TIMEOUT_CAP:-5400}
 
 # Queue each suite's tests once its build is done, longest first, and keep
 # the cores that the running builds leave free busy with tests
