@@ -464,9 +464,12 @@ coefficient banks and the acquisition status.
      - low
      - The flags and counts are raised at the handshake, as specified, and
        the specification now states that a dropped update takes none of
-       them back.
-     - top-level test ``loops_stale_lost``, a known failure because the
-       update of the following dump differs from the model
+       them back. The restart of the command clears the controller at the
+       next dump, which starts the pattern again at entry 0. The controller
+       RTL took the entry's step and offset from the record before that
+       clear and gave the step of entry 1, and now takes them after it.
+     - top-level test ``loops_stale_lost``, which checks the flags, the
+       dropped update and the update of the next dump
    * - I1
      - Forty channels dump on one sample and about five dumps pass the
        arbiter within five cycles. A record written over 21 cycles into a

@@ -1759,6 +1759,15 @@ update with ``UPDATE_DISCARD`` takes none of it back, so after a host
 command between a dump and its apply sample the channel's ``CHANNEL_LOST``
 bit can be set while the slot stays in state 5.
 
+The slot's state decides what follows. The command sets ``restart``, so the
+next dump that the controller processes clears the channel's controller
+state before its rules run, as every restart does, and the rules then start
+from the state in that dump. A channel left in reacquisition in this way
+begins the pattern again at entry 0, with the code step and carrier offset
+of entry 0, and it is declared lost only after ``REACQ_LEN`` further
+entries. After a command to a channel in reacquisition you should therefore
+read ``CH_STATUS`` instead of relying on ``CHANNEL_LOST`` alone.
+
 Lock estimators
 ---------------
 

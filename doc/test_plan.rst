@@ -569,7 +569,9 @@ Tests
      - a channel with no signal at its last reacquisition entry gets an NCO
        command between its dump and the update's apply sample: the update
        is dropped with ``UPDATE_DISCARD``, the slot stays in state 5 and
-       ``CHANNEL_LOST`` is set (known failure on the next update)
+       ``CHANNEL_LOST`` is set. The next dump carries ``restart``, and its
+       update must start reacquisition entry 0 again, with
+       ``REACQ_STATUS`` showing entry 1 next and a dwell of 0
    * - ``tb/loops_all40_latency``
      - 40 channels dump on one sample eight times; ``LATE_UPDATE`` stays
        clear and the worst time from the dump sample to the update is

@@ -75,8 +75,9 @@ Pass
    * - 1
      - restart clear and good-word capture, saturating counter steps, the
        threshold comparisons, overlay sign and bit insertion, the pattern
-       look-up with ``good_carr + offset``, the apply sample, six 16 x 16
-       squares of the edge and prompt rails
+       look-up with ``good_carr + offset`` at the ``next_entry`` left by the
+       restart clear, the apply sample, six 16 x 16 squares of the edge and
+       prompt rails
    * - 2
      - tap powers (three 32-bit adds); the overlay matcher takes its inputs
        and doubles the collected bits

@@ -535,7 +535,19 @@ void test_loops_stale_lost(Harness &h) {
   h.check(h.model().slot(kChannel).state == cg::kStateReacquire, "model slot in state %d, expected 5",
           h.model().slot(kChannel).state);
   h.check((flags & (1u << 3)) != 0, "UPDATE_DISCARD not set");
+
+  // Check that the restart of the next dump begins the pattern again at entry 0
   run_dumps(h, kChannel, 1);
+  h.run_until_sample(last_dump_sample(h, kChannel) + 800);
+  h.sync_model();
+  const uint32_t reacq = h.read(cg::ctrl_address(kChannel, cg::kRegReacqStatus));
+  const uint32_t next_status = h.read(reg::channel(kChannel) + reg::kChStatus);
+  const cg::LoopTrace *t = find_trace(h, kChannel, [](const cg::LoopTrace &x) { return x.dump.restart; });
+  h.info("after the restart: REACQ_STATUS 0x%08x, CH_STATUS 0x%08x", reacq, next_status);
+  h.check(t != nullptr && t->update.state == cg::kStateReacquire && t->update.code_step == common.ctrl.pattern[0].step,
+          "the restarted dump did not start reacquisition entry 0");
+  h.check((reacq & 0xFF) == 1 && ((reacq >> 8) & 0xFF) == 0, "REACQ_STATUS 0x%08x, expected entry 1 next, dwell 0",
+          reacq);
   report_loops(h);
 }
 

@@ -225,8 +225,6 @@ module cg_chan_ctrl
 
     state = in_q.tlp.info.state;
     both_locks = in_q.lock == BothLocks;
-    entry = record_q.progress.next_entry[PatternIndexWidth-1:0];
-    held_entry = entry - 1'b1;
 
     prep = '0;
     prep.state = state;
@@ -243,6 +241,10 @@ module cg_chan_ctrl
     prep.base.lock_status.lock = in_q.lock;
     prep.base.lock_status.cn0 = in_q.cn0;
     prep.base.lock_status.pli = in_q.pli;
+
+    // Take the pattern entry after the restart clear, so a restarted channel begins at entry 0
+    entry = prep.base.progress.next_entry[PatternIndexWidth-1:0];
+    held_entry = entry - 1'b1;
 
     // Step the counters
     prep.pull_next = prep.base.counters.pull_count +

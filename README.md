@@ -392,11 +392,10 @@ Other:
   held over two bursts.
 - A slot that drops a loop update with `UPDATE_DISCARD` keeps the
   `CHANNEL_LOST` and `STATE_CHANGE` bits that the controller raised when it
-  handed the update on (`tb/loops_stale_lost`). In that test the update of
-  the next dump carries a code step of 16, the step of reacquisition entry
-  1, where the model follows the reacquisition rules with `REACQ_LEN` 1
-  and declares the channel lost again with no step, so the test is a known
-  failure until the design or the specification is settled.
+  handed the update on (`tb/loops_stale_lost`). The restart of the command
+  clears the controller at the next dump, which starts the reacquisition
+  pattern again at entry 0, so software must read `CH_STATUS` to know the
+  state of such a channel.
 - After a core reset the first mark that the synchronizer can show comes
   after `R(0)`, so no top-level test gives a mark flagged invalid before the
   first strobe. The model and the model self-test cover that case.
