@@ -514,9 +514,16 @@ coefficient banks and the acquisition status.
      - An ADC reset during a capture leaves a snapshot that spans the gap,
        and its peaks are still reported as detected with no flag.
      - low
-     - None yet. The acquisition status has no gap flag, and the known
-       issues list it.
-     - none
+     - The snapshot keeps a gap flag, set when more than 32 core cycles
+       without a strobe lie between two input samples of its filter
+       windows (``S - 200`` to the last sample). Every search reports it
+       in ``ACQ_STATUS`` bit 11 and in bit 7 of record byte 31, beside its
+       peaks.
+     - top-level test ``acq_capture_gap``: a capture without a reset that
+       must not flag, one with an ADC reset halfway through it and a search
+       of its held snapshot that must, every read and record compared with
+       the model. Engine test ``gap_edges``: gaps just outside and just
+       inside both edges of the windows
    * - I5
      - The snapshot registers and the held bit change "when a capture
        starts", which can be read as the accepted start or the sample S, up

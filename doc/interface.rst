@@ -2157,6 +2157,21 @@ is written. The snapshot is then held, with its date ``S - 100`` in
 until the next capture starts or the core is reset. A capture does not skip
 samples, so a pause of the sample stream (an ADC reset) only delays it.
 
+Because the sample index carries on across an ADC reset, a snapshot can
+join samples that were not adjacent at the ADC port. Snapshot sample ``j``
+is filtered from input samples ``S + 10 j - 200`` to ``S + 10 j``, so the
+snapshot uses every input sample from ``S - 200`` to
+``S + 10 (ACQ_LENGTH - 1)``. The snapshot spans a gap when more than 32
+core cycles without a strobe, the condition that raises ``SAMPLE_GAP``, lie
+between two consecutive samples of that range. An ADC reset while these
+samples arrive always does this, but one between the accepted start and
+sample ``S - 200`` does not. The capture and the search run as usual, and the snapshot keeps a gap flag until
+the next capture starts or the core is reset. Every search reports the gap
+flag of the snapshot it searched in ``ACQ_STATUS.gap`` and in the
+acquisition record, together with its peaks. The peaks of such a search are
+not reliable, and you should capture again. A preloaded snapshot of a unit
+testbench has the flag clear.
+
 The snapshot RAM has 16 macros of 2,048 rows. Sample ``j`` lies in row
 ``j >> 2``, which is address ``(j >> 2) & 2,047`` of macro ``j >> 13``, in
 byte lane ``j & 3`` (bits ``8 (j & 3) + 7`` to ``8 (j & 3)``). The low
@@ -2881,7 +2896,7 @@ All fields come from the dump record of the dump stream.
    * - 30
      - [3:0] ``e_max``
    * - 31
-     - [2:0] peaks valid, [6:4] peaks detected
+     - [2:0] peaks valid, [6:4] peaks detected, [7] ``gap``
    * - ``32 + 8 p``
      - peak ``p`` (0 to 2): value in bytes 0 to 3, code phase in samples
        in bytes 4 to 5, bin in byte 6 (signed), byte 7 reserved
@@ -3476,7 +3491,8 @@ search ends or a core reset.
      - RO
      - [0] ``busy``; [1] ``capturing``; [2] ``done``; [3] ``held``, a
        snapshot is held; [6:4] peaks 0 to 2 valid; [10:8] peaks 0 to 2
-       detected
+       detected; [11] ``gap``, the searched snapshot spans a gap (see
+       `Snapshot`_)
    * - ``0x528``
      - ``ACQ_SNAP_LO``
      - RO
@@ -3524,8 +3540,9 @@ date ``S - 100`` and the length ``ACQ_LENGTH`` of the new snapshot, and
 ``held`` and the snapshot registers unchanged.
 
 Between an accepted start and its result ``ACQ_STATUS`` reads as follows.
-The peak flags keep the values of the previous result (0 after a core
-reset) until the new result is written, together with the peak registers.
+The peak flags and ``gap`` keep the values of the previous result (0 after
+a core reset) until the new result is written, together with the peak
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -3550,7 +3567,7 @@ reset) until the new result is written, together with the peak registers.
      - 0 with ``ACQ_CTRL.capture``, otherwise 1
      - 1
      - 1
-   * - [10:4] peak flags
+   * - [11:4] peak flags and ``gap``
      - previous result
      - previous result
      - new result

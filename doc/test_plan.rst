@@ -461,6 +461,14 @@ Tests
        record holds a measurement and an event record behind it in ring 0
        and all three are compared byte for byte, the second is dropped by
        the disabled ring and counted in ``RING0_DROPS``
+   * - ``tb/acq_capture_gap``
+     - three searches with K, M and N of 1 on a random pilot code, each
+       with an acquisition record in ring 0: a capture with no reset, a
+       capture with the ADC domain held in reset for 20 ADC cycles halfway
+       through it, and a search of the held snapshot of the second.
+       ``ACQ_STATUS.gap`` and bit 7 of record byte 31 must be clear in the
+       first and set in the other two, ``SAMPLE_GAP`` must follow the reset,
+       and every register read and record is compared with the model
    * - ``tb/records_tracking_one``
      - measurement records of one Galileo pilot channel with closed loops,
        an epoch every 0.5 ms from the handoff through pull-in until the
@@ -2399,11 +2407,12 @@ with the model. The checks below are required of them and of the top level.
 The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
 the search time, the start checks, a reset during a search, a search of a
 snapshot written through the preload hook with ``ACQ_CTRL.record`` set
-during it (``preload``), and single trials at seed 1 (Galileo and L1C with
+during it (``preload``), the gap flag of a snapshot with gaps placed at
+both edges of its filter windows (``gap_edges``), and single trials at seed 1 (Galileo and L1C with
 ``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
 ``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
 acquisition record in ring 0 is covered at the top level by
-``tb/records_acq``. The ten seeded trials per signal were run by hand with
+``tb/records_acq`` and ``tb/acq_capture_gap``. The ten seeded trials per signal were run by hand with
 seeds 1 to 10 on the pilot definition and are bit-exact, with 10 of 10
 found for Galileo and 9 of 10 for L1C (seed 1 missed, as in the model).
 ``make test`` runs seed 1 only. The review trials, the silent snapshot and a reset

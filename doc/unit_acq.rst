@@ -79,6 +79,18 @@ the sum while the history takes the next samples. An output is due every
 capture starts on the sample whose index equals ``S`` and then takes every
 tenth sample, so a pause of the strobes only delays it.
 
+The decimator also watches the tap for gaps. It counts the cycles since the
+last tap sample, stopping one past 32 as the pacer does, and a sample that
+arrives after more than 32 idle cycles follows a gap. A second count holds
+the number of history samples that arrived since the last gap, saturating
+at 201 and starting at 201 after a reset, because the zeros before index 0
+hold no gap. When the sample of an output arrives with that count below
+201, its window reaches back across the gap and the capture's gap flag is
+set. The flag is cleared by the next capture start. The engine top copies
+it to the snapshot's flag at the end of the capture and to ``ACQ_STATUS``
+bit 11 and the record with the next result, so a search of the held
+snapshot reports the same flag. Preloading a snapshot clears it.
+
 The code generator keeps two code words ahead of the sample it sends and
 has one read in flight at a time, which is enough for one chip every four
 cycles. The engine of a channel is found by comparison with the slot
@@ -408,7 +420,7 @@ searches the held snapshot again and measures the time from the
 applies to. You build it
 with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
 its name and a seed. ``make test`` runs ``refusals``, ``reset``,
-``preload``, ``galileo`` and ``l1c`` with seed 1.
+``preload``, ``gap_edges``, ``galileo`` and ``l1c`` with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +442,13 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
        a search of it with ``ACQ_CTRL.record`` set 100,000 cycles after
        the start
      - model result registers, bit for bit, and no record
+   * - ``gap_edges``
+     - three captures of random samples with ``K``, ``M`` and ``N`` of 1,
+       with four strobe slots left out before chosen samples: before
+       ``S - 200`` and after the last sample together, before ``S - 199``,
+       and before the last sample
+     - the window rule of the specification: the snapshot's gap flag is
+       clear in the first capture and set in the other two
    * - ``galileo``, ``l1c``
      - the pilot alone at 42 dB-Hz with the data at its split, ``M`` = 4,
        ``N`` = 1, seeded like the model trials
@@ -437,6 +456,10 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
    * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
      - other coherent lengths and block counts
      - model result registers, bit for bit
+
+A copy of the decimator that compares the gap count from before the
+window's last sample fails ``gap_edges`` in its first and third captures.
+It was tried once by hand and is not part of ``make mutants``.
 
 Every trial of this testbench sets the pilot alone to 42 dB-Hz and adds the
 data at its signal's power split. Seeds 1 to 10 of ``galileo`` and ``l1c``

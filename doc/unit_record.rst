@@ -121,7 +121,7 @@ The bank is freed when the last latch has been captured. A dump record is
 taken from the head of the dump buffer and an event record from the mark that
 was copied at the offer.
 
-The acquisition record is also copied at the offer, into 358 flops, and
+The acquisition record is also copied at the offer, into 359 flops, and
 ``acq_taken_o`` is raised in the same cycle. The engine clears
 ``ACQ_STATUS.busy`` on that pulse and may start its next search at once,
 so its own result registers can change while the record's eight beats are
@@ -334,4 +334,7 @@ ring 0 byte for byte with the reference model's acquisition record. The
 second search runs with ring 0 disabled and checks that the record is
 dropped and counted and that ``busy`` clears. A copy of the RTL with the peak bin
 zero-extended instead of sign-extended fails it on byte 38 of the record,
-which was tried once by hand and is not part of ``make mutants``.
+which was tried once by hand and is not part of ``make mutants``. The
+top-level test ``acq_capture_gap`` checks the gap bit in byte 31 of three
+acquisition records, clear after a capture with no reset and set after a
+capture across an ADC reset and after a search of that snapshot.

@@ -151,6 +151,8 @@ module tb_acq (
       .im_o     (im_o)
   );
 
+  // Waive the gap flag, which the top-level tests check.
+  // verilator lint_off PINCONNECTEMPTY
   cg_acq_decim #(
       .InWidth(12)
   ) u_decim (
@@ -165,10 +167,12 @@ module tb_acq (
       .length_i   (cap_length),
       .scale_i    (cap_scale),
       .busy_o     (cap_busy),
+      .gap_o      (),
       .out_valid_o(sample_valid),
       .out_i_o    (sample_i),
       .out_q_o    (sample_q)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   cg_acq_snap u_snap (
       .clk           (clk),

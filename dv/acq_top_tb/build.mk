@@ -3,7 +3,7 @@
 # make -f dv/acq_top_tb/build.mk acq_top_tb        build the engine testbench
 # make -f dv/acq_top_tb/build.mk acq_top_tb_run    build and run the short tests
 #
-# The binary takes test names (refusals, reset, preload, galileo, l1c, galileo_m1,
+# The binary takes test names (refusals, reset, preload, gap_edges, galileo, l1c, galileo_m1,
 # l1c_n2), a seed, and Verilator plusargs.
 
 ACQ_TOP_TB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))

@@ -41,6 +41,7 @@ constexpr uint32_t kNoiseLo = kBlock + 0x38;
 constexpr uint32_t kNoiseHi = kBlock + 0x3C;
 constexpr uint32_t kPeak = kBlock + 0x40;
 constexpr int kStrobeCycles = 10;
+constexpr int kGapSlots = 4;
 
 int passed = 0;
 int failed = 0;
@@ -91,6 +92,7 @@ class Bench {
     for (int c = 0; c < 4; ++c) tick();
     top_->rst_n = 1;
     next_index_ = 0;
+    skipped_ = 0;
     tick();
   }
 
@@ -103,6 +105,10 @@ class Bench {
   }
 
   void set_input(const Recorded *input) { input_ = input; }
+
+  // Leave out the strobe slots before each listed index, so that a gap of
+  // more than 32 cycles falls between it and the sample before it
+  void set_gaps(const std::vector<uint64_t> &before) { gaps_ = before; }
   void set_record_ready(bool ready) { record_ready_ = ready; }
   void set_pilot(const std::vector<uint32_t> &pilot) { pilot_ = pilot; }
 
@@ -177,6 +183,8 @@ class Bench {
 
   uint64_t cycles() const { return cycles_; }
   uint64_t last_strobe() const { return next_index_ - 1; }
+  bool snap_gap() const { return top_->snap_gap; }
+  bool capturing() const { return top_->capturing; }
   int code_errors() const { return code_errors_; }
   int timeouts() const { return timeouts_; }
   int records() const { return records_; }
@@ -196,7 +204,11 @@ class Bench {
   // Present the tap and the code memory answers before the edge
   void drive() {
     top_->tap_valid = 0;
-    if (top_->rst_n && cycles_ % kStrobeCycles == 0) {
+    const bool slot = top_->rst_n && cycles_ % kStrobeCycles == 0;
+    if (slot && std::find(gaps_.begin(), gaps_.end(), next_index_) != gaps_.end() && skipped_ < kGapSlots) {
+      ++skipped_;
+    } else if (slot) {
+      skipped_ = 0;
       int32_t i = 0;
       int32_t q = 0;
       if (input_) input_->sample(static_cast<int64_t>(next_index_), i, q);
@@ -226,6 +238,8 @@ class Bench {
   std::unique_ptr<Vtb_acq_top> top_;
   std::mt19937_64 rng_;
   const Recorded *input_ = nullptr;
+  std::vector<uint64_t> gaps_;
+  int skipped_ = 0;
   std::vector<uint32_t> pilot_;
   uint64_t cycles_ = 0;
   uint64_t capture_end_ = 0;
@@ -514,6 +528,59 @@ void test_reset(Bench &bench, int argc, char **argv) {
   check(bench.wait_done(20000) < 0, "no ACQ_DONE after the reset");
 }
 
+// Gaps at both edges of the filter windows, which span S - 200 to the last
+// snapshot sample; the snapshot's gap flag is read at the end of each capture
+void test_gap_edges(Bench &bench, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  acq::SearchSettings settings;
+  settings.period_ms = 1;
+  settings.coherent = 1;
+  const uint64_t start = 3000;
+  const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
+  const uint64_t last = start + 10 * static_cast<uint64_t>(length - 1);
+  Recorded input;
+  input.i.resize(last + 100);
+  input.q.resize(last + 100);
+  for (size_t n = 0; n < input.i.size(); ++n) {
+    input.i[n] = static_cast<int8_t>(static_cast<int>(rng() % 255) - 127);
+    input.q[n] = static_cast<int8_t>(static_cast<int>(rng() % 255) - 127);
+  }
+  std::vector<uint32_t> pilot(128);
+  for (auto &word : pilot) word = static_cast<uint32_t>(rng());
+
+  struct Case {
+    const char *name;
+    std::vector<uint64_t> gaps;
+    bool flagged;
+  };
+  const Case cases[] = {
+      {"gaps before samples S - 200 and last + 1", {start - 200, last + 1}, false},
+      {"gap before sample S - 199", {start - 199}, true},
+      {"gap before the last sample", {last}, true},
+  };
+  for (const Case &c : cases) {
+    std::printf("  %s, capture of %d samples from %llu to %llu\n", c.name, length,
+                static_cast<unsigned long long>(start), static_cast<unsigned long long>(last));
+    bench.reset();
+    bench.set_gaps(c.gaps);
+    bench.set_input(&input);
+    bench.set_pilot(pilot);
+    bench.write(kSearch, search_word(settings));
+    bench.write(kLength, static_cast<uint32_t>(length));
+    bench.write(kCaptureLo, static_cast<uint32_t>(start));
+    bench.write(kCtrl, 1);
+    check(!bench.write(kStart, 1), "capture accepted");
+
+    // Run past the last sample and the filter's latency
+    while (bench.last_strobe() + 1 < last + 3) bench.run(1000);
+    bench.run(200);
+    check(!bench.capturing(), "capture ended");
+    std::printf("    gap flag %d, expected %d\n", bench.snap_gap(), c.flagged);
+    check(bench.snap_gap() == c.flagged, "snapshot gap flag");
+  }
+  bench.set_gaps({});
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -538,6 +605,8 @@ int main(int argc, char **argv) {
       test_preload(bench, seed);
     } else if (name == "reset") {
       test_reset(bench, argc, argv);
+    } else if (name == "gap_edges") {
+      test_gap_edges(bench, seed);
     } else if (name == "galileo" || name == "l1c" || name == "galileo_m1" || name == "l1c_n2" ||
                name == "l1c_m10" || name == "galileo_n2") {
       Scenario scenario;

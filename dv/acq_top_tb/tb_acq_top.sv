@@ -23,6 +23,7 @@ module tb_acq_top (
     input  logic [                         31:0] code_rsp_data,
     output logic                                 done_evt,
     output logic                                 capturing,
+    output logic                                 snap_gap,
     output logic                                 record_valid,
     input  logic                                 record_ready,
     output logic [                         31:0] record_noise_lo,
@@ -65,6 +66,7 @@ module tb_acq_top (
   assign reg_error       = reg_rsp.error;
   assign reg_rdata       = reg_rsp.rdata;
   assign capturing       = u_dut.capturing_q;
+  assign snap_gap        = u_dut.snap_gap_q;
   assign code_rd_valid   = rd_req.valid;
   assign code_rd_slot    = rd_req.slot;
   assign code_rd_word    = rd_req.word;

@@ -501,6 +501,10 @@ void test_result_layout() {
   CHECK_EQ(bytes[37], 0x9F);
   CHECK_EQ(bytes[38], 0xD8);
   CHECK_EQ(bytes[48], 0);
+
+  // Set the gap bit of a snapshot that spans a gap
+  CHECK_EQ(acq::result_words(result, true).status, 0x93Cu);
+  CHECK_EQ(acq::acquisition_record(result, settings, 0x0102030405060708ULL, 9, true)[31], 0x93);
 }
 
 struct Scenario {

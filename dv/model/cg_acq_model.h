@@ -34,6 +34,7 @@ struct Sample4 {
 struct Snapshot {
   uint64_t date = 0;  // receiver time of sample 0, S - 100
   std::vector<Sample4> samples;
+  bool gap = false;  // a sample gap lies inside the filter windows
 };
 
 // Acquisition tap, 12-bit rails at 16 times the ADC scale; samples below index 0 are 0

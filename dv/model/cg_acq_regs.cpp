@@ -38,6 +38,7 @@ constexpr uint32_t kStatusCapturing = 1u << 1;
 constexpr uint32_t kStatusDone = 1u << 2;
 constexpr uint32_t kStatusHeld = 1u << 3;
 constexpr uint32_t kStatusPeaks = 0x770;
+constexpr uint32_t kStatusGap = 1u << 11;
 constexpr uint32_t kCodeBase = 0x80000;
 constexpr int kCodeWords = 320;
 
@@ -93,13 +94,15 @@ void AcqRegs::reset() {
   snapshot_ = Snapshot{};
   words_ = ResultWords{};
   words_.status = 0;
+  gap_pending_ = false;
+  after_gap_ = -1;
   last_strobe_ = -1;
   tap_base_ = 0;
   taps_.clear();
 }
 
 uint32_t AcqRegs::status() const {
-  uint32_t value = words_.status & kStatusPeaks;
+  uint32_t value = words_.status & (kStatusPeaks | kStatusGap);
   if (running_ || record_pending_) value |= kStatusBusy;
   if (capturing()) value |= kStatusCapturing;
   if (done_) value |= kStatusDone;
@@ -258,8 +261,14 @@ bool AcqRegs::start() {
   return true;
 }
 
+void AcqRegs::sample_gap() {
+  if (last_strobe_ >= 0) gap_pending_ = true;
+}
+
 void AcqRegs::strobe(uint64_t n, int32_t tap_i, int32_t tap_q) {
   last_strobe_ = static_cast<int64_t>(n);
+  if (gap_pending_) after_gap_ = static_cast<int64_t>(n);
+  gap_pending_ = false;
   if (capture_settle_ > 0) --capture_settle_;
   if (taps_.empty()) tap_base_ = n;
   taps_.push_back({tap_i, tap_q});
@@ -278,6 +287,9 @@ void AcqRegs::strobe(uint64_t n, int32_t tap_i, int32_t tap_q) {
 void AcqRegs::complete_capture() {
   const TapStream input(tap_base_, taps_);
   snapshot_ = capture(input, capture_start_, static_cast<int>(op_length_), op_scale_);
+
+  // Flag a gap between any two inputs of the windows, S - 200 to the last sample
+  snapshot_.gap = after_gap_ > static_cast<int64_t>(capture_start_) - (kDecimTaps - 1);
   held_ = true;
   capture_settle_ = kCaptureSettleStrobes;
   result_ = search(snapshot_, code_, op_settings_);
@@ -292,12 +304,12 @@ void AcqRegs::preload(const Snapshot &snapshot) {
 
 bool AcqRegs::finish() {
   if (!running_ || !result_) return false;
-  words_ = result_words(*result_);
+  words_ = result_words(*result_, snapshot_.gap);
   running_ = false;
   done_ = true;
   model_.raise_irq(kIrqAcqDone);
   if (op_record_) {
-    const auto bytes = acquisition_record(*result_, op_settings_, snap_date_, 0);
+    const auto bytes = acquisition_record(*result_, op_settings_, snap_date_, 0, snapshot_.gap);
     model_.rec().acq_record(std::vector<uint8_t>(bytes.begin(), bytes.end()), snap_date_,
                             static_cast<uint8_t>(op_settings_.channel));
     record_pending_ = true;

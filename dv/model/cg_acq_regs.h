@@ -36,6 +36,7 @@ class AcqRegs : public BlockHook {
   void reset() override;
   void strobe(uint64_t n, int32_t tap_i, int32_t tap_q) override;
   uint32_t unpredictable(uint32_t addr, bool &response) const override;
+  void sample_gap() override;
 
   // Operation accepted and not yet finished
   bool running() const { return running_; }
@@ -102,6 +103,10 @@ class AcqRegs : public BlockHook {
   uint32_t snap_length_ = 0;
   Snapshot snapshot_;
   ResultWords words_;
+
+  // First sample after the latest gap, -1 when none since the core reset
+  bool gap_pending_ = false;
+  int64_t after_gap_ = -1;
 
   // Tap samples from the filter's history on
   int64_t last_strobe_ = -1;

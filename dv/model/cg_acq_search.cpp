@@ -382,9 +382,9 @@ bool start_accepted(const StartRequest &request) {
   return lead >= 64 && lead <= (int64_t{1} << 31) - 1;
 }
 
-ResultWords result_words(const SearchResult &result) {
+ResultWords result_words(const SearchResult &result, bool gap) {
   ResultWords words;
-  words.status = (1u << 2) | (1u << 3);
+  words.status = (1u << 2) | (1u << 3) | (gap ? 1u << 11 : 0u);
   for (int p = 0; p < kPeaks; ++p) {
     const Peak &peak = result.peaks[p];
     if (peak.valid) words.status |= 1u << (4 + p);
@@ -402,7 +402,7 @@ ResultWords result_words(const SearchResult &result) {
 
 std::array<uint8_t, 64> acquisition_record(const SearchResult &result,
                                            const SearchSettings &settings, uint64_t snapshot_date,
-                                           uint16_t sequence) {
+                                           uint16_t sequence, bool gap) {
   std::array<uint8_t, 64> bytes{};
   auto put = [&](int at, uint64_t value, int count) {
     for (int b = 0; b < count; ++b) bytes[at + b] = static_cast<uint8_t>(value >> (8 * b));
@@ -419,7 +419,7 @@ std::array<uint8_t, 64> acquisition_record(const SearchResult &result,
   put(24, static_cast<uint32_t>(settings.doppler_word), 4);
   put(28, settings.cfar, 2);
   put(30, static_cast<uint64_t>(result.exponent), 1);
-  uint8_t flags = 0;
+  uint8_t flags = gap ? 0x80 : 0;
   for (int p = 0; p < kPeaks; ++p) {
     const Peak &peak = result.peaks[p];
     if (peak.valid) flags |= static_cast<uint8_t>(1u << p);

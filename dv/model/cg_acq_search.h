@@ -123,10 +123,10 @@ struct ResultWords {
   std::array<uint32_t, kPeaks> code{};
   std::array<uint32_t, kPeaks> bin{};
 };
-ResultWords result_words(const SearchResult &result);
+ResultWords result_words(const SearchResult &result, bool gap = false);
 std::array<uint8_t, 64> acquisition_record(const SearchResult &result,
                                            const SearchSettings &settings, uint64_t snapshot_date,
-                                           uint16_t sequence);
+                                           uint16_t sequence, bool gap = false);
 
 // Twin on real numbers over the same snapshot samples or any complex input
 struct TwinPeak {

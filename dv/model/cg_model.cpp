@@ -1287,6 +1287,7 @@ void Model::raise_irq(uint32_t bits) { impl_->irq_status |= bits & impl_->irq_ma
 void Model::sample_gap() {
   impl_->strobe_recent = false;
   if (impl_->any_strobe) impl_->irq_status |= kIrqSampleGap;
+  if (impl_->block) impl_->block->sample_gap();
 }
 
 void Model::dump_overrun(int channel) {

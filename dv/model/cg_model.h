@@ -212,6 +212,7 @@ class BlockHook {
   virtual void reset() = 0;
   virtual void strobe(uint64_t n, int32_t tap_i, int32_t tap_q) = 0;
   virtual uint32_t unpredictable(uint32_t addr, bool &response) const = 0;
+  virtual void sample_gap() {}
 };
 
 class ModelImpl;
@@ -267,9 +268,9 @@ class Model {
   bool irq() const;
 
   // Events that depend on cycle timing are reported by the testbench.
-  // sample_gap() clears FE_STATUS and raises SAMPLE_GAP after the first
-  // strobe. dump_overrun() sets the flags only, so the testbench also
-  // removes the dropped dump from dumps().
+  // sample_gap() clears FE_STATUS, raises SAMPLE_GAP after the first
+  // strobe and passes the gap to the hooked block. dump_overrun() sets the
+  // flags only, so the testbench also removes the dropped dump from dumps().
   void raise_irq(uint32_t bits);
   void sample_gap();
   void dump_overrun(int channel);

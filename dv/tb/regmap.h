@@ -183,6 +183,7 @@ constexpr uint32_t kAcqStatusBusy = 1u << 0;
 constexpr uint32_t kAcqStatusCapturing = 1u << 1;
 constexpr uint32_t kAcqStatusDone = 1u << 2;
 constexpr uint32_t kAcqStatusHeld = 1u << 3;
+constexpr uint32_t kAcqStatusGap = 1u << 11;
 constexpr uint32_t kIrqAcqDone = 1u << 18;
 
 inline uint32_t acq_search(int channel, int k, int m, int n) {

@@ -51,6 +51,7 @@ const std::vector<TestCase> &test_table() {
       {"records_aw_after_w", test_records_aw_after_w, 2'000'000},
       {"records_irq_quiet", test_records_irq_quiet, 500'000},
       {"records_acq", test_records_acq, 6'000'000},
+      {"acq_capture_gap", test_acq_capture_gap, 8'000'000},
       {"records_tracking_one", test_records_tracking_one, 7'000'000},
       {"records_tracking_all40", test_records_tracking_all40, 4'500'000},
       {"fe_dc_removal", test_fe_dc_removal, 2'500'000},

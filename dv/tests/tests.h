@@ -88,6 +88,7 @@ void test_records_source_drops_both(Harness &h);
 void test_records_aw_after_w(Harness &h);
 void test_records_irq_quiet(Harness &h);
 void test_records_acq(Harness &h);
+void test_acq_capture_gap(Harness &h);
 void test_records_tracking_one(Harness &h);
 void test_records_tracking_all40(Harness &h);
 // Sample front end

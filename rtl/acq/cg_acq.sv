@@ -65,9 +65,11 @@ module cg_acq #(
   logic                               searching_q;
   logic                               done_q;
   logic                               held_q;
+  logic                               snap_gap_q;
   logic         [    SampleWidth-1:0] snap_date_q;
   logic         [    LengthWidth-1:0] snap_length_q;
   result_t                            result_q;
+  logic                               result_gap_q;
   logic                               record_valid_q;
   logic                               done_evt_q;
 
@@ -108,6 +110,7 @@ module cg_acq #(
   logic                               search_start;
   search_cfg_t                        search_cfg;
   logic                               decim_busy;
+  logic                               decim_gap;
   logic                               decim_valid;
   logic signed  [ SnapSampleBits-1:0] decim_i;
   logic signed  [ SnapSampleBits-1:0] decim_q;
@@ -266,7 +269,15 @@ module cg_acq #(
             8'h20: rdata_q <= capture_start_q[63:32];
             8'h24:
             rdata_q <= {
-              21'd0, result_q.detected, 1'b0, result_q.valid, held_q, done_q, capturing_q, busy_q
+              20'd0,
+              result_gap_q,
+              result_q.detected,
+              1'b0,
+              result_q.valid,
+              held_q,
+              done_q,
+              capturing_q,
+              busy_q
             };
             8'h28: rdata_q <= snap_date_q[31:0];
             8'h2C: rdata_q <= snap_date_q[63:32];
@@ -366,9 +377,11 @@ module cg_acq #(
       searching_q     <= 1'b0;
       done_q          <= 1'b0;
       held_q          <= 1'b0;
+      snap_gap_q      <= 1'b0;
       snap_date_q     <= '0;
       snap_length_q   <= '0;
       result_q        <= '0;
+      result_gap_q    <= 1'b0;
       record_valid_q  <= 1'b0;
       done_evt_q      <= 1'b0;
       search_cfg      <= '0;
@@ -393,6 +406,7 @@ module cg_acq #(
         if (capture_q) begin
           capturing_q   <= 1'b1;
           held_q        <= 1'b0;
+          snap_gap_q    <= 1'b0;
           snap_date_q   <= capture_start_q - GroupDelay;
           snap_length_q <= {length_q, 2'b00};
         end else begin
@@ -404,14 +418,16 @@ module cg_acq #(
       if (capturing_q && written == snap_length_q && !decim_busy) begin
         capturing_q <= 1'b0;
         held_q      <= 1'b1;
+        snap_gap_q  <= decim_gap;
         searching_q <= 1'b1;
       end
 
       if (search_done) begin
-        searching_q <= 1'b0;
-        done_q      <= 1'b1;
-        done_evt_q  <= 1'b1;
-        result_q    <= search_result;
+        searching_q  <= 1'b0;
+        done_q       <= 1'b1;
+        done_evt_q   <= 1'b1;
+        result_q     <= search_result;
+        result_gap_q <= snap_gap_q;
         if (record_search_q) begin
           record_valid_q <= 1'b1;
         end else begin
@@ -427,6 +443,7 @@ module cg_acq #(
 `ifndef SYNTHESIS
       if (preload_hold && !busy_q) begin
         held_q        <= 1'b1;
+        snap_gap_q    <= 1'b0;
         snap_date_q   <= preload_date;
         snap_length_q <= preload_length;
       end
@@ -459,6 +476,7 @@ module cg_acq #(
       .length_i   ({length_q, 2'b00}),
       .scale_i    (scale_q),
       .busy_o     (decim_busy),
+      .gap_o      (decim_gap),
       .out_valid_o(decim_valid),
       .out_i_o    (decim_i),
       .out_q_o    (decim_q)
@@ -506,6 +524,7 @@ module cg_acq #(
           date: snap_date_q,
           doppler: search_cfg.doppler,
           cfar: search_cfg.cfar,
+          gap: result_gap_q,
           result: result_q
       };
 
@@ -536,6 +555,10 @@ module cg_acq #(
       record_o
   ))
   else $error("cg_acq: record changed before it was taken");
+
+  // Change the gap flag of the result only with a result
+  assert property (@(posedge clk) disable iff (!rst_n) !search_done |=> $stable(result_gap_q))
+  else $error("cg_acq: gap flag changed without a result");
 
   // verilator lint_on SYNCASYNCNET
 `endif

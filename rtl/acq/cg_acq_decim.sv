@@ -18,6 +18,7 @@ module cg_acq_decim #(
     input  logic        [LengthWidth-1:0] length_i,
     input  logic        [ ScaleWidth-1:0] scale_i,
     output logic                          busy_o,
+    output logic                          gap_o,
     output logic                          out_valid_o,
     output logic signed [ SampleBits-1:0] out_i_o,
     output logic signed [ SampleBits-1:0] out_q_o
@@ -39,6 +40,9 @@ module cg_acq_decim #(
   localparam int unsigned StepWidth = $clog2(Steps + 1);
   localparam int unsigned PhaseWidth = $clog2(DecimFactor);
   localparam int unsigned FinishDelay = 5;
+  localparam int unsigned GapCycles = cg_pkg::CG_CFG.gap_cycles;
+  localparam int unsigned IdleWidth = $clog2(GapCycles + 2);
+  localparam int unsigned CleanWidth = $clog2(DecimTaps + 1);
 
   localparam int unsigned Bias = 2 ** (DecimShift - 1);
 
@@ -79,6 +83,12 @@ module cg_acq_decim #(
   logic signed [ScaledWidth-DecimShift-1:0] rounded_q_q;
   logic        [            IndexWidth-1:0] start_q;
   logic                                     running_step;
+  logic        [             IdleWidth-1:0] idle_q;
+  logic                                     seen_q;
+  logic                                     after_gap;
+  logic        [            CleanWidth-1:0] clean_q;
+  logic        [            CleanWidth-1:0] clean_next;
+  logic                                     gap_q;
 
   function automatic logic signed [SampleBits-1:0] clamp(
       logic signed [ScaledWidth-DecimShift-1:0] value);
@@ -102,6 +112,36 @@ module cg_acq_decim #(
     end
   end
 
+  // Count the core cycles between input samples
+  // The count stops one past the gap limit, as the pacer's does, so a sample
+  // follows a gap exactly when SAMPLE_GAP would be raised before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+      seen_q <= 1'b0;
+    end else if (in_valid_i) begin
+      idle_q <= '0;
+      seen_q <= 1'b1;
+    end else if (seen_q && idle_q <= IdleWidth'(GapCycles)) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  assign after_gap = seen_q && idle_q > IdleWidth'(GapCycles);
+
+  // Count the history samples that arrived since the last gap
+  // The count starts full, because the zeros before index 0 hold no gap.
+  assign clean_next = after_gap ? CleanWidth'(1) :
+      clean_q == CleanWidth'(DecimTaps) ? clean_q : clean_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_q <= CleanWidth'(DecimTaps);
+    end else if (in_valid_i) begin
+      clean_q <= clean_next;
+    end
+  end
+
   // Pick every tenth sample from the start sample on
   assign due = armed_q && in_valid_i &&
       (running_q ? phase_q == PhaseWidth'(DecimFactor - 1) : in_index_i == start_q);
@@ -113,18 +153,22 @@ module cg_acq_decim #(
       phase_q   <= '0;
       left_q    <= '0;
       scale_q   <= '0;
-      start_q <= '0;
+      start_q   <= '0;
       load_q    <= 1'b0;
+      gap_q     <= 1'b0;
     end else begin
       load_q <= due;
       if (arm_i) begin
+        gap_q     <= 1'b0;
         armed_q   <= length_i != '0;
         running_q <= 1'b0;
         left_q    <= length_i;
         scale_q   <= scale_i;
-        start_q <= start_i;
+        start_q   <= start_i;
       end else if (in_valid_i && armed_q) begin
         if (due) begin
+          // Flag a window that reaches back past the last gap
+          gap_q     <= gap_q || clean_next != CleanWidth'(DecimTaps);
           running_q <= 1'b1;
           phase_q   <= '0;
           left_q    <= left_q - 1'b1;
@@ -272,5 +316,17 @@ module cg_acq_decim #(
   end
 
   assign busy_o = armed_q || running_step || pipe_valid_q != '0 || finish_q != '0;
+  assign gap_o  = gap_q;
+
+`ifndef SYNTHESIS
+  // Waive the synchronous use of the reset by the assertion disables.
+  // verilator lint_off SYNCASYNCNET
+
+  // Raise the gap flag only on a window of the capture
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(gap_o) |-> $past(due))
+  else $error("cg_acq_decim: gap flag raised outside a window");
+
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -293,6 +293,7 @@ package cg_acq_pkg;
     logic [63:0] date;
     logic [31:0] doppler;
     logic [CfarWidth-1:0] cfar;
+    logic gap;
     result_t result;
   } record_t;
 

@@ -357,7 +357,7 @@ module cg_rec_build #(
       7'd2: beat = 64'(acq.result.noise);
       7'd3: begin
         beat = {
-          1'b0,
+          acq.gap,
           acq.result.detected,
           1'b0,
           acq.result.valid,

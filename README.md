@@ -119,7 +119,10 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   offsets, coherent sums up to the code period, non-coherent blocks, a
   candidate list with the exclusion of finding A1, a CFAR test and three
   peaks, with the acceptance check of finding A4 and the `ACQ_DONE`
-  interrupt. Every result word is bit-exact with the model.
+  interrupt. A snapshot whose filter windows span a sample gap (an ADC
+  reset during the capture) is flagged in `ACQ_STATUS.gap` and in the
+  acquisition record (`tb/acq_capture_gap`). Every result word is
+  bit-exact with the model.
 - AXI4-Lite slave with SLVERR on undefined addresses, sticky interrupt status
   and enable, and the `irq` output.
 
@@ -206,9 +209,16 @@ SymbiYosys.
 
 Acquisition:
 
-- An ADC reset during a capture leaves a snapshot that spans the gap, and
-  its peaks are reported with no flag, because the acquisition status has
-  no gap bit (review finding I4).
+- A snapshot that spans a sample gap is still searched, and its peaks are
+  reported as detected with the gap flag set beside them, so software must
+  check `ACQ_STATUS.gap` or bit 7 of record byte 31 before it uses them.
+  `tb/acq_capture_gap` resets the ADC domain halfway through a capture,
+  and `acq_top_tb/gap_edges` places gaps at both edges of the filter
+  windows but reads only the snapshot's own flag, not `ACQ_STATUS` or the
+  record. No test resets the ADC domain between an accepted start and
+  sample `S - 200`, which must not flag. The gap flag has not been through
+  `make synth-cg_acq`, so the engine's synthesis figures in the results
+  table come from the design without it.
 - The detection target names the pilot alone at 42 dB-Hz, with the data at
   its split, while the review, epoch and long acquisition trials set the
   whole signal to their C/N0. The L1C top-level trial
