@@ -410,10 +410,21 @@ Other:
   after `R(0)`, so no top-level test gives a mark flagged invalid before the
   first strobe. The model and the model self-test cover that case.
 - A write to a busy coefficient bank answers SLVERR (`tlp_tb/bank_busy` and
-  `tb/integrity_coef_banks`). A host that writes a bank after committing
-  the switch to it can have the words written before the copy accepted and
-  the rest refused, so the TLP then uses a set that is part old and part
-  new. Every refused word answers SLVERR, so the host can see it.
+  `tb/integrity_coef_banks`). A bank named by a committed set becomes busy
+  only on the sample that copies the set, not at the commit (review
+  finding I3). A host that writes that bank between the commit and the
+  copy therefore has the words served before the copy sample accepted and
+  the later ones refused. Every dump that the channel integrates after the
+  copy is then processed with a set whose accepted words are new and whose
+  refused words hold what the bank held before, which is undefined if the
+  bank was never written after power-on. Every refused word answers SLVERR,
+  but no register shows which words were taken, so software must keep the
+  response of every write. To recover, it writes the whole set into the
+  other bank once `COEF_STATUS` shows that bank free, and commits the
+  switch back. The specification requires the bank to be
+  written before the commit, so only a host that breaks that rule meets
+  this. Making the bank busy from the commit would remove it, and has not
+  been done.
 - The engine testbench sends a loop update as soon as the model has taken
   the strobe of the previous update's apply sample, up to 18 cycles before
   the engine steps the slot for it. An update sent that early replaces the
