@@ -2931,7 +2931,10 @@ caches its compiled objects with ccache in the build folder
 
 The figures come from one full ``.ci/run`` on a clean checkout with an empty
 compiler cache on 8 cores at a load average of 7 to 10, which took 2,485 s
-of wall time. In it the profile-fed top-level bench ran at about 19,000 to
+of wall time. Two tests joined ``make test`` after those runs and have not
+been through a full ``.ci/run``. ``tb/acq_capture_gap`` (3.93 M core cycles)
+took 208 processor seconds on the default top-level bench at a load average
+of 28, and ``acq_top_tb/gap_edges`` took 8.5. In it the profile-fed top-level bench ran at about 19,000 to
 20,000 core cycles per processor second, less than the second column of
 ``dv/test_weights.tsv`` assumes. The builds, the profile training run and
 the runner of ``make test`` took about 3,300 processor seconds, and its
