@@ -306,6 +306,13 @@ Tracking loops:
   grows until the phase lock flag clears. Neither loop slips. In the first
   run the first lock dump, still integrated without the overlay wipe, also
   puts the four-quadrant PLL half a cycle off.
+- `tb/loops_loss_reacq_short` (`make regress`) fails on seed 1. Channel 5
+  is declared lost at sample 1,925,273 and channel 6 is recovered to
+  pull-in, as expected, but the three dumps of channel 6 that the test
+  then waits for do not come within its 3.2 M core cycles, and the run
+  stops at core cycle 22,452,954 after 58 dumps, every one bit-exact. It
+  fails in the same way on the design before the reacquisition and gap
+  changes, so neither caused it, and the cause has not been looked into.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
@@ -357,8 +364,9 @@ Other:
   time reference were built. Of its tests, `tb/loops_accuracy_45`,
   `tb/replica_snr_loss`, `tb/accum_saturation`,
   `tb/multipath_discriminators`, `tb/dump_periods` and
-  `tb/loops_galileo_lock_short` passed on the present design and
-  `tb/loops_accuracy_35_tracked` failed as listed. The full closed-loop
+  `tb/loops_galileo_lock_short` passed on the present design, and
+  `tb/loops_accuracy_35_tracked` and `tb/loops_loss_reacq_short` failed as
+  listed. The full closed-loop
   runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
   other short closed-loop runs and the long acquisition cases were not run
   on it, so their figures in the results table come from the design before
