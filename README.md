@@ -120,8 +120,8 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   candidate list with the exclusion of finding A1, a CFAR test and three
   peaks, with the acceptance check of finding A4 and the `ACQ_DONE`
   interrupt. A snapshot whose filter windows span a sample gap (an ADC
-  reset during the capture) is flagged in `ACQ_STATUS.gap` and in the
-  acquisition record (`tb/acq_capture_gap`). Every result word is
+  reset while its samples arrive) is flagged in `ACQ_STATUS.gap` and in
+  the acquisition record (`tb/acq_capture_gap`). Every result word is
   bit-exact with the model.
 - AXI4-Lite slave with SLVERR on undefined addresses, sticky interrupt status
   and enable, and the `irq` output.
