@@ -306,13 +306,15 @@ Tracking loops:
   grows until the phase lock flag clears. Neither loop slips. In the first
   run the first lock dump, still integrated without the overlay wipe, also
   puts the four-quadrant PLL half a cycle off.
-- `tb/loops_loss_reacq_short` (`make regress`) fails on seed 1. Channel 5
-  is declared lost at sample 1,925,273 and channel 6 is recovered to
-  pull-in, as expected, but the three dumps of channel 6 that the test
-  then waits for do not come within its 3.2 M core cycles, and the run
-  stops at core cycle 22,452,954 after 58 dumps, every one bit-exact. It
-  fails in the same way on the design before the reacquisition and gap
-  changes, so neither caused it, and the cause has not been looked into.
+- `tb/loops_loss_reacq_short` (`make regress`) failed on seed 1, on this
+  design and on the design before the reacquisition and gap changes alike.
+  Channel 6 recovers at sample 1,474,620, long before channel 5 is lost at
+  sample 1,925,273, and is in overlay sync on 4 ms dumps when the test
+  waits for three more of its dumps. That wait was sized for 1 ms dumps
+  (3.2 M core cycles), so the run stopped at core cycle 22,452,954 after
+  58 dumps, every one bit-exact. The wait now allows 21 ms per dump, as
+  the other short runs do, but the test has not been run again since, so
+  it stays a known failure.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
