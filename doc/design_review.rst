@@ -464,9 +464,12 @@ coefficient banks and the acquisition status.
      - low
      - The flags and counts are raised at the handshake, as specified, and
        the specification now states that a dropped update takes none of
-       them back.
-     - top-level test ``loops_stale_lost``, a known failure because the
-       update of the following dump differs from the model
+       them back. The restart of the command clears the controller at the
+       next dump, which starts the pattern again at entry 0. The controller
+       RTL took the entry's step and offset from the record before that
+       clear and gave the step of entry 1, and now takes them after it.
+     - top-level test ``loops_stale_lost``, which checks the flags, the
+       dropped update and the update of the next dump
    * - I1
      - Forty channels dump on one sample and about five dumps pass the
        arbiter within five cycles. A record written over 21 cycles into a
@@ -511,9 +514,16 @@ coefficient banks and the acquisition status.
      - An ADC reset during a capture leaves a snapshot that spans the gap,
        and its peaks are still reported as detected with no flag.
      - low
-     - None yet. The acquisition status has no gap flag, and the known
-       issues list it.
-     - none
+     - The snapshot keeps a gap flag, set when more than 32 core cycles
+       without a strobe lie between two input samples of its filter
+       windows (``S - 200`` to the last sample). Every search reports it
+       in ``ACQ_STATUS`` bit 11 and in bit 7 of record byte 31, beside its
+       peaks.
+     - top-level test ``acq_capture_gap``: a capture without a reset that
+       must not flag, one with an ADC reset halfway through it and a search
+       of its held snapshot that must, every read and record compared with
+       the model. Engine test ``gap_edges``: gaps just outside and just
+       inside both edges of the windows
    * - I5
      - The snapshot registers and the held bit change "when a capture
        starts", which can be read as the accepted start or the sample S, up

@@ -119,7 +119,10 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   offsets, coherent sums up to the code period, non-coherent blocks, a
   candidate list with the exclusion of finding A1, a CFAR test and three
   peaks, with the acceptance check of finding A4 and the `ACQ_DONE`
-  interrupt. Every result word is bit-exact with the model.
+  interrupt. A snapshot whose filter windows span a sample gap (an ADC
+  reset while its samples arrive) is flagged in `ACQ_STATUS.gap` and in
+  the acquisition record (`tb/acq_capture_gap`). Every result word is
+  bit-exact with the model.
 - AXI4-Lite slave with SLVERR on undefined addresses, sticky interrupt status
   and enable, and the `irq` output.
 
@@ -233,9 +236,16 @@ rows. Together with the two-level run the stages add up to about 10,350 to
 
 Acquisition:
 
-- An ADC reset during a capture leaves a snapshot that spans the gap, and
-  its peaks are reported with no flag, because the acquisition status has
-  no gap bit (review finding I4).
+- A snapshot that spans a sample gap is still searched, and its peaks are
+  reported as detected with the gap flag set beside them, so software must
+  check `ACQ_STATUS.gap` or bit 7 of record byte 31 before it uses them.
+  `tb/acq_capture_gap` resets the ADC domain halfway through a capture,
+  and `acq_top_tb/gap_edges` places gaps at both edges of the filter
+  windows but reads only the snapshot's own flag, not `ACQ_STATUS` or the
+  record. No test resets the ADC domain between an accepted start and
+  sample `S - 200`, which must not flag. The gap flag has not been through
+  `make synth-cg_acq`, so the engine's synthesis figures in the results
+  table come from the design without it.
 - The detection target names the pilot alone at 42 dB-Hz, with the data at
   its split, while the review, epoch and long acquisition trials set the
   whole signal to their C/N0. The L1C top-level trial
@@ -333,6 +343,15 @@ Tracking loops:
   grows until the phase lock flag clears. Neither loop slips. In the first
   run the first lock dump, still integrated without the overlay wipe, also
   puts the four-quadrant PLL half a cycle off.
+- `tb/loops_loss_reacq_short` (`make regress`) failed on seed 1, on this
+  design and on the design before the reacquisition and gap changes alike.
+  Channel 6 recovers at sample 1,474,620, long before channel 5 is lost at
+  sample 1,925,273, and is in overlay sync on 4 ms dumps when the test
+  waits for three more of its dumps. That wait was sized for 1 ms dumps
+  (3.2 M core cycles), so the run stopped at core cycle 22,452,954 after
+  58 dumps, every one bit-exact. The wait now allows 21 ms per dump, as
+  the other short runs do, but the test has not been run again since, so
+  it stays a known failure.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
@@ -393,8 +412,9 @@ Other:
   time reference were built. Of its tests, `tb/loops_accuracy_45`,
   `tb/replica_snr_loss`, `tb/accum_saturation`,
   `tb/multipath_discriminators`, `tb/dump_periods` and
-  `tb/loops_galileo_lock_short` passed on the present design and
-  `tb/loops_accuracy_35_tracked` failed as listed. The full closed-loop
+  `tb/loops_galileo_lock_short` passed on the present design, and
+  `tb/loops_accuracy_35_tracked` and `tb/loops_loss_reacq_short` failed as
+  listed. The full closed-loop
   runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
   other short closed-loop runs and the long acquisition cases were not run
   on it, so their figures in the results table come from the design before
@@ -435,19 +455,29 @@ Other:
   held over two bursts.
 - A slot that drops a loop update with `UPDATE_DISCARD` keeps the
   `CHANNEL_LOST` and `STATE_CHANGE` bits that the controller raised when it
-  handed the update on (`tb/loops_stale_lost`). In that test the update of
-  the next dump carries a code step of 16, the step of reacquisition entry
-  1, where the model follows the reacquisition rules with `REACQ_LEN` 1
-  and declares the channel lost again with no step, so the test is a known
-  failure until the design or the specification is settled.
+  handed the update on (`tb/loops_stale_lost`). The restart of the command
+  clears the controller at the next dump, which starts the reacquisition
+  pattern again at entry 0, so software must read `CH_STATUS` to know the
+  state of such a channel.
 - After a core reset the first mark that the synchronizer can show comes
   after `R(0)`, so no top-level test gives a mark flagged invalid before the
   first strobe. The model and the model self-test cover that case.
 - A write to a busy coefficient bank answers SLVERR (`tlp_tb/bank_busy` and
-  `tb/integrity_coef_banks`). A host that writes a bank after committing
-  the switch to it can have the words written before the copy accepted and
-  the rest refused, so the TLP then uses a set that is part old and part
-  new. Every refused word answers SLVERR, so the host can see it.
+  `tb/integrity_coef_banks`). A bank named by a committed set becomes busy
+  only on the sample that copies the set, not at the commit (review
+  finding I3). A host that writes that bank between the commit and the
+  copy therefore has the words served before the copy sample accepted and
+  the later ones refused. Every dump that the channel integrates after the
+  copy is then processed with a set whose accepted words are new and whose
+  refused words hold what the bank held before, which is undefined if the
+  bank was never written after power-on. Every refused word answers SLVERR,
+  but no register shows which words were taken, so software must keep the
+  response of every write. To recover, it writes the whole set into the
+  other bank once `COEF_STATUS` shows that bank free, and commits the
+  switch back. The specification requires the bank to be
+  written before the commit, so only a host that breaks that rule meets
+  this. Making the bank busy from the commit would remove it, and has not
+  been done.
 - The engine testbench sends a loop update as soon as the model has taken
   the strobe of the previous update's apply sample, up to 18 cycles before
   the engine steps the slot for it. An update sent that early replaces the
