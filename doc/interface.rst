@@ -258,8 +258,9 @@ The magnitude of a sample is ``m = max(|i|, |q|)`` of the blanker input
    out = blank ? (0, 0) : in
 
 ``BLANK_COUNT`` counts blanked samples and saturates at ``2^32 - 1``. Any
-write to it clears it, and a sample counted in the cycle of the write is
-lost. ``REQ_CLIPS`` behaves the same way. The hold counter is cleared while the blanker is off.
+write to it clears it (see `Register timing of the front end`_ for the
+sample that the write belongs to). ``REQ_CLIPS`` behaves the same way. The
+hold counter is cleared while the blanker is off.
 
 With ``FE_STAGE.blank_auto`` set, ``t`` is taken from the AGC statistics at
 the end of every window (see below) as
@@ -543,6 +544,21 @@ and every field of the register belongs to that sample (both words of
 sample lies between one sample before and three samples after the last
 strobe issued before the read's response. Registers of different stages,
 and the notch bits of ``FE_STATUS``, can belong to different samples.
+
+A write that clears a counter (``BLANK_COUNT`` or ``REQ_CLIPS``) belongs to
+one sample ``m`` of the same span as a read, from one sample before to three
+samples after the last strobe issued before the write's response. The
+counter then counts the samples after ``m`` that reach its stage, so sample
+``m`` and every earlier sample are left out. Which sample of the span is
+``m`` depends on the clock timing, and you should not rely on it. If you
+need an exact count, clear the counter while its stage is off or no samples
+arrive, or read it before and after an interval and take the difference.
+No other front-end counter can be cleared by a write. The AGC counts,
+``BLANK_WINDOW`` and ``AGC_WINDOWS`` change only at window ends and commits.
+
+A ``FE_GAIN`` write belongs to a sample of the same span. A window that
+ends on or before that sample steps the old gain word, and the write then
+replaces the result. A window that ends after it steps the written word.
 
 Channel slot arithmetic
 -----------------------
