@@ -408,11 +408,11 @@ Tests
        register access with the model, with no channel running
    * - ``tb/fe_count_clear_short``
      - the run of ``fe_stages_short`` with ``BLANK_COUNT`` and ``REQ_CLIPS``
-       cleared by host writes while pulse pairs are being blanked. It fails
-       and is a known issue. The design clears the count at the blanker, up
-       to three samples ahead of the last strobe, and the harness clears the
-       model's count at that strobe, so after the stages are turned off
-       ``BLANK_COUNT`` reads three below the model
+       cleared by host writes while pulse pairs are being blanked (seeds 1
+       and 2). A clearing write may belong to any sample from one before to
+       three after the last strobe, so the harness accepts the model's
+       count plus the difference that a clear on each of those samples
+       leaves, and a later read keeps only the differences it matches
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1696,8 +1696,9 @@ budget on a coverage build.
        to 6,300 core cycles per second here, so each 1 ms dump that these
        tests wait for (409,200 core cycles) costs over a minute.
        ``fe_stages_short`` and ``dump_burst_short`` were written for the
-       front end and the dump path instead, and ``fe_count_clear_short`` is
-       a known failure. ``records_error_restart`` (19 processor seconds on
+       front end and the dump path instead. ``fe_count_clear_short`` was
+       left out while it failed and has not been run on the coverage build
+       since it passes. ``records_error_restart`` (19 processor seconds on
        the coverage build) adds one branch of ``cg_rec_regs`` and is left
        out to keep the budget, and ``time_ref_resets`` adds no point over
        the other two ``time_ref`` tests

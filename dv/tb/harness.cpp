@@ -1270,6 +1270,7 @@ void Harness::process_events(bool force) {
         break;
       case EventKind::kCoreReset:
         front_end_before_valid_ = false;
+        count_offsets_.clear();
         model_.reset_core();
         for (int channel = 0; channel < cg::kNumChannels; ++channel) {
           model_results_[channel].clear();
@@ -1381,6 +1382,9 @@ void Harness::apply_access(Event &event) {
       block ? block->unpredictable(access.addr) : model_.unpredictable(access.addr, loose_response);
   if (access.write) {
     // A write without all four strobes answers SLVERR and changes nothing
+    const bool clears = !block && (access.strb & 0xF) == 0xF &&
+                        (access.addr == reg::kBlankCount || access.addr == reg::kReqClips);
+    if (clears) clear_front_end_count(access);
     okay = (access.strb & 0xF) == 0xF &&
            (block ? block->write(access.addr, access.data) : model_.write(access.addr, access.data));
     if (cg::FrontEndModel::owns(access.addr)) front_end_before_valid_ = false;
@@ -1390,6 +1394,7 @@ void Harness::apply_access(Event &event) {
     okay = block ? block->read(access.addr, data) : model_.read(access.addr, data);
     access.candidates.emplace_back(okay, data);
     if (cg::FrontEndModel::owns(access.addr) || access.addr == reg::kFeStatus) add_front_end_candidates(access, data);
+    if (!block) add_count_offsets(access);
     bool any = false;
     for (const auto &[candidate_okay, candidate_data] : access.candidates) {
       any |= (loose_response || candidate_okay == !access.slverr) && ((candidate_data ^ access.rdata) & ~loose) == 0;
@@ -1429,17 +1434,18 @@ bool Harness::hold_front_end_commit(const Event &event, bool force) {
   return false;
 }
 
-// A front-end state read shows the state that one sample left, from the
-// sample before the last strobe to three samples after it, because the
-// stages run ahead of the strobes. The two notch bits of FE_STATUS may come
-// from different samples.
-void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
-  std::vector<cg::FrontEndModel> states;
+// Front-end states that a register access can meet, from the sample before
+// the last strobe to kFrontEndLead samples after it, because the stages run
+// ahead of the strobes; false when a core reset lies in that span
+bool Harness::front_end_window(std::vector<cg::FrontEndModel> &states) {
+  states.clear();
   if (front_end_before_valid_) states.push_back(front_end_before_);
   states.push_back(model_.front_end());
+
+  // Collect the samples already in the chain
   std::vector<AdcSample> ahead;
   for (size_t n = 1; n < events_.size() && ahead.size() < kFrontEndLead; ++n) {
-    if (events_[n].kind == EventKind::kCoreReset) return;
+    if (events_[n].kind == EventKind::kCoreReset) return false;
     if (events_[n].kind != EventKind::kStrobe) continue;
     if (!events_[n].resolved) break;
     ahead.push_back(events_[n].adc);
@@ -1447,11 +1453,21 @@ void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
   if (!resync_) {
     for (size_t n = 0; n < adc_queue_.size() && ahead.size() < kFrontEndLead; ++n) ahead.push_back(adc_queue_[n]);
   }
+
+  // Step a copy of the model through them
   cg::FrontEndModel trial = model_.front_end();
   for (const AdcSample &adc : ahead) {
     trial.step(adc.i, adc.q);
     states.push_back(trial);
   }
+  return true;
+}
+
+// A front-end state read shows the state that one sample of the window left.
+// The two notch bits of FE_STATUS may come from different samples.
+void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
+  std::vector<cg::FrontEndModel> states;
+  if (!front_end_window(states)) return;
   for (const cg::FrontEndModel &state : states) {
     uint32_t data = 0;
     const bool okay = state.read(access.addr, data);
@@ -1464,6 +1480,60 @@ void Harness::add_front_end_candidates(Access &access, uint32_t model_data) {
       access.candidates.emplace_back(true, (model_data & 1) | bits);
     }
   }
+}
+
+// A clearing write belongs to one sample of the same window, and the model
+// clears at the last strobe. The design's count then differs from the
+// model's by the samples counted between the two, which stays fixed until
+// the next clear, so the harness keeps one difference per sample of the
+// window and drops those that a later read rules out.
+void Harness::clear_front_end_count(const Access &access) {
+  std::vector<int64_t> &offsets = count_offsets_[access.addr];
+  offsets.assign(1, 0);
+  std::vector<cg::FrontEndModel> states;
+  if (!front_end_window(states)) return;
+
+  // Take the difference for every sample of the window
+  uint32_t now = 0;
+  model_.front_end().read(access.addr, now);
+  for (const cg::FrontEndModel &state : states) {
+    uint32_t count = 0;
+    state.read(access.addr, count);
+    const int64_t offset = static_cast<int64_t>(now) - static_cast<int64_t>(count);
+    if (std::find(offsets.begin(), offsets.end(), offset) == offsets.end()) offsets.push_back(offset);
+  }
+  if (options_.verbose) {
+    std::string list;
+    for (int64_t offset : offsets) list += " " + std::to_string(offset);
+    info("clear of 0x%05x answered in cycle %llu leaves the model's count plus one of:%s", access.addr,
+         static_cast<unsigned long long>(access.response_cycle), list.c_str());
+  }
+}
+
+// Add the differences of the last clear to every candidate of a count read
+void Harness::add_count_offsets(Access &access) {
+  const auto found = count_offsets_.find(access.addr);
+  if (found == count_offsets_.end() || found->second == std::vector<int64_t>{0}) return;
+
+  // Keep the differences that some candidate matches
+  const std::vector<std::pair<bool, uint32_t>> base = access.candidates;
+  std::vector<int64_t> kept;
+  for (int64_t offset : found->second) {
+    bool matched = false;
+    for (const auto &[okay, data] : base) {
+      const int64_t value = std::clamp<int64_t>(static_cast<int64_t>(data) + offset, 0, 0xFFFFFFFFll);
+      if (offset != 0) access.candidates.emplace_back(okay, static_cast<uint32_t>(value));
+      matched |= okay == !access.slverr && static_cast<uint32_t>(value) == access.rdata;
+    }
+    if (matched) kept.push_back(offset);
+  }
+  if (kept.empty()) return;
+  if (options_.verbose && kept.size() < found->second.size()) {
+    std::string list;
+    for (int64_t offset : kept) list += " " + std::to_string(offset);
+    info("read of 0x%05x keeps the count differences%s", access.addr, list.c_str());
+  }
+  found->second = kept;
 }
 
 void Harness::post_model_event(std::function<void(cg::Model &)> call) {

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -284,7 +285,10 @@ class Harness {
   void process_events(bool force);
   void apply_strobe(Event &event);
   void apply_access(Event &event);
+  bool front_end_window(std::vector<cg::FrontEndModel> &states);
   void add_front_end_candidates(Access &access, uint32_t model_data);
+  void clear_front_end_count(const Access &access);
+  void add_count_offsets(Access &access);
   bool hold_front_end_commit(const Event &event, bool force);
   void order_rotation(const Event &strobe);  // rotation.cpp
   void resync(bool force);
@@ -402,6 +406,10 @@ class Harness {
   // the sample before it; cleared by a front-end write or a core reset
   cg::FrontEndModel front_end_before_;
   bool front_end_before_valid_ = false;
+
+  // Differences from the model's BLANK_COUNT and REQ_CLIPS that the last
+  // clearing write can leave, one for each sample it may belong to
+  std::map<uint32_t, std::vector<int64_t>> count_offsets_;
 
   // Result
   int errors_ = 0;

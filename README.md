@@ -267,15 +267,17 @@ Front end:
   event now leaves a flop) cannot be shown by a zero-delay simulation, so
   `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
   no channel, so it compares strobes only.
-- `tb/fe_count_clear_short` fails and is listed in `dv/known_failures.txt`.
-  It clears `BLANK_COUNT` while pulse pairs are being blanked. The design
-  clears the count at the blanker, up to three samples ahead of the last
-  strobe, and the harness clears the model's count at the last strobe, so
-  the model counts the blanked samples in between again. Once the blanker
-  is off, `BLANK_COUNT` reads 1,148 and the model 1,151 (seed 1). The
-  specification does not say which sample a clearing write belongs to, and
-  the harness allows a lead for front-end reads but not for writes. The
-  same run without the clears (`tb/fe_stages_short`) passes.
+- A write that clears `BLANK_COUNT` or `REQ_CLIPS` belongs to one sample
+  of the same span as a read, so a count cleared while its stage counts
+  can differ by up to three samples from a clear at the last strobe. The
+  harness keeps one expected difference for every sample of the span after
+  a clear and drops those that later reads rule out, so
+  `tb/fe_count_clear_short` checks the count to within that span and not
+  to one sample.
+- A `FE_GAIN` write also belongs to a sample of that span, but the harness
+  applies it at the last strobe. A test that writes the gain word within
+  three samples before an AGC window end can therefore report a mismatch
+  that the specification allows.
 
 Tracking loops:
 
@@ -443,7 +445,9 @@ Other:
   are written. The test plan lists the modules under 90 % and the tests
   left out with their cost. The figure of processor time varies by about
   a quarter from run to run on a shared machine (824 and 1,059 for two
-  runs of nearly the same tests).
+  runs of nearly the same tests). `tb/fe_count_clear_short` was left out
+  while it failed. It passes now but has not been run on the coverage
+  build, and the figures do not include it.
 - The proofs of the record writer are bounded (25 cycles for the whole
   writer and 13 for its burst engine). The writer proof reaches the first
   response and the cycle after it, but no pointer move or record of two
