@@ -271,13 +271,14 @@ Front end:
   of the same span as a read, so a count cleared while its stage counts
   can differ by up to three samples from a clear at the last strobe. The
   harness keeps one expected difference for every sample of the span after
-  a clear and drops those that later reads rule out, so
-  `tb/fe_count_clear_short` checks the count to within that span and not
-  to one sample.
+  a clear and drops those that later reads rule out. A count is therefore
+  checked only to within the span until a read made while its stage
+  counts nothing leaves one difference, which `tb/fe_count_clear_short`
+  reaches once the stages are turned off.
 - A `FE_GAIN` write also belongs to a sample of that span, but the harness
   applies it at the last strobe. A test that writes the gain word within
-  three samples before an AGC window end can therefore report a mismatch
-  that the specification allows.
+  three samples of an AGC window end can therefore report a mismatch that
+  the specification allows.
 
 Tracking loops:
 
