@@ -546,15 +546,15 @@ strobe issued before the read's response. Registers of different stages,
 and the notch bits of ``FE_STATUS``, can belong to different samples.
 
 A write that clears a counter (``BLANK_COUNT`` or ``REQ_CLIPS``) belongs to
-one sample ``m`` of the same span as a read, from one sample before to three
+one sample ``j`` of the same span as a read, from one sample before to three
 samples after the last strobe issued before the write's response. The
-counter then counts the samples after ``m`` that reach its stage, so sample
-``m`` and every earlier sample are left out. Which sample of the span is
-``m`` depends on the clock timing, and you should not rely on it. If you
+counter then counts the samples after ``j`` that reach its stage, so sample
+``j`` and every earlier sample are left out. Which sample of the span is
+``j`` depends on the clock timing, and you should not rely on it. If you
 need an exact count, clear the counter while its stage is off or no samples
 arrive, or read it before and after an interval and take the difference.
 No other front-end counter can be cleared by a write. The AGC counts,
-``BLANK_WINDOW`` and ``AGC_WINDOWS`` change only at window ends and commits.
+``BLANK_WINDOW`` and ``AGC_WINDOWS`` are read-only.
 
 A ``FE_GAIN`` write belongs to a sample of the same span. A window that
 ends on or before that sample steps the old gain word, and the write then
