@@ -383,6 +383,22 @@ coefficient banks and the acquisition status.
      - TLP test ``bank_busy`` and top-level test ``integrity_coef_banks``:
        40 channels switch banks on one sample, every write to an old bank
        is refused at once and accepted once ``COEF_STATUS`` shows it free
+   * - C4
+     - The estimator sees the prompt of the tracked pilot, so at a
+       whole-signal 35 dB-Hz it reads about 31.6 dB-Hz on E1 and 32.6 on
+       L1C with the BOC(1,1) replica, and one threshold means a different
+       signal level for each signal and replica.
+     - medium
+     - The reported C/N0 is the pilot's post-correlation value plus a
+       per-channel ``CN0_OFFSET`` (1/32 dB) that you write for the pilot's
+       share and the prompt replica's loss. The specification tabulates the
+       offsets for the whole-signal scale and gives ``cn0_thresh`` on the
+       reported scale.
+     - model test ``loop_model_selftest scale``: six channels for each of
+       Galileo E1 and L1C with the BOC(1,1) prompt, TM61 and the dual
+       combination, reported against set C/N0 at 45 and 35 dB-Hz within
+       1.5 dB, and the lock estimator bench ``lock_tb`` with random offsets
+       for bit-exactness
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset
        names a sample index that the first sample after the reset takes

@@ -1541,7 +1541,7 @@ before anything else is done with it.
      - consecutive pull-in dumps with ``lock`` = 3, saturating
    * - ``loss``
      - 8
-     - consecutive lock dumps with ``lock`` not 3, saturating
+     - ms of consecutive lock dumps with ``lock`` not 3, saturating
    * - ``early``, ``late``
      - 8 each
      - bump-jump counters, 0 to 255
@@ -1673,11 +1673,15 @@ Lock
 
 .. code-block:: text
 
-   if lock != 3: loss += 1 (saturating) else: loss = 0
-   if lock != 3 and loss >= LOSS_COUNT:
+   if lock != 3: loss += r.dump_ms (saturating at 255) else: loss = 0
+   if lock != 3 and loss >= LOSS_MS:
        enter reacquisition
    else:
        stay in 4, then run the bump-jump test
+
+``loss`` is thus the time in ms since the last lock dump with both flags
+set, counted in whole dumps, and a ``LOSS_MS`` of 0 ends lock on the first
+dump without both flags.
 
 The bump-jump test compares the powers of the normalized pilot taps
 ``pE = i.ve_i^2 + i.ve_q^2``, ``pP = i.p_i^2 + i.p_q^2`` and
@@ -1766,10 +1770,13 @@ The lock estimators take every TLP result in the order of the dumps and add
 the channel's phase lock indicator (PLI), its C/N0 and its two lock flags
 before the result goes on to the channel controller. Every result is
 processed in the same way, whatever the channel's state and ``tlp_mode``
-are, and the arithmetic below is exact.
+are, and the arithmetic below is exact. Both indicators are averaged over a
+set time, not a set number of dumps, so one setting serves every dump
+period.
 
-The settings are common to every channel and are held in the common
-register block of the lock estimators and the channel controller.
+The settings are held in the register block of the lock estimators and the
+channel controller. ``cn0_offset`` is a per-channel field of ``CTRL_CFG``,
+and the other fields are common to every channel.
 
 .. list-table:: Lock estimator settings (``cg_lock_cfg_t``)
    :header-rows: 1
@@ -1777,22 +1784,25 @@ register block of the lock estimators and the channel controller.
    * - Field
      - Width
      - Meaning
-   * - ``cn0_dumps``
+   * - ``cn0_ms``
      - 8, unsigned
-     - dumps per C/N0 value (``K``)
+     - length of a C/N0 window in ms (``W``)
    * - ``pli_shift``
      - 4, unsigned
-     - shift of the PLI filter
+     - PLI filter time constant of ``2^pli_shift`` ms
    * - ``pli_thresh``
      - 16, Q15
      - phase lock threshold
    * - ``cn0_thresh``
      - 8, unsigned
-     - code lock threshold in dB-Hz
+     - code lock threshold in dB-Hz, on the reported scale
+   * - ``cn0_offset``
+     - 8 per channel, unsigned
+     - added to the channel's C/N0, in 1/32 dB (see `C/N0 scale`_)
 
 A result uses the settings as they stand in the cycle in which the lock
-estimators take it. A settings write that meets a result in that cycle may
-be seen by it or not.
+estimators take it, including the ``cn0_offset`` of its own channel. A
+settings write that meets a result in that cycle may be seen by it or not.
 
 Every channel keeps the state below. A core reset clears it.
 
@@ -1817,9 +1827,9 @@ Every channel keeps the state below. A core reset clears it.
    * - ``acc_d``
      - 67, unsigned
      - sum of ``count * WBP - NBP`` over the closed blocks of the window
-   * - ``count``
-     - 8, unsigned
-     - dumps in the window
+   * - ``elapsed``
+     - 9, unsigned
+     - ms of dumps in the window
    * - ``window_ms``
      - 5, unsigned
      - dump period of the dumps in the window
@@ -1833,14 +1843,16 @@ Every channel keeps the state below. A core reset clears it.
 Processing of one result
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The C/N0 is measured over a window of ``cn0_dumps`` dumps. While the
-overlay wipe is off, the prompt changes sign with the overlay bit at the
-code epochs, so the rails are summed coherently only within a block of one
-code period, and the blocks of a window are combined in power. While the
-wipe is on, one block spans the whole window, and the ratio is the plain
-``(NBP - WBP) / (K * WBP - NBP)`` over ``K`` dumps. Each block adds its own
-``NBP - WBP`` and ``count * WBP - NBP``, so a block of one dump adds
-nothing, and blocks of unequal length are weighted correctly.
+The C/N0 is measured over a window that closes on the first dump that
+brings its time to ``cn0_ms`` or more, and never before its second dump.
+While the overlay wipe is off, the prompt changes sign with the overlay bit
+at the code epochs, so the rails are summed coherently only within a block
+of one code period, and the blocks of a window are combined in power. While
+the wipe is on, one block spans the whole window, and the ratio is the
+plain ``(NBP - WBP) / (K * WBP - NBP)`` over the ``K`` dumps of the window.
+Each block adds its own ``NBP - WBP`` and ``count * WBP - NBP``, so a block
+of one dump adds nothing, and blocks of unequal length are weighted
+correctly.
 
 The prompt is taken from the result's ``prompt_i`` and ``prompt_q``
 (``y_i``, ``y_q``) and ``exponent`` (``e``). The exponent never exceeds 10,
@@ -1853,23 +1865,26 @@ result, the channel's state changes as follows:
 
    if restart:
        clear the window, pli = 0, cn0 = 0
-   else if count != 0 and dump_ms != window_ms:
+   else if elapsed != 0 and dump_ms != window_ms:
        clear the window
    (clearing the window sets sum_i, sum_q, block_wbp, block_count,
-    acc_n, acc_d and count to 0)
+    acc_n, acc_d and elapsed to 0)
 
+   second = (elapsed != 0)
    p_i = y_i * y_i, p_q = y_q * y_q                  (31 bits, unsigned)
    sum_i += y_i << e, sum_q += y_q << e
    block_wbp += (p_i + p_q) << 2e
-   block_count += 1, count += 1, window_ms = dump_ms
+   block_count += 1, elapsed += dump_ms, window_ms = dump_ms
 
-   a = p_i - p_q, b = p_i + p_q                      (32 bits)
+   b = p_i + p_q                                     (32 bits)
+   a = -b if overlay_wipe == 1 and y_i < 0, else p_i - p_q
    inst = 0 if b == 0
           -floor(-a * 2^15 / b) if a < 0
           min(floor(a * 2^15 / b), 32767) otherwise
-   pli  = pli + ((inst - pli) >>> pli_shift)         (17-bit difference)
+   w    = min(dump_ms, 2^pli_shift)
+   pli  = pli + (((inst - pli) * w) >>> pli_shift)   (23-bit product)
 
-   window_end = (count >= cn0_dumps)
+   window_end = second and elapsed >= cn0_ms
    block_end  = window_end or (overlay_wipe == 0 and ms_in_code == 0)
    if block_end:
        NBP    = sum_i^2 + sum_q^2                    (67 bits, unsigned)
@@ -1880,25 +1895,37 @@ result, the channel's state changes as follows:
    cn0_valid = window_end and (acc_n != 0 or acc_d != 0)
    if cn0_valid:
        cn0 = 0 if acc_n <= 0, else 255 if acc_d == 0,
-             else ratio_db(acc_n, acc_d, window_ms)
+             else ratio_db(acc_n, acc_d, window_ms, cn0_offset[channel])
    if window_end:
-       acc_n = acc_d = count = 0
+       acc_n = acc_d = elapsed = 0
 
    lock[0] = (pli > pli_thresh)
    lock[1] = (cn0 >= cn0_thresh)
 
 A dump with ``ms_in_code`` 0 ends on a code epoch. ``>>>`` is an
 arithmetic shift, so it rounds toward minus infinity, and the filtered
-``pli`` always lies between its old value and ``inst``. ``acc_n`` and
-``acc_d`` never leave their widths, because the sum of the block powers
-``NBP`` never exceeds ``count`` times the window's wideband power. A change
-of the dump period starts a new window without a C/N0 value and keeps
-``pli`` and ``cn0``. A ``cn0_dumps`` lowered below ``count`` ends the
-window on the next dump.
+``pli`` always lies between its old value and ``inst``. The filter moves
+``pli`` by ``dump_ms / 2^pli_shift`` of the way to ``inst`` on every dump,
+so its time constant is ``2^pli_shift`` ms whatever the dump period, and a
+dump period of ``2^pli_shift`` ms or more sets ``pli`` to ``inst``.
+``acc_n`` and ``acc_d`` never leave their widths, because the sum of the
+block powers ``NBP`` never exceeds ``count`` times the window's wideband
+power. A change of the dump period starts a new window without a C/N0
+value and keeps ``pli`` and ``cn0``. A ``cn0_ms`` lowered below
+``elapsed`` ends the window on the next dump.
 
-A window whose blocks each hold one dump gives no C/N0 value, and ``cn0``
-is held. This is the case for dumps of one code period with the overlay
-wipe off, as in overlay sync, and for a ``cn0_dumps`` of 0 or 1.
+While the overlay is wiped, the pilot prompt must have a positive in-phase
+rail, so a dump with ``y_i < 0`` gives ``inst = -32768`` (-1.0). The PLI is
+then four-quadrant: it is ``cos 2 phi`` for a phase error ``phi`` within a
+quarter cycle and -1 beyond it, and a loop that settles or slips half a
+cycle off reads -1 instead of +1. While the wipe is off, the overlay bit
+sets the sign and the PLI is the usual two-quadrant ``cos 2 phi``.
+
+A window of at least two dumps is needed, because a block of one dump adds
+nothing. The window therefore lasts ``max(cn0_ms, 2 * dump_ms)``, rounded
+up to whole dumps. A window whose blocks each hold one dump still gives no
+C/N0 value, and ``cn0`` is held. This is the case for dumps of one code
+period with the overlay wipe off, as in overlay sync.
 
 With ``N = acc_n`` and ``D = acc_d``, the ratio ``N / D`` is converted to
 dB with a leading-zero normalization, one division and a logarithm table:
@@ -1911,7 +1938,8 @@ dB with a leading-zero normalization, one division and a logarithm table:
    q  = floor(mN * 2^16 / mD)                              (2^15 <= q < 2^17)
    if q >= 2^16:  E = bN - bD,      f = q - 2^16
    else:          E = bN - bD - 1,  f = 2 q - 2^16
-   x  = 3083 * E + LOG[f >> 8] + OFFSET[window_ms]         (2^-10 dB)
+   x  = 3083 * E + LOG[f >> 8] + OFFSET[window_ms] + 32 * cn0_offset
+                                                           (2^-10 dB)
    ratio_db = clamp((x + 512) >>> 10, 0, 255)
 
 The right shifts of ``mN`` and ``mD`` truncate. The tables are
@@ -1923,10 +1951,68 @@ The right shifts of ``mN`` and ``mD`` truncate. The tables are
    OFFSET[m] = 0                                           for m = 0 and 21 .. 31
 
 and 3083 is ``round(1024 * 10 log10(2))``. ``x`` is thus
-``10 log10(N / D) + 10 log10(1000 / window_ms)`` in units of 2^-10 dB, and
-``ratio_db`` is ``x`` rounded to whole dB-Hz, halves rounded up. Every
-exact table value lies at least 0.0008 from a rounding tie, so double
-precision gives the tables.
+``10 log10(N / D) + 10 log10(1000 / window_ms) + cn0_offset / 32`` in units
+of 2^-10 dB, and ``ratio_db`` is ``x`` rounded to whole dB-Hz, halves
+rounded up. Every exact table value lies at least 0.0008 from a rounding
+tie, so double precision gives the tables.
+
+C/N0 scale
+~~~~~~~~~~
+
+The estimator sees only the prompt of the tracked pilot, so without an
+offset it reports the pilot's post-correlation C/N0. This is below the
+C/N0 of the whole signal by the pilot's share of the power and by the
+correlation loss of the prompt replica against the composite pilot. You
+choose the scale with the channel's ``CN0_OFFSET``:
+
+* With ``CN0_OFFSET`` 0 (the reset value), ``cn0`` is the pilot's
+  post-correlation C/N0.
+* With the offset of the table below, ``cn0`` is the C/N0 of the whole
+  signal, pilot and data together, which is the C/N0 that the
+  specification's tracking figures name.
+
+``cn0_thresh`` applies to ``cn0`` as reported, so it is on the scale that
+the offsets set. A channel that uses other settings than its neighbours
+can therefore be given its own scale, and one threshold still means the
+same signal level on every channel.
+
+.. list-table:: ``CN0_OFFSET`` for the whole-signal scale
+   :header-rows: 1
+
+   * - Signal
+     - Prompt replica
+     - Pilot share
+     - Replica loss
+     - ``CN0_OFFSET``
+   * - Galileo E1
+     - BOC(1,1), also as the prompt of TM61
+     - 3.01 dB
+     - 0.41 dB (``10/11`` of the CBOC pilot)
+     - 110 (3.44 dB)
+   * - Galileo E1
+     - dual combination with ``rho : beta = sqrt(10) : 1``
+     - 3.01 dB
+     - 0
+     - 96 (3.00 dB)
+   * - GPS L1C
+     - BOC(1,1), also as the prompt of TM61
+     - 1.25 dB
+     - 1.12 dB (29 of 33 chips)
+     - 76 (2.38 dB)
+   * - GPS L1C
+     - dual combination with ``rho : beta = 29 : 4``, no blanking
+     - 1.25 dB
+     - 1.04 dB (``857/1089`` of the TMBOC pilot)
+     - 73 (2.28 dB)
+
+The offset is ``round(32 * (share + loss))``. A replica's loss is
+``-10 log10(c^2)``, where ``c`` is its correlation with the unit-power
+composite pilot. The combination of the BOC(1,1) and BOC(6,1) replicas,
+whose noise is uncorrelated, keeps ``c11^2 + c61^2`` when its weights are in
+proportion to the incoming components. The table leaves out the front end's
+quantization and the wipeoff, so the reported whole-signal C/N0 reads a
+little low. A pure BOC(6,1) prompt needs more than the 7.97 dB that
+``CN0_OFFSET`` can hold.
 
 Result
 ~~~~~~
@@ -1958,6 +2044,45 @@ Its ``tlp`` field is the TLP result unchanged.
 Between two C/N0 values the code lock flag follows the held ``cn0`` and the
 current ``cn0_thresh``. After a restart it is clear until the first C/N0
 value unless ``cn0_thresh`` is 0.
+
+Lock at low C/N0 and loss of lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loss rule of the lock state counts time: the controller adds the dump
+period of every lock dump whose flags are not both set, and it declares the
+loss when that time reaches ``LOSS_MS`` (see `Lock`_). A held C/N0 value
+below ``cn0_thresh`` keeps the code lock flag clear for one window, so a
+``LOSS_MS`` above the window length needs two low values in a row, and a
+single low estimate never ends lock.
+
+The settings below hold lock on every channel at a whole-signal 35 dB-Hz
+and declare a real loss within 100 ms. They are the reset values, except
+``CN0_OFFSET``, which you write per channel from the table above.
+
+.. list-table:: Lock settings for tracking down to 35 dB-Hz
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``cn0_ms``
+     - 20 (5 dumps of 4 ms, 2 dumps of 10 or 20 ms)
+   * - ``pli_shift``
+     - 4 (16 ms)
+   * - ``pli_thresh``
+     - 0.5 (``0x4000``)
+   * - ``cn0_thresh``
+     - 30 dB-Hz on the whole-signal scale
+   * - ``LOSS_MS``
+     - 40 ms
+   * - ``CN0_OFFSET``
+     - from the table of `C/N0 scale`_
+
+With these settings a channel that tracks at 35 dB-Hz, on 4 ms or 10 ms
+track dumps, must leave lock within 100 ms of the dump in which its signal
+is removed or its carrier phase jumps by half a cycle. The model's loss
+tests check this bound. The half-cycle jump is seen by the four-quadrant
+PLI, which reads about -0.9 until the loop has pulled the phase back, while
+the C/N0 stays high.
 
 Acquisition engine
 ------------------
@@ -3809,15 +3934,17 @@ from which the bank of the active set is busy.
 Lock estimators and channel controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These registers are common to all channels. The first two hold the lock
-estimator settings (``cg_lock_cfg_t``), and the lock estimators use the
-values in force when they process a dump. Writes answer SLVERR and change
-nothing when ``cn0_dumps`` is 0 or ``REACQ_LEN`` is above 8. They are also
-refused when they would leave ``REACQ_DWELL`` below ``cn0_dumps``: a
-``LOCK_CFG`` write whose ``cn0_dumps`` is above the ``REACQ_DWELL`` in force,
-and a ``REACQ_CFG`` write whose ``REACQ_DWELL`` is below the ``cn0_dumps``
-in force. To raise ``cn0_dumps`` past ``REACQ_DWELL``, you write
-``REACQ_CFG`` first.
+These registers are common to all channels. The first two hold the common
+lock estimator settings (``cg_lock_cfg_t``), and the lock estimators use
+the values in force when they take a result, so a write while channels
+track acts from the next result taken on, and a window that is open keeps
+its sums. Writes answer SLVERR and change nothing when ``cn0_ms`` is 0 or
+``REACQ_LEN`` is above 8. They are also refused when they would leave
+``REACQ_DWELL`` below ``cn0_ms``: a ``LOCK_CFG`` write whose ``cn0_ms`` is
+above the ``REACQ_DWELL`` in force, and a ``REACQ_CFG`` write whose
+``REACQ_DWELL`` is below the ``cn0_ms`` in force. Reacquisition dumps last
+1 ms, so this keeps a whole window inside every entry. To raise ``cn0_ms``
+past ``REACQ_DWELL``, you write ``REACQ_CFG`` first.
 
 .. list-table::
    :header-rows: 1
@@ -3829,12 +3956,13 @@ in force. To raise ``cn0_dumps`` past ``REACQ_DWELL``, you write
    * - ``0x400``
      - ``LOCK_CFG``
      - RW
-     - [7:0] ``cn0_dumps``, dumps per C/N0 value, reset 20; [11:8]
-       ``pli_shift``, reset 4; [23:16] ``cn0_thresh`` in dB-Hz, reset 30
+     - [7:0] ``cn0_ms``, C/N0 window in ms, reset 20; [11:8]
+       ``pli_shift``, PLI time constant ``2^pli_shift`` ms, reset 4;
+       [23:16] ``cn0_thresh`` in dB-Hz on the reported scale, reset 30
    * - ``0x404``
      - ``PLI_THRESH``
      - RW
-     - [15:0] ``pli_thresh``, signed Q15, reset ``0x6666`` (0.8)
+     - [15:0] ``pli_thresh``, signed Q15, reset ``0x4000`` (0.5)
    * - ``0x408``
      - ``PULL_CFG``
      - RW
@@ -3846,7 +3974,8 @@ in force. To raise ``cn0_dumps`` past ``REACQ_DWELL``, you write
    * - ``0x410``
      - ``TRACK_CFG``
      - RW
-     - [7:0] ``LOSS_COUNT``, reset 20; [15:8] ``BUMP_THRESH``, reset 8
+     - [7:0] ``LOSS_MS``, ms without both lock flags that end lock, reset
+       40; [15:8] ``BUMP_THRESH``, reset 8
    * - ``0x414``
      - ``REACQ_CFG``
      - RW
@@ -3888,9 +4017,12 @@ changes nothing. ``TRACK_MS`` should be a multiple of the channel's
 ``code_ms``. The controller checks this on every result against the
 result's ``i.code_ms``, and where ``TRACK_MS`` is not a multiple it stages
 ``i.code_ms`` as the dump period in lock instead, so the dumps stay aligned
-to the code epoch. The read-only
-registers show the controller state of `Channel controller`_ and are
-cleared by a core reset and by a processed restart.
+to the code epoch. A ``CN0_OFFSET`` written while the channel tracks acts
+on the first result taken after the write. The window that is open then
+keeps its sums, and the held ``cn0`` and the code lock flag stay on the old
+scale until that window ends. The read-only registers show the controller
+state of `Channel controller`_ and are cleared by a core reset and by a
+processed restart.
 
 .. list-table::
    :header-rows: 1
@@ -3904,7 +4036,8 @@ cleared by a core reset and by a processed restart.
      - RW
      - [4:0] ``TRACK_MS``, track dump period in ms, reset 4; [8]
        ``OVERLAY_SEARCH``, 1 searches the overlay rotation, 0 confirms the
-       handoff's index, reset 0
+       handoff's index, reset 0; [23:16] ``CN0_OFFSET``, added to the
+       channel's C/N0 in 1/32 dB, reset 0
    * - ``0x10``
      - ``CTRL_STATE``
      - RO

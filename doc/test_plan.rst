@@ -514,9 +514,11 @@ Tests
        dump it came from
    * - ``ctrl_tb/smoke``
      - controller register reset values and refused writes (a
-       ``REACQ_DWELL`` below ``cn0_dumps`` included), pull-in and its
+       ``REACQ_DWELL`` below ``cn0_ms`` included), ``CN0_OFFSET`` reaching
+       the lock estimators for its own channel only, pull-in and its
        alignment to the code epoch, overlay search and confirmation,
-       bump-jump, loss of lock, reacquisition to lost and a recovery, the
+       bump-jump, loss of lock, ``LOSS_MS`` counted in ms of 4 ms dumps and
+       restarted by a locked dump, reacquisition to lost and a recovery, the
        dump period staged in lock for four ``TRACK_MS`` and code period
        pairs, results without an update, the interval and latency of the
        controller and of the lock estimators, and a reset during a pass. Its expected
@@ -524,7 +526,8 @@ Tests
        written separately.
    * - ``lock_tb/random``
      - 19,200 dumps over 40 channels in eight rounds of random settings
-       (``cn0_dumps`` 2 to 41, PLI shift 0 to 6, random thresholds), with
+       (``cn0_ms`` 1 to 80, PLI shift 0 to 8, random thresholds and
+       per-channel ``cn0_offset``), with
        pilots from -10 to 30 dB above the noise of one dump, restarts, dump
        period and exponent changes, offers on half or all of the cycles and
        the sink ready on 60 % or all of them. Every lock field and the TLP
@@ -533,8 +536,9 @@ Tests
      - windows at the ends of the C/N0 ratio: constant prompts (a full
        ratio, C/N0 255), zero prompts (no value), prompts of alternating sign
        (``acc_n`` below zero), full-scale prompts with exponent 10, one-dump
-       blocks, small noisy prompts, and a restart and a dump period change
-       inside an open window
+       blocks, small noisy prompts, an inverted prompt with and without
+       overlay wipe (four- and two-quadrant PLI), offsets of 110 and 255,
+       and a restart and a dump period change inside an open window
    * - ``lock_tb/reset``
      - three core resets with results in flight. No result may be taken in
        the first cycle after a reset, nothing from before it may come out,
@@ -545,6 +549,23 @@ Tests
        handoff to lock on a Galileo and an L1C pilot at 45 dB-Hz and a
        Galileo pilot at 35 dB-Hz, with the twin started in lock beside the
        model for 50 ms
+   * - ``model/loop_study_35_1`` to ``_3``
+     - ``loop_model_selftest study 45 35 SEED``: 40 channels on eight
+       Galileo satellites with the settings of the accuracy runs pull in at
+       45 dB-Hz, the signal drops to 35 dB-Hz, and every channel must stay
+       in lock for 50 ms beside its twin
+   * - ``model/loop_loss_galileo_removed``, ``_galileo_slip``,
+       ``_l1c_removed``, ``_l1c_slip``
+     - ``loop_model_selftest loss SIGNAL EVENT 1``: eight channels track at
+       35 dB-Hz for 60 ms, then the signal is removed or its carrier phase
+       jumps by half a cycle, and every channel must leave lock within
+       100 ms of the event
+   * - ``model/loop_scale``
+     - ``loop_model_selftest scale 1``: six channels for each of Galileo E1
+       and L1C with the BOC(1,1) prompt, TM61 and the dual combination, with
+       the ``CN0_OFFSET`` of the specification's table and 40 ms windows. The
+       mean reported C/N0 must lie within 1.5 dB of the set whole-signal
+       C/N0 at 45 and at 35 dB-Hz
    * - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``
      - a Galileo CBOC and an L1C TMBOC pilot from a handoff with the overlay
        index through pull-in and overlay confirmation to lock, every dump,
@@ -649,8 +670,12 @@ The closed-loop tests program the gains of ``dv/tests/loop_plan.cpp``: a
 second-order PLL of 10 Hz and a DLL of 1 Hz for the pull-in set, which also
 runs overlay sync on dumps of one code period, and a PLL of 5 Hz and a DLL of
 0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
-windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
-Galileo and 5 for L1C.
+windows of 1 ms dumps hold whole code periods. They use the lock settings
+of the specification's table for tracking down to 35 dB-Hz (``cn0_ms`` 20,
+``pli_shift`` 4, ``LOSS_MS`` 40, ``cn0_thresh`` 30 on the whole-signal
+scale through ``CN0_OFFSET``). The short closed-loop tests keep windows of
+4 ms (Galileo) and 5 ms (L1C) and a PLI time constant of 4 ms, so that
+pull-in qualifies on its first window.
 
 Every gain is computed from a noise bandwidth and the dump period, never
 fitted to a run. The PLL uses the usual second-order design with a damping
@@ -894,7 +919,8 @@ cycle.
 Two limits of the loop settings showed up in these runs. At 35 dB-Hz the
 model reached lock within 300 ms on seed 1 only of seeds 1 to 3, because the
 lock flags of 1 ms pull-in dumps do not stay set for ``PULL_QUAL`` dumps in
-a row. It still failed with ``pli_shift`` 5 and ``cn0_dumps`` 40. That is
+a row. It still failed with a PLI shift of 5 and windows of 40 dumps, in the
+dump-counted lock estimators of that time. That is
 why ``loops_accuracy_35_tracked`` pulls in at 45 dB-Hz. At 45 dB-Hz with a
 5 Hz handoff error and 4 ms track dumps, the model left lock about 28 ms
 after entering it on every seed and Doppler tried (0, 600, -1,200 and

@@ -192,10 +192,12 @@ change.
 
 The smoke bench in ``dv/ctrl_tb`` drives hand-worked results and checks
 the updates and registers with random backpressure: register reset values
-and refused writes (``cn0_dumps`` and ``REACQ_DWELL`` included), pull-in with a lock drop and the wait for the code
+and refused writes (``cn0_ms`` and ``REACQ_DWELL`` included), the
+per-channel ``CN0_OFFSET``, pull-in with a lock drop and the wait for the code
 epoch, a restart that clears the counters, an overlay search with the
 index off by 7 and inverted, ties between rotations and polarities,
-confirmation in phase and a failure, bump-jump and loss of lock, a pull-in
+confirmation in phase and a failure, bump-jump and loss of lock, the loss
+time in ms of 4 ms dumps, a pull-in
 time-out through two pattern entries to lost and a recovery, the dump
 period staged on entry to lock for ``TRACK_MS`` of 6, 8 and 20 against
 code periods of 4 and 10 ms, results that

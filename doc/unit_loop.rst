@@ -115,9 +115,9 @@ handshake has a combinational path through the unit.
 Pipeline
 --------
 
-The unit is one fixed pipeline of 36 stages that never stalls. A taken
+The unit is one fixed pipeline of 37 stages that never stalls. A taken
 result enters stage 1 in the next cycle, and its lock result is presented
-in the 37th cycle after it was taken. Every stage does the same work for
+in the 38th cycle after it was taken. Every stage does the same work for
 every dump, and the block and C/N0 stages run on every dump and are used
 only when a block or a window ends.
 
@@ -130,7 +130,8 @@ only when a block or a window ends.
      - squares ``y_i^2`` and ``y_q^2``, reads the channel's block and window
    * - 2
      - clears the window, adds the denormalized prompt to the rail sums,
-       counts the dump, forms ``a`` and ``b`` of the PLI
+       adds the dump period to the window time, forms ``a`` and ``b`` of
+       the PLI (``a = -b`` for a negative in-phase rail under overlay wipe)
    * - 3
      - scales the prompt power by ``2^2e`` and adds its low 30 bits to
        ``block_wbp``, takes ``|a|`` and normalizes ``b``
@@ -157,12 +158,15 @@ only when a block or a window ends.
        for the PLI
    * - 33
      - exponent, logarithm and offset tables, instantaneous PLI, reads the
-       channel's ``pli``
+       channel's ``pli``, PLI weight ``min(dump_ms, 2^pli_shift)``
    * - 34
-     - sums the logarithm, filters and writes ``pli``, phase lock
+     - sums the logarithm and ``32 * cn0_offset``, multiplies the PLI step
+       by its weight (17 by 6 bits)
    * - 35
-     - rounds and clamps C/N0, reads the channel's ``cn0``
+     - shifts the step, filters and writes ``pli``, phase lock
    * - 36
+     - rounds and clamps C/N0, reads the channel's ``cn0``
+   * - 37
      - writes ``cn0``, code lock, finishes the buffer entry
 
 No adder in the pipeline is wider than 38 bits, and the widest multiplier
@@ -180,7 +184,8 @@ Flow control
 ------------
 
 A taken TLP result is stored whole in one of eight buffer entries together
-with the settings of that cycle, and only the channel, the prompt, the
+with the settings of that cycle, of which only the ``cn0_offset`` of the
+result's own channel is kept. Only the channel, the prompt, the
 exponent, ``restart``, ``dump_ms``, ``overlay_wipe`` and whether
 ``info.ms_in_code`` is 0 enter the pipeline. The last stage
 writes the lock fields into the entry, and the oldest finished entry is
@@ -188,10 +193,10 @@ presented on ``lock_o``. The unit takes a result only when an entry is free
 and at least eight cycles have passed since the last one was taken.
 
 The channel state is read and written within stages 1 to 4, 13 and 14, 33
-and 34, and 35 and 36. Because results are taken at least eight cycles
+to 35, and 36 and 37. Because results are taken at least eight cycles
 apart, two dumps of one channel never meet inside one of these windows, and
 no forwarding is needed. The unit therefore takes one result every eight
-cycles against the 64-cycle budget, and its latency of 37 cycles is inside
+cycles against the 64-cycle budget, and its latency of 38 cycles is inside
 the 128-cycle budget. When the controller holds ``lock_ready_i`` low, up to
 eight results wait in the buffer and the unit then stops taking results.
 
@@ -209,7 +214,7 @@ backpressure (``make -f dv/ctrl_tb/build.mk ctrl_tb_run``).
      - 8 cycles
      - 64 cycles
    * - worst latency from take to lock result
-     - 37 cycles
+     - 38 cycles
      - 128 cycles
 
 Channel state
@@ -231,8 +236,8 @@ read and a write never meet on one port.
      - Size
      - Storage
    * - rail sums ``sum_i`` and ``sum_q``, ``block_wbp``, ``block_count``,
-       ``count`` and ``window_ms``
-     - 40 x 148 bits
+       ``elapsed`` and ``window_ms``
+     - 40 x 149 bits
      - block RAM
    * - ``acc_n`` and ``acc_d``
      - 40 x 135 bits
@@ -247,7 +252,7 @@ read and a write never meet on one port.
      - 8 x 445 bits
      - flops
    * - buffer: settings and lock fields
-     - 8 x 36 bits and 8 x 27 bits
+     - 8 x 44 bits and 8 x 27 bits
      - flops
 
 A core reset clears the flops at once. The RAM rows are written with zeros

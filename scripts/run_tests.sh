@@ -97,7 +97,8 @@ list_suite() {
     model)
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
         acq_trials_noise_only acq_rates_galileo_42 acq_rates_l1c_42 acq_trials_review_a1 acq_trials_review_a2 \
-        acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest; do
+        acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest loop_scale loop_study_35_1 loop_study_35_2 \
+        loop_study_35_3 loop_loss_galileo_removed loop_loss_galileo_slip loop_loss_l1c_removed loop_loss_l1c_slip; do
         echo "model $name"
       done ;;
     tlp_tb)
@@ -192,6 +193,13 @@ run_one() {
     model)
       if [ "$name" = loop_selftest ]; then
         timed "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
+      elif [ "$name" = loop_scale ]; then
+        timed "$limit" "$build/model/loop_model_selftest" scale 1 > "$log" 2>&1
+      elif [ "${name#loop_study_35_}" != "$name" ]; then
+        timed "$limit" "$build/model/loop_model_selftest" study 45 35 "${name#loop_study_35_}" > "$log" 2>&1
+      elif [ "${name#loop_loss_}" != "$name" ]; then
+        local event=${name#loop_loss_}
+        timed "$limit" "$build/model/loop_model_selftest" loss "${event%_*}" "${event#*_}" 1 > "$log" 2>&1
       elif [ "$name" = snr_selftest ]; then
         timed "$limit" "$build/model/snr_model_selftest" > "$log" 2>&1
       elif [ "$name" = acq_selftest ]; then

@@ -168,6 +168,10 @@ module tb_ctrl;
   endtask
 
   // Build a result with neutral fields
+  function automatic logic [35:0] lock_settings();
+    return {lock_cfg.cn0_ms, lock_cfg.pli_shift, lock_cfg.pli_thresh, lock_cfg.cn0_thresh};
+  endfunction
+
   function automatic cg_lock_result_t result(int channel, int index, logic [3:0] state,
                                              logic [1:0] lock_flags);
     cg_lock_result_t r;
@@ -269,22 +273,27 @@ module tb_ctrl;
     logic error;
     $display("registers: reset values and refused writes");
     reg_expect(LockCfg, 32'h001E_0414);
-    reg_expect(PliThresh, 32'h0000_6666);
+    reg_expect(PliThresh, 32'h0000_4000);
     reg_expect(PullCfg, 32'h07D0_0032);
     reg_expect(OverlayCfg, 32'h0000_0208);
-    reg_expect(TrackCfg, 32'h0000_0814);
+    reg_expect(TrackCfg, 32'h0000_0828);
     reg_expect(ReacqCfg, 32'h0000_3204);
     reg_expect(channel_base(39) + 20'(CtrlCfg), 32'h0000_0004);
-    check("lock_cfg_o", 64'(lock_cfg), 64'({8'd20, 4'd4, 16'h6666, 8'd30}));
+    check("lock_cfg_o", 64'(lock_settings()), 64'({8'd20, 4'd4, 16'h4000, 8'd30}));
+    check("cn0_offset reset", 64'(lock_cfg.cn0_offset[39]), 64'(0));
     reg_write(LockCfg, 32'h0000_0300, 1'b1);
     reg_write(ReacqCfg, 32'h0000_0009, 1'b1);
     reg_write(channel_base(3) + 20'(CtrlCfg), 32'h0000_0000, 1'b1);
     reg_write(channel_base(3) + 20'(CtrlCfg), 32'h0000_0015, 1'b1);
     reg_expect(channel_base(3) + 20'(CtrlCfg), 32'h0000_0004);
+    reg_write(channel_base(3) + 20'(CtrlCfg), 32'hFF6E_0114);
+    reg_expect(channel_base(3) + 20'(CtrlCfg), 32'h006E_0114);
+    check("cn0_offset of channel 3", 64'(lock_cfg.cn0_offset[3]), 64'(8'h6E));
+    check("cn0_offset of channel 4", 64'(lock_cfg.cn0_offset[4]), 64'(0));
     reg_write(channel_base(3) + 20'(CtrlCfg), 32'h0000_0114);
     reg_expect(channel_base(3) + 20'(CtrlCfg), 32'h0000_0114);
     reg_write(LockCfg, 32'h0023_0A10);
-    check("lock_cfg_o", 64'(lock_cfg), 64'({8'h10, 4'hA, 16'h6666, 8'h23}));
+    check("lock_cfg_o", 64'(lock_settings()), 64'({8'h10, 4'hA, 16'h4000, 8'h23}));
     reg_write(ReacqCfg, 32'h0000_0F04, 1'b1);
     reg_write(LockCfg, 32'h0023_0A33, 1'b1);
     reg_write(ReacqCfg, 32'h0000_1004);
@@ -447,7 +456,7 @@ module tb_ctrl;
     r = result(33, 7, CH_LOCK, 2'd2);
     step(r, u);
     check("second unlocked dump", 64'(u.state), 64'(CH_REACQ));
-    reg_write(TrackCfg, 32'h0000_0814);
+    reg_write(TrackCfg, 32'h0000_0828);
     finish_test("bump_jump");
   endtask
 
@@ -470,8 +479,29 @@ module tb_ctrl;
       check("code step", 64'($unsigned(u.code_step)), index == 4 ? 64'(8'h18) : 64'(0));
     end
     reg_expect(channel_base(34) + 20'(Bump), 32'h0100_0001);
-    reg_write(TrackCfg, 32'h0000_0814);
+    reg_write(TrackCfg, 32'h0000_0828);
     finish_test("bump_jump_late");
+  endtask
+
+  // Loss time counts the dump periods of unlocked dumps and restarts on a locked one
+  task automatic test_loss_time();
+    cg_update_t u;
+    cg_lock_result_t r;
+    logic [1:0] flags[6] = '{2'd3, 2'd1, 2'd3, 2'd2, 2'd0, 2'd0};
+    logic [3:0] states[6] = '{CH_LOCK, CH_LOCK, CH_LOCK, CH_LOCK, CH_LOCK, CH_REACQ};
+    $display("loss_time: LOSS_MS 8 on 4 ms dumps");
+    reg_write(TrackCfg, 32'h0000_0008);
+    for (int index = 0; index < 5; index++) begin
+      r = result(35, index, CH_LOCK, flags[index]);
+      r.tlp.restart = index == 0;
+      r.tlp.dump_ms = 5'd4;
+      step(r, u);
+      check("state after the dump", 64'(u.state), 64'(states[index+1]));
+    end
+    reg_expect(ChangeHi, 32'h0000_000A);
+    reg_write(ChangeHi, 32'h0000_0008);
+    reg_write(TrackCfg, 32'h0000_0828);
+    finish_test("loss_time");
   endtask
 
   // Pull-in times out, the pattern runs out and the channel is lost
@@ -575,7 +605,7 @@ module tb_ctrl;
       begin
         for (int index = 0; index < 40; index++) begin
           reg_expect(channel_base(16) + 20'(CtrlCfg), 32'h0000_0004);
-          reg_expect(PliThresh, 32'h0000_6666);
+          reg_expect(PliThresh, 32'h0000_4000);
         end
       end
     join
@@ -721,6 +751,7 @@ module tb_ctrl;
     test_overlay_confirm();
     test_bump_jump();
     test_bump_jump_late();
+    test_loss_time();
     test_reacquisition();
     test_track_period();
     test_no_update();

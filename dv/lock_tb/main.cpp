@@ -149,10 +149,15 @@ class Bench {
 
   // Offer the next dump and the output ready, each at its own rate
   void drive() {
-    top_->cfg_cn0_dumps = cfg_.cn0_dumps;
+    top_->cfg_cn0_ms = cfg_.cn0_ms;
     top_->cfg_pli_shift = cfg_.pli_shift;
     top_->cfg_pli_thresh = static_cast<uint16_t>(cfg_.pli_thresh);
     top_->cfg_cn0_thresh = cfg_.cn0_thresh;
+    for (int word = 0; word < cg::kNumChannels / 4; ++word) {
+      uint32_t packed = 0;
+      for (int k = 0; k < 4; ++k) packed |= uint32_t{cfg_.cn0_offset[4 * word + k]} << (8 * k);
+      top_->cfg_cn0_offset[word] = packed;
+    }
     top_->out_ready = static_cast<int>(rng_() % 100) < ready_percent_;
     if (!top_->rst_n) return;
     if (top_->in_valid && !offer_taken_) return;
@@ -292,10 +297,11 @@ Dump next_dump(Channel &c, int channel, std::mt19937_64 &rng) {
 
 cg::LockConfig random_config(std::mt19937_64 &rng) {
   cg::LockConfig cfg;
-  cfg.cn0_dumps = static_cast<uint8_t>(2 + rng() % 40);
-  cfg.pli_shift = static_cast<uint8_t>(rng() % 7);
+  cfg.cn0_ms = static_cast<uint8_t>(1 + rng() % 80);
+  cfg.pli_shift = static_cast<uint8_t>(rng() % 9);
   cfg.pli_thresh = static_cast<int16_t>(rng() % 65536);
   cfg.cn0_thresh = static_cast<uint8_t>(20 + rng() % 40);
+  for (uint8_t &offset : cfg.cn0_offset) offset = static_cast<uint8_t>(rng() % 4 == 0 ? 0 : rng() % 256);
   return cfg;
 }
 
@@ -335,8 +341,8 @@ void test_random(Bench &bench, uint64_t seed) {
       bench.push(next_dump(c, channel, rng));
     }
     const bool drained = bench.drain();
-    std::printf("    round %d: %u dumps per window, PLI shift %u, thresholds %d and %u, drained %s\n", round,
-                cfg.cn0_dumps, cfg.pli_shift, cfg.pli_thresh, cfg.cn0_thresh, drained ? "yes" : "no");
+    std::printf("    round %d: %u ms per window, PLI shift %u, thresholds %d and %u, drained %s\n", round, cfg.cn0_ms,
+                cfg.pli_shift, cfg.pli_thresh, cfg.cn0_thresh, drained ? "yes" : "no");
     check(drained, "every dump answered");
     if (!drained) break;
   }
@@ -355,8 +361,10 @@ void test_edges(Bench &bench, uint64_t seed) {
   bench.reset();
   bench.clear_counts();
   cg::LockConfig cfg;
-  cfg.cn0_dumps = 8;
+  cfg.cn0_ms = 8;
   cfg.pli_shift = 2;
+  cfg.cn0_offset[4] = 110;
+  cfg.cn0_offset[39] = 255;
   cfg.pli_thresh = 0x4000;
   cfg.cn0_thresh = 30;
   bench.set_config(cfg);
@@ -378,11 +386,13 @@ void test_edges(Bench &bench, uint64_t seed) {
       {"one-dump blocks", 5, 4, 4, false, 5},
       {"small noisy prompt", 6, 1, 10, false, 0},
       {"full-scale noisy prompt, exponent 10", 39, 2, 10, true, 10},
+      {"inverted prompt, overlay wiped", 8, 4, 4, true, 2},
+      {"inverted prompt, overlay not wiped", 9, 20, 4, false, 2},
   };
   std::normal_distribution<double> noise(0.0, 1.0);
   for (const Case &k : cases) {
     int ms = 0;
-    for (int dump = 0; dump < 4 * cfg.cn0_dumps; ++dump) {
+    for (int dump = 0; dump < 32; ++dump) {
       Dump d;
       d.tlp.channel = static_cast<uint8_t>(k.channel);
       d.tlp.dump_ms = static_cast<uint8_t>(k.dump_ms);
@@ -395,6 +405,9 @@ void test_edges(Bench &bench, uint64_t seed) {
       if (name.rfind("constant", 0) == 0 || name == "one-dump blocks") {
         d.tlp.prompt_i = 12000;
         d.tlp.prompt_q = -3000;
+      } else if (name.rfind("inverted", 0) == 0) {
+        d.tlp.prompt_i = -12000;
+        d.tlp.prompt_q = 3000;
       } else if (name == "alternating prompt") {
         d.tlp.prompt_i = dump % 2 ? 9000 : -9000;
         d.tlp.prompt_q = dump % 2 ? -100 : 100;

@@ -15,6 +15,7 @@ constexpr uint8_t kLockCode = 2;
 constexpr uint8_t kLockBoth = kLockPhase | kLockCode;
 constexpr uint32_t kHalfCycle = 0x80000000u;
 constexpr int kLog2Db = 3083;  // round(1024 * 10 log10(2))
+constexpr int kOffsetStep = 32;  // CN0_OFFSET is in 1/32 dB
 constexpr uint32_t kCommonEnd = 0x460;
 constexpr uint32_t kCtrlBlockEnd = kCtrlBase + 0x1000 * kNumEngines;
 constexpr uint32_t kLastChannelOffset = kRegGoodCode;
@@ -82,17 +83,22 @@ namespace lock {
 int log_table(int j) { return tables().log[j & 255]; }
 int offset_table(int m) { return tables().offset[m & 31]; }
 
-int32_t pli_instant(int64_t y_i, int64_t y_q) {
+int32_t pli_instant(int64_t y_i, int64_t y_q, bool signed_phase) {
   const int64_t p_i = y_i * y_i;
   const int64_t p_q = y_q * y_q;
-  const int64_t a = p_i - p_q;
+  const int64_t a = signed_phase && y_i < 0 ? -(p_i + p_q) : p_i - p_q;
   const int64_t b = p_i + p_q;
   if (b == 0) return 0;
   if (a < 0) return static_cast<int32_t>(-((-a * 32768) / b));
   return static_cast<int32_t>(std::min<int64_t>((a * 32768) / b, kQ15Max));
 }
 
-uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms) {
+int32_t pli_filter(int32_t pli, int32_t instant, int dump_ms, int shift) {
+  const int64_t weight = std::min<int64_t>(dump_ms, int64_t{1} << shift);
+  return pli + static_cast<int32_t>((int64_t{instant - pli} * weight) >> shift);
+}
+
+uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms, int offset) {
   const int bn = bit_length(n);
   const int bd = bit_length(d);
   const uint64_t mn = static_cast<uint64_t>(bn <= 32 ? n << (32 - bn) : n >> (bn - 32));
@@ -107,7 +113,7 @@ uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms) {
     e = bn - bd - 1;
     f = static_cast<int>(2 * q - (1u << 16));
   }
-  const int64_t x = int64_t{kLog2Db} * e + log_table(f >> 8) + offset_table(window_ms);
+  const int64_t x = int64_t{kLog2Db} * e + log_table(f >> 8) + offset_table(window_ms) + offset * kOffsetStep;
   return static_cast<uint8_t>(std::clamp<int64_t>((x + 512) >> 10, 0, 255));
 }
 
@@ -122,7 +128,7 @@ LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const 
     st.block_wbp = 0;
     st.block_count = 0;
     st.acc_n = st.acc_d = 0;
-    st.count = 0;
+    st.elapsed_ms = 0;
   };
 
   // Clear on a restart, open a new window on a new dump period
@@ -130,7 +136,7 @@ LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const 
     clear_window();
     st.pli = 0;
     st.cn0 = 0;
-  } else if (st.count != 0 && tlp.dump_ms != st.window_ms) {
+  } else if (st.elapsed_ms != 0 && tlp.dump_ms != st.window_ms) {
     clear_window();
   }
 
@@ -141,16 +147,17 @@ LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const 
   st.sum_i += y_i * (int64_t{1} << e);
   st.sum_q += y_q * (int64_t{1} << e);
   st.block_wbp += static_cast<unsigned __int128>(y_i * y_i + y_q * y_q) << (2 * e);
+  const bool second_dump = st.elapsed_ms != 0;
   st.block_count = std::min(st.block_count + 1, 255);
-  st.count = std::min(st.count + 1, 255);
+  st.elapsed_ms += tlp.dump_ms;
   st.window_ms = tlp.dump_ms;
 
-  // Filter the phase lock indicator
-  const int32_t instant = lock::pli_instant(y_i, y_q);
-  st.pli += (instant - st.pli) >> cfg.pli_shift;
+  // Filter the phase lock indicator over time, four-quadrant while the overlay is wiped
+  const int32_t instant = lock::pli_instant(y_i, y_q, tlp.overlay_wipe);
+  st.pli = lock::pli_filter(st.pli, instant, tlp.dump_ms, cfg.pli_shift);
 
   // Close the block on a code epoch while the overlay wipe is off
-  const bool window_end = st.count >= cfg.cn0_dumps;
+  const bool window_end = second_dump && st.elapsed_ms >= cfg.cn0_ms;
   const bool block_end = window_end || (!tlp.overlay_wipe && info.ms_in_code == 0);
   if (block_end) {
     const __int128 nbp = static_cast<__int128>(st.sum_i) * st.sum_i + static_cast<__int128>(st.sum_q) * st.sum_q;
@@ -172,12 +179,12 @@ LockResult LockModel::process(const TlpResult &tlp, const LoopInfo &info, const 
       st.cn0 = 255;
     } else {
       st.cn0 = lock::ratio_db(static_cast<unsigned __int128>(st.acc_n), static_cast<unsigned __int128>(st.acc_d),
-                              st.window_ms);
+                              st.window_ms, cfg.cn0_offset[tlp.channel % kNumChannels]);
     }
   }
   if (window_end) {
     st.acc_n = st.acc_d = 0;
-    st.count = 0;
+    st.elapsed_ms = 0;
   }
 
   r.tlp = tlp;
@@ -217,8 +224,8 @@ bool CtrlModel::write(uint32_t addr, uint32_t data) {
     }
     switch (addr) {
       case kRegLockCfg:
-        if ((data & 0xFF) == 0) return false;
-        lock_cfg_.cn0_dumps = static_cast<uint8_t>(data);
+        if ((data & 0xFF) == 0 || (data & 0xFF) > cfg_.reacq_dwell) return false;
+        lock_cfg_.cn0_ms = static_cast<uint8_t>(data);
         lock_cfg_.pli_shift = static_cast<uint8_t>((data >> 8) & 15);
         lock_cfg_.cn0_thresh = static_cast<uint8_t>(data >> 16);
         return true;
@@ -234,11 +241,11 @@ bool CtrlModel::write(uint32_t addr, uint32_t data) {
         cfg_.ovl_errors = static_cast<uint8_t>((data >> 8) & 31);
         return true;
       case kRegTrackCfg:
-        cfg_.loss_count = static_cast<uint8_t>(data);
+        cfg_.loss_ms = static_cast<uint8_t>(data);
         cfg_.bump_thresh = static_cast<uint8_t>(data >> 8);
         return true;
       case kRegReacqCfg:
-        if ((data & 15) > kReacqSteps) return false;
+        if ((data & 15) > kReacqSteps || ((data >> 8) & 0xFF) < lock_cfg_.cn0_ms) return false;
         cfg_.reacq_len = static_cast<uint8_t>(data & 15);
         cfg_.reacq_dwell = static_cast<uint8_t>(data >> 8);
         return true;
@@ -268,6 +275,8 @@ bool CtrlModel::write(uint32_t addr, uint32_t data) {
     if (track < 1 || track > 20) return false;
     channel_cfg_[channel].track_ms = static_cast<uint8_t>(track);
     channel_cfg_[channel].overlay_search = (data >> 8) & 1;
+    channel_cfg_[channel].cn0_offset = static_cast<uint8_t>(data >> 16);
+    lock_cfg_.cn0_offset[channel] = static_cast<uint8_t>(data >> 16);
     return true;
   }
   return offset >= kRegCtrlState && offset <= kLastChannelOffset;
@@ -284,7 +293,7 @@ bool CtrlModel::read(uint32_t addr, uint32_t &data) const {
     }
     switch (addr) {
       case kRegLockCfg:
-        data = lock_cfg_.cn0_dumps | (uint32_t{lock_cfg_.pli_shift} << 8) | (uint32_t{lock_cfg_.cn0_thresh} << 16);
+        data = lock_cfg_.cn0_ms | (uint32_t{lock_cfg_.pli_shift} << 8) | (uint32_t{lock_cfg_.cn0_thresh} << 16);
         return true;
       case kRegPliThresh:
         data = static_cast<uint16_t>(lock_cfg_.pli_thresh);
@@ -296,7 +305,7 @@ bool CtrlModel::read(uint32_t addr, uint32_t &data) const {
         data = cfg_.ovl_confirm | (uint32_t{cfg_.ovl_errors} << 8);
         return true;
       case kRegTrackCfg:
-        data = cfg_.loss_count | (uint32_t{cfg_.bump_thresh} << 8);
+        data = cfg_.loss_ms | (uint32_t{cfg_.bump_thresh} << 8);
         return true;
       case kRegReacqCfg:
         data = cfg_.reacq_len | (uint32_t{cfg_.reacq_dwell} << 8);
@@ -325,7 +334,7 @@ bool CtrlModel::read(uint32_t addr, uint32_t &data) const {
   const ChannelConfig &c = channel_cfg_[channel];
   switch (offset) {
     case kRegCtrlCfg:
-      data = c.track_ms | (c.overlay_search ? 1u << 8 : 0);
+      data = c.track_ms | (c.overlay_search ? 1u << 8 : 0) | (uint32_t{c.cn0_offset} << 16);
       return true;
     case kRegCtrlState:
       data = st.last_state;
@@ -505,11 +514,11 @@ CtrlDecision CtrlModel::process(const LockResult &lock, UpdateRecord &u) {
 
     case kStateLock: {
       if (lock.lock != kLockBoth) {
-        st.loss = saturate8(st.loss + 1);
+        st.loss = saturate8(st.loss + r.dump_ms);
       } else {
         st.loss = 0;
       }
-      if (lock.lock != kLockBoth && st.loss >= cfg_.loss_count) {
+      if (lock.lock != kLockBoth && st.loss >= cfg_.loss_ms) {
         enter_reacquisition(st, u, next, decision);
         break;
       }

@@ -47,12 +47,13 @@ inline uint32_t ctrl_address(int channel, uint32_t offset) {
   return kCtrlBase + 0x1000 * (channel / kNumSlots) + 0x100 * (channel % kNumSlots) + offset;
 }
 
-// Lock estimator settings, common to every channel (cg_lock_cfg_t)
+// Lock estimator settings (cg_lock_cfg_t); the offsets come from each channel's CTRL_CFG
 struct LockConfig {
-  uint8_t cn0_dumps = 20;
+  uint8_t cn0_ms = 20;
   uint8_t pli_shift = 4;
-  int16_t pli_thresh = 0x6666;
+  int16_t pli_thresh = 0x4000;
   uint8_t cn0_thresh = 30;
+  std::array<uint8_t, kNumChannels> cn0_offset{};
 };
 
 // Result of the lock estimators for one dump (cg_lock_result_t)
@@ -73,7 +74,7 @@ struct LockState {
   int block_count = 0;
   __int128 acc_n = 0;
   __int128 acc_d = 0;
-  int count = 0;
+  int elapsed_ms = 0;
   int window_ms = 0;
   int32_t pli = 0;
   uint8_t cn0 = 0;
@@ -81,8 +82,9 @@ struct LockState {
 
 namespace lock {
 
-int32_t pli_instant(int64_t y_i, int64_t y_q);
-uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms);
+int32_t pli_instant(int64_t y_i, int64_t y_q, bool signed_phase);
+int32_t pli_filter(int32_t pli, int32_t instant, int dump_ms, int shift);
+uint8_t ratio_db(unsigned __int128 n, unsigned __int128 d, int window_ms, int offset);
 int log_table(int j);
 int offset_table(int m);
 
@@ -109,7 +111,7 @@ struct CtrlConfig {
   uint16_t pull_timeout = 2000;
   uint8_t ovl_confirm = 8;
   uint8_t ovl_errors = 2;
-  uint8_t loss_count = 20;
+  uint8_t loss_ms = 40;
   uint8_t bump_thresh = 8;
   uint8_t reacq_len = 4;
   uint8_t reacq_dwell = 50;
@@ -120,6 +122,7 @@ struct CtrlConfig {
 struct ChannelConfig {
   uint8_t track_ms = 4;
   bool overlay_search = false;
+  uint8_t cn0_offset = 0;
 };
 
 // Controller state of one channel

@@ -19,6 +19,10 @@ namespace {
 constexpr uint32_t kChannelBase = 0x10000;
 constexpr uint32_t kCodeBase = 0x80000;
 constexpr uint64_t kSamplesPerMs = 40920;
+constexpr double kLossBoundMs = 100.0;
+constexpr double kScaleTolerance = 1.5;
+constexpr int kScaleChannels = 6;
+constexpr int kScaleWindowMs = 40;
 
 int failures = 0;
 int passes = 0;
@@ -42,12 +46,22 @@ struct Run {
   std::vector<cg::ChannelTwin> twins;
   uint64_t n = 0;
 
-  Run(uint64_t seed, int cn0_dumps) : synth(seed), twins(cg::kNumChannels) {
+  Run(uint64_t seed, int cn0_ms) : synth(seed), twins(cg::kNumChannels) {
     model.attach_loops(&loops);
     tb::CommonPlan common = tb::common_plan();
-    common.lock.cn0_dumps = static_cast<uint8_t>(std::getenv("LOOP_CN0_DUMPS") ? std::atoi(std::getenv("LOOP_CN0_DUMPS")) : cn0_dumps);
-    if (std::getenv("LOOP_PLI_SHIFT")) common.lock.pli_shift = static_cast<uint8_t>(std::atoi(std::getenv("LOOP_PLI_SHIFT")));
+    common.lock.cn0_ms = static_cast<uint8_t>(cn0_ms);
+    overrides(common);
+    common.ctrl.reacq_dwell = std::max(common.ctrl.reacq_dwell, common.lock.cn0_ms);
     for (const tb::RegWrite &w : tb::common_writes(common)) model.write(w.first, w.second);
+  }
+
+  // Lock settings from LOOP_CN0_MS, LOOP_PLI_SHIFT, LOOP_PLI_THRESH, LOOP_CN0_THRESH and LOOP_LOSS_MS where set
+  static void overrides(tb::CommonPlan &common) {
+    if (const char *v = std::getenv("LOOP_CN0_MS")) common.lock.cn0_ms = static_cast<uint8_t>(std::atoi(v));
+    if (const char *v = std::getenv("LOOP_PLI_SHIFT")) common.lock.pli_shift = static_cast<uint8_t>(std::atoi(v));
+    if (const char *v = std::getenv("LOOP_PLI_THRESH")) common.lock.pli_thresh = static_cast<int16_t>(std::atoi(v));
+    if (const char *v = std::getenv("LOOP_CN0_THRESH")) common.lock.cn0_thresh = static_cast<uint8_t>(std::atoi(v));
+    if (const char *v = std::getenv("LOOP_LOSS_MS")) common.ctrl.loss_ms = static_cast<uint8_t>(std::atoi(v));
   }
 
   void write(uint32_t addr, uint32_t data) {
@@ -138,7 +152,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   const bool galileo = kind == tb::SignalKind::kGalileoE1;
   std::printf("%s pilot at %.0f dB-Hz, handoff %.3f chip and %.0f Hz off\n", galileo ? "Galileo" : "L1C", cn0,
               code_error, doppler_error);
-  Run run(seed, galileo ? 4 : 5);
+  Run run(seed, tb::common_plan().lock.cn0_ms);
   const int sat = run.synth.add_satellite(kind, galileo ? 4 : 10, galileo ? 25 : 64);
   tb::Satellite &s = run.synth.sat(sat);
   s.cn0_dbhz = cn0;
@@ -161,8 +175,9 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   settings.off_e6 = -6;
   settings.off_l6 = 6;
   const char *track_env = std::getenv("LOOP_TRACK_MS");
-  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
-                                          tb::kTrackDllHz, pull_in_from_env());
+  tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
+                                    tb::kTrackDllHz, pull_in_from_env());
+  plan.channel.cn0_offset = tb::cn0_offset(galileo, tb::PromptReplica::kBoc11);
   settings.tlp_mode = plan.tlp_mode;
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, code_error, doppler_error);
@@ -178,8 +193,9 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
     if (const char *v = std::getenv("LOOP_NARROW_DLL")) gains.dll_hz = std::atof(v);
     if (const char *v = std::getenv("LOOP_NARROW_FLL")) gains.fll_per_ms = std::atof(v);
     if (const char *v = std::getenv("LOOP_NARROW_DESIGN")) gains.design_ms = std::atoi(v);
-    const tb::LoopPlan narrow = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
-                                              tb::kTrackDllHz, gains);
+    tb::LoopPlan narrow = tb::loop_plan(s.code_ms, track_env ? std::atoi(track_env) : 20, false, tb::kTrackPllHz,
+                                        tb::kTrackDllHz, gains);
+    narrow.channel.cn0_offset = plan.channel.cn0_offset;
     for (const tb::RegWrite &w : tb::loop_writes(channel, narrow, 1)) run.write(w.first, w.second);
   }
 
@@ -270,7 +286,7 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
 // Difference of the model from twins that each take on one hardware effect,
 // over 50 ms after lock, for one channel at one level and track bandwidth
 void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, double handoff_hz, uint64_t seed) {
-  Run run(seed, 4);
+  Run run(seed, tb::common_plan().lock.cn0_ms);
   const int sat = run.synth.add_satellite(tb::SignalKind::kGalileoE1, 4, 25);
   tb::Satellite &s = run.synth.sat(sat);
   s.cn0_dbhz = cn0;
@@ -289,7 +305,8 @@ void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, dou
   settings.off_vl = 32;
   settings.off_e6 = -6;
   settings.off_l6 = 6;
-  const tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_ms, false, pll_hz);
+  tb::LoopPlan plan = tb::loop_plan(s.code_ms, track_ms, false, pll_hz);
+  plan.channel.cn0_offset = tb::cn0_offset(true, tb::PromptReplica::kBoc11);
   settings.tlp_mode = plan.tlp_mode;
   const int channel = 7;
   run.start(channel, sat, settings, plan, 200, handoff_hz == 0 ? 0 : 0.02, handoff_hz);
@@ -384,7 +401,7 @@ void split_errors(double cn0, double track_cn0, int track_ms, double pll_hz, dou
 void accuracy_study(double pull_cn0, double cn0, uint64_t seed, const tb::CommonPlan &common, int track_ms) {
   std::printf("40 channels, pull-in at %.0f dB-Hz, tracking at %.0f dB-Hz, seed %llu\n", pull_cn0, cn0,
               static_cast<unsigned long long>(seed));
-  Run run(seed, common.lock.cn0_dumps);
+  Run run(seed, common.lock.cn0_ms);
   for (const tb::RegWrite &w : tb::common_writes(common)) run.write(w.first, w.second);
   std::mt19937_64 rng(seed * 7919 + 13);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
@@ -400,7 +417,8 @@ void accuracy_study(double pull_cn0, double cn0, uint64_t seed, const tb::Common
     s.code_phase_chips = 0.3 - s.code_rate() * static_cast<double>(apply) / tb::kSampleRate;
     sats.push_back(sat);
   }
-  const tb::LoopPlan plan = tb::loop_plan(4, track_ms, false);
+  tb::LoopPlan plan = tb::loop_plan(4, track_ms, false);
+  plan.channel.cn0_offset = tb::cn0_offset(true, tb::PromptReplica::kBoc11);
   for (int channel = 0; channel < cg::kNumChannels; ++channel) {
     const tb::Satellite &s = run.synth.sat(sats[channel % 8]);
     cg::Settings settings;
@@ -558,6 +576,232 @@ void accuracy_study(double pull_cn0, double cn0, uint64_t seed, const tb::Common
                 f.twin_carr_worst, f.twin_code_worst, f.last_flags.c_str());
   }
   std::printf("  %d of 40 channels left lock\n", lost);
+  check(lost == 0, "every channel holds lock beside its twin");
+}
+
+// Loss of lock on eight channels, one per satellite, tracking at 35 dB-Hz:
+// the signal is removed or its carrier jumps by half a cycle, and every
+// channel must leave lock within the bound
+void loss_study(bool galileo, bool slip, double bound_ms, uint64_t seed) {
+  std::printf("%s, 8 channels at 35 dB-Hz, %s, seed %llu\n", galileo ? "Galileo" : "L1C",
+              slip ? "carrier jumps half a cycle" : "signal removed", static_cast<unsigned long long>(seed));
+  Run run(seed, tb::common_plan().lock.cn0_ms);
+  std::mt19937_64 rng(seed * 7919 + 17);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  constexpr int kChannels = 8;
+  const uint64_t apply = 4000;
+  std::vector<int> sats;
+  for (int k = 0; k < kChannels; ++k) {
+    const int sat = run.synth.add_satellite(galileo ? tb::SignalKind::kGalileoE1 : tb::SignalKind::kGpsL1c,
+                                            galileo ? 4 : 10, galileo ? 25 : 64);
+    tb::Satellite &s = run.synth.sat(sat);
+    s.cn0_dbhz = 45.0;
+    s.doppler_hz = -4000.0 + 8000.0 * unit(rng);
+    s.carrier_phase_cycles = unit(rng);
+    s.first_period = 1000 + static_cast<uint32_t>(rng() % 100000);
+    s.code_phase_chips = 0.3 - s.code_rate() * static_cast<double>(apply) / tb::kSampleRate;
+    sats.push_back(sat);
+  }
+  const int code_ms = galileo ? 4 : 10;
+  tb::LoopPlan plan = tb::loop_plan(code_ms, code_ms, false);
+  plan.channel.cn0_offset = tb::cn0_offset(galileo, tb::PromptReplica::kBoc11);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    const tb::Satellite &s = run.synth.sat(sats[channel]);
+    cg::Settings settings;
+    settings.b6_invert = galileo;
+    settings.code_ms = static_cast<uint8_t>(code_ms);
+    settings.overlay_len = static_cast<uint16_t>(s.overlay.size());
+    settings.mask = tb::kTmbocMask;
+    settings.off_ve = -32;
+    settings.off_e = -16;
+    settings.off_l = 16;
+    settings.off_vl = 32;
+    settings.off_e6 = -6;
+    settings.off_l6 = 6;
+    settings.tlp_mode = plan.tlp_mode;
+    run.start(channel, sats[channel], settings, plan, apply, 0, 0);
+  }
+
+  // Pull in at 45 dB-Hz, track 60 ms at 35 dB-Hz, then the event
+  uint64_t level_sample = 0;
+  uint64_t event_sample = 0;
+  std::vector<double> declared(kChannels, -1.0);
+  const uint64_t limit = 600 * kSamplesPerMs;
+  int held = 0;
+  while (run.n < limit) {
+    run.step();
+    auto &trace = run.loops.trace();
+    while (!trace.empty()) {
+      const cg::LoopTrace &t = trace.front();
+      const int channel = t.dump.channel;
+      if (event_sample != 0 && channel < kChannels && declared[channel] < 0 && t.decision.update &&
+          t.dump.state == cg::kStateLock && t.update.state != cg::kStateLock) {
+        declared[channel] = (static_cast<double>(t.dump.sample) - static_cast<double>(event_sample)) / 40920.0;
+        std::printf("  ch %d: loss declared by the dump %.1f ms after the event (cn0 %d, pli %.2f, lock %d)\n", channel,
+                    declared[channel], t.lock.cn0, t.lock.pli / 32768.0, t.lock.lock);
+      }
+      trace.pop_front();
+    }
+    int locked = 0;
+    for (int channel = 0; channel < kChannels; ++channel) locked += run.model.slot(channel).state == cg::kStateLock;
+    if (level_sample == 0) {
+      if (locked < kChannels) continue;
+      level_sample = run.n;
+      for (int sat : sats) run.synth.sat(sat).cn0_dbhz = 35.0;
+      std::printf("  every channel in lock at %.1f ms, signal now 35 dB-Hz\n", run.n / 40920.0);
+      continue;
+    }
+    if (event_sample == 0) {
+      if (run.n - level_sample < 60 * kSamplesPerMs) continue;
+      held = locked;
+      event_sample = run.n;
+      for (int sat : sats) {
+        if (slip) {
+          run.synth.sat(sat).carrier_phase_cycles += 0.5;
+        } else {
+          run.synth.sat(sat).enabled = false;
+        }
+      }
+      std::printf("  %d of %d channels in lock 60 ms after the drop, event at %.1f ms\n", held, kChannels,
+                  run.n / 40920.0);
+      continue;
+    }
+    if (run.n - event_sample > static_cast<uint64_t>(2 * bound_ms * kSamplesPerMs)) break;
+  }
+  check(held == kChannels, "every channel holds lock at 35 dB-Hz before the event");
+  double worst = 0;
+  int missed = 0;
+  for (int channel = 0; channel < kChannels; ++channel) {
+    if (declared[channel] < 0) {
+      ++missed;
+      continue;
+    }
+    worst = std::max(worst, declared[channel]);
+  }
+  std::printf("  loss declared on %d of %d channels, latest %.1f ms after the event (bound %.0f ms)\n",
+              kChannels - missed, kChannels, worst, bound_ms);
+  check(missed == 0 && worst <= bound_ms, "every channel leaves lock within the bound");
+}
+
+// Reported C/N0 against the set C/N0 of the whole signal, on six channels
+// for each signal and prompt replica. Windows of 40 ms keep the estimator's
+// own bias small on the 10 ms dumps of the L1C pilot.
+struct ScaleCase {
+  const char *name;
+  bool galileo;
+  tb::PromptReplica replica;
+  double sum = 0;
+  int values = 0;
+};
+
+// Pull in at 45 dB-Hz, set the level once every channel is in lock, and
+// average the values of the windows that lie wholly at it. The span is short,
+// because the narrow track DLL lets the code drift by about 0.001 chip a
+// dump after pull-in, which lowers the prompt.
+int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
+  const int per_case = kScaleChannels;
+  const int channels = per_case * static_cast<int>(cases.size());
+  Run run(seed, kScaleWindowMs);
+  std::mt19937_64 rng(seed * 7919 + 19);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const uint64_t apply = 6000;
+  std::vector<int> sats;
+  for (int channel = 0; channel < channels; ++channel) {
+    const ScaleCase &c = cases[channel / per_case];
+    const int sat = run.synth.add_satellite(c.galileo ? tb::SignalKind::kGalileoE1 : tb::SignalKind::kGpsL1c,
+                                            c.galileo ? 4 : 10, c.galileo ? 25 : 64);
+    sats.push_back(sat);
+    tb::Satellite &s = run.synth.sat(sat);
+    s.cn0_dbhz = 45.0;
+    s.doppler_hz = -4000.0 + 8000.0 * unit(rng);
+    s.carrier_phase_cycles = unit(rng);
+    s.first_period = 1000 + static_cast<uint32_t>(rng() % 100000);
+    s.code_phase_chips = 0.3 - s.code_rate() * static_cast<double>(apply) / tb::kSampleRate;
+
+    const int code_ms = s.code_ms;
+    tb::LoopPlan plan = tb::loop_plan(code_ms, code_ms, false);
+    const uint8_t code_mode = c.replica == tb::PromptReplica::kTm61 ? cg::kCodeTm61 : cg::kCodeDot;
+    const bool combine = c.replica == tb::PromptReplica::kCombined;
+    plan.tlp_mode = cg::tlp_mode(code_mode, combine, cg::kCarrierPll, false, true, true);
+    plan.channel.cn0_offset = tb::cn0_offset(c.galileo, c.replica);
+    cg::Settings settings;
+    settings.b6_invert = c.galileo;
+    settings.code_ms = static_cast<uint8_t>(code_ms);
+    settings.overlay_len = static_cast<uint16_t>(s.overlay.size());
+    settings.mask = tb::kTmbocMask;
+    settings.off_ve = -32;
+    settings.off_e = -16;
+    settings.off_l = 16;
+    settings.off_vl = 32;
+    settings.off_e6 = -6;
+    settings.off_l6 = 6;
+    tb::combined_weights(c.galileo, settings.rho, settings.beta);
+    settings.tlp_mode = plan.tlp_mode;
+    run.start(channel, sat, settings, plan, apply, 0, 0);
+  }
+
+  // Take the values whose windows begin after the level change
+  const uint64_t settle = (kScaleWindowMs + 10) * kSamplesPerMs;
+  const uint64_t span = 120 * kSamplesPerMs;
+  uint64_t level_sample = 0;
+  while (run.n < 400 * kSamplesPerMs) {
+    run.step();
+    auto &trace = run.loops.trace();
+    while (!trace.empty()) {
+      const cg::LoopTrace &t = trace.front();
+      const int channel = t.dump.channel;
+      if (level_sample != 0 && channel < channels && t.lock.cn0_valid && t.dump.state == cg::kStateLock &&
+          t.dump.sample > level_sample + settle) {
+        ScaleCase &c = cases[channel / per_case];
+        c.sum += t.lock.cn0;
+        ++c.values;
+      }
+      trace.pop_front();
+    }
+    if (level_sample == 0) {
+      int locked = 0;
+      for (int channel = 0; channel < channels; ++channel) locked += run.model.slot(channel).state == cg::kStateLock;
+      if (locked < channels) continue;
+      level_sample = run.n;
+      for (int sat : sats) run.synth.sat(sat).cn0_dbhz = level;
+      std::printf("  every channel in lock at %.1f ms, signal now %.0f dB-Hz\n", run.n / 40920.0, level);
+      continue;
+    }
+    if (run.n - level_sample >= settle + span) break;
+  }
+  check(level_sample != 0, "every channel reaches lock");
+  int lost = 0;
+  for (int channel = 0; channel < channels; ++channel) lost += run.model.slot(channel).state != cg::kStateLock;
+  return lost;
+}
+
+void scale_study(uint64_t seed) {
+  std::printf("reported against set C/N0, %d channels for each case, seed %llu\n", kScaleChannels,
+              static_cast<unsigned long long>(seed));
+  const std::vector<ScaleCase> kinds = {
+      {"Galileo E1, BOC(1,1) prompt", true, tb::PromptReplica::kBoc11},
+      {"Galileo E1, TM61", true, tb::PromptReplica::kTm61},
+      {"Galileo E1, CBOC combination", true, tb::PromptReplica::kCombined},
+      {"GPS L1C, BOC(1,1) prompt", false, tb::PromptReplica::kBoc11},
+      {"GPS L1C, TM61", false, tb::PromptReplica::kTm61},
+      {"GPS L1C, TMBOC combination", false, tb::PromptReplica::kCombined},
+  };
+  for (const ScaleCase &c : kinds) {
+    std::printf("  %-30s CN0_OFFSET %3u (%.2f dB)\n", c.name, tb::cn0_offset(c.galileo, c.replica),
+                tb::cn0_offset(c.galileo, c.replica) / 32.0);
+  }
+  for (double level : {45.0, 35.0}) {
+    std::vector<ScaleCase> cases = kinds;
+    const int lost = scale_run(seed, level, cases);
+    for (const ScaleCase &c : cases) {
+      const double mean = c.values ? c.sum / c.values : 0.0;
+      std::printf("  %-30s set %.0f dB-Hz, reported %.2f dB-Hz, mean of %d values (%+.2f dB)\n", c.name, level, mean,
+                  c.values, mean - level);
+      check(c.values >= 2 * kScaleChannels, "enough C/N0 values in lock");
+      check(std::fabs(mean - level) <= kScaleTolerance, "reported C/N0 within the tolerance of the set C/N0");
+    }
+    std::printf("  %d channels left lock\n", lost);
+  }
 }
 }  // namespace
 
@@ -590,9 +834,29 @@ int main(int argc, char **argv) {
   if (argc > 3 && std::string(argv[1]) == "study") {
     std::setvbuf(stdout, nullptr, _IOLBF, 0);
     tb::CommonPlan common = tb::common_plan();
-    common.lock.cn0_dumps = 4;
+    Run::overrides(common);
     accuracy_study(std::atof(argv[2]), std::atof(argv[3]), argc > 4 ? std::strtoull(argv[4], nullptr, 0) : 1, common, 4);
-    return 0;
+    std::printf("%d passed, %d failed\n", passes, failures);
+    return failures == 0 ? 0 : 1;
+  }
+
+  // Reported against set C/N0 for both signals and every prompt replica
+  if (argc > 1 && std::string(argv[1]) == "scale") {
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+    scale_study(argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1);
+    std::printf("%d passed, %d failed\n", passes, failures);
+    return failures == 0 ? 0 : 1;
+  }
+
+  // Loss of lock: signal (galileo or l1c), event (removed or slip), seed
+  if (argc > 3 && std::string(argv[1]) == "loss") {
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+    const bool galileo = std::string(argv[2]) != "l1c";
+    const bool slip = std::string(argv[3]) == "slip";
+    const double bound = std::getenv("LOOP_LOSS_BOUND") ? std::atof(std::getenv("LOOP_LOSS_BOUND")) : kLossBoundMs;
+    loss_study(galileo, slip, bound, argc > 4 ? std::strtoull(argv[4], nullptr, 0) : 1);
+    std::printf("%d passed, %d failed\n", passes, failures);
+    return failures == 0 ? 0 : 1;
   }
 
   // Pull-in from the errors of an acquisition handoff: chips, Hz, seed, and l1c for the L1C pilot

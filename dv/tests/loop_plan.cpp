@@ -60,11 +60,28 @@ LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_
   return plan;
 }
 
+uint8_t cn0_offset(bool galileo, PromptReplica replica) {
+  // Galileo E1 pilot: half the power, CBOC with 1/11 of it in BOC(6,1); L1C
+  // pilot: three quarters of the power, TMBOC with 4 of 33 chips in BOC(6,1)
+  const double share_db = galileo ? 10.0 * std::log10(2.0) : 10.0 * std::log10(4.0 / 3.0);
+  const double boc11 = galileo ? std::sqrt(10.0 / 11.0) : 29.0 / 33.0;
+  const double boc61 = galileo ? std::sqrt(1.0 / 11.0) : 4.0 / 33.0;
+
+  // Weigh the two replicas as the incoming components; their noise is uncorrelated
+  const double kept = replica == PromptReplica::kCombined ? boc11 * boc11 + boc61 * boc61 : boc11 * boc11;
+  return static_cast<uint8_t>(std::lround(32.0 * (share_db - 10.0 * std::log10(kept))));
+}
+
+void combined_weights(bool galileo, int16_t &rho, int16_t &beta) {
+  rho = static_cast<int16_t>(std::lround(16384.0 * (galileo ? std::sqrt(10.0 / 11.0) : 29.0 / 33.0)));
+  beta = static_cast<int16_t>(std::lround(16384.0 * (galileo ? std::sqrt(1.0 / 11.0) : 4.0 / 33.0)));
+}
+
 CommonPlan common_plan() {
   CommonPlan plan;
   cg::LockConfig &l = plan.lock;
-  l.cn0_dumps = 20;
-  l.pli_shift = 2;
+  l.cn0_ms = 20;
+  l.pli_shift = 4;
   l.pli_thresh = 16384;
   l.cn0_thresh = 30;
 
@@ -73,7 +90,7 @@ CommonPlan common_plan() {
   c.pull_timeout = 400;
   c.ovl_confirm = 3;
   c.ovl_errors = 1;
-  c.loss_count = 3;
+  c.loss_ms = 40;
   c.bump_thresh = 6;
   c.reacq_len = 4;
   c.reacq_dwell = 20;
@@ -90,8 +107,9 @@ std::vector<RegWrite> loop_writes(int channel, const LoopPlan &plan, int bank) {
     w.emplace_back(cg::TlpModel::address(channel, bank, 0, k), coef_data(plan.pull_in[k]));
     w.emplace_back(cg::TlpModel::address(channel, bank, 1, k), coef_data(plan.track[k]));
   }
-  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlCfg),
-                 plan.channel.track_ms | (plan.channel.overlay_search ? 1u << 8 : 0));
+  w.emplace_back(cg::ctrl_address(channel, cg::kRegCtrlCfg), plan.channel.track_ms |
+                                                                 (plan.channel.overlay_search ? 1u << 8 : 0) |
+                                                                 (uint32_t{plan.channel.cn0_offset} << 16));
   return w;
 }
 
@@ -99,11 +117,11 @@ std::vector<RegWrite> common_writes(const CommonPlan &plan) {
   const cg::LockConfig &l = plan.lock;
   const cg::CtrlConfig &c = plan.ctrl;
   std::vector<RegWrite> w = {
-      {cg::kRegLockCfg, l.cn0_dumps | (uint32_t{l.pli_shift} << 8) | (uint32_t{l.cn0_thresh} << 16)},
+      {cg::kRegLockCfg, l.cn0_ms | (uint32_t{l.pli_shift} << 8) | (uint32_t{l.cn0_thresh} << 16)},
       {cg::kRegPliThresh, static_cast<uint16_t>(l.pli_thresh)},
       {cg::kRegPullCfg, c.pull_qual | (uint32_t{c.pull_timeout} << 16)},
       {cg::kRegOverlayCfg, c.ovl_confirm | (uint32_t{c.ovl_errors} << 8)},
-      {cg::kRegTrackCfg, c.loss_count | (uint32_t{c.bump_thresh} << 8)},
+      {cg::kRegTrackCfg, c.loss_ms | (uint32_t{c.bump_thresh} << 8)},
       {cg::kRegReacqCfg, c.reacq_len | (uint32_t{c.reacq_dwell} << 8)},
   };
   for (int p = 0; p < cg::kReacqSteps; ++p) {

@@ -43,6 +43,16 @@ constexpr double kTrackDllHz = 0.5;
 LoopPlan loop_plan(int code_ms, int track_ms, bool overlay_search, double track_pll_hz = kTrackPllHz,
                    double track_dll_hz = kTrackDllHz, const PullInGains &pull_in = {});
 
+// Replica on the pilot prompt, as the lock estimators see it
+enum class PromptReplica { kBoc11, kTm61, kCombined };
+
+// CN0_OFFSET that refers the pilot prompt's C/N0 to the whole signal: the
+// pilot's share of the power and the replica's correlation loss, in 1/32 dB
+uint8_t cn0_offset(bool galileo, PromptReplica replica);
+
+// Dual-correlator weights in proportion to the incoming pilot components
+void combined_weights(bool galileo, int16_t &rho, int16_t &beta);
+
 // Lock estimator and controller settings shared by every channel
 struct CommonPlan {
   cg::LockConfig lock;

@@ -36,7 +36,7 @@ struct Trial {
   int channel = 5;
   double doppler_hz = 2310.0;
   int track_ms = 4;
-  int cn0_dumps = 4;
+  int cn0_ms = 4;
   uint64_t lock_ms = 200;
 };
 
@@ -50,7 +50,7 @@ Trial l1c_trial() {
   trial.channel = 22;
   trial.doppler_hz = -1830.0;
   trial.track_ms = 20;
-  trial.cn0_dumps = 5;
+  trial.cn0_ms = 5;
   trial.lock_ms = 300;
   return trial;
 }
@@ -107,7 +107,8 @@ void run_trial(Harness &h, const Trial &trial) {
 
   // Program the channel with the pull-in set for a handoff from the search
   // The Galileo overlay is searched in hardware, and the L1C index is given.
-  const LoopPlan plan = loop_plan(code_ms, trial.track_ms, galileo, kTrackPllHz, kTrackDllHz, kAcqPullIn);
+  LoopPlan plan = loop_plan(code_ms, trial.track_ms, galileo, kTrackPllHz, kTrackDllHz, kAcqPullIn);
+  plan.channel.cn0_offset = cn0_offset(galileo, PromptReplica::kBoc11);
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
   settings.off_vl = 32;
@@ -116,7 +117,7 @@ void run_trial(Harness &h, const Trial &trial) {
   h.check(write_settings(h, channel, settings), "channel %d: settings refused", channel);
   write_all(h, loop_writes(channel, plan));
   CommonPlan common = common_plan();
-  common.lock.cn0_dumps = static_cast<uint8_t>(trial.cn0_dumps);
+  common.lock.cn0_ms = static_cast<uint8_t>(trial.cn0_ms);
   write_all(h, common_writes(common));
 
   // Set up the search

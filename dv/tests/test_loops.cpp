@@ -38,10 +38,8 @@ void write_all(Harness &h, const std::vector<RegWrite> &writes) {
 }
 
 // Program the common lock estimator and controller settings
-void program_common(Harness &h, int cn0_dumps, const CommonPlan *plan = nullptr) {
-  CommonPlan common = plan ? *plan : common_plan();
-  common.lock.cn0_dumps = static_cast<uint8_t>(cn0_dumps);
-  write_all(h, common_writes(common));
+void program_common(Harness &h, const CommonPlan *plan = nullptr) {
+  write_all(h, common_writes(plan ? *plan : common_plan()));
 }
 
 struct LoopChannel {
@@ -58,6 +56,7 @@ LoopChannel prepare_loop(Harness &h, int channel, int sat, int track_ms, bool ov
   c.channel = channel;
   c.sat = sat;
   c.plan = loop_plan(s.code_ms, track_ms, overlay_search);
+  c.plan.channel.cn0_offset = cn0_offset(s.kind == SignalKind::kGalileoE1, PromptReplica::kBoc11);
 
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
@@ -157,7 +156,7 @@ void lock_one(Harness &h, bool galileo) {
   const int sat = galileo ? add_galileo(h, 45.0) : add_l1c(h, 45.0);
   const Satellite &s = h.synth().sat(sat);
   h.info("%s pilot at %.0f dB-Hz and %.1f Hz", galileo ? "Galileo CBOC" : "L1C TMBOC", s.cn0_dbhz, s.doppler_hz);
-  program_common(h, galileo ? 4 : 5);
+  program_common(h);
   const int channel = galileo ? 3 : 27;
   LoopChannel c = prepare_loop(h, channel, sat, 2 * s.code_ms, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000));
@@ -194,7 +193,7 @@ void run_accuracy(Harness &h, double pull_cn0, double cn0) {
   // Eight Galileo satellites, five channels on each
   std::vector<int> sats;
   for (int n = 0; n < 8; ++n) sats.push_back(add_galileo(h, pull_cn0));
-  program_common(h, 4);
+  program_common(h);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
   std::vector<LoopChannel> channels;
@@ -322,7 +321,7 @@ void test_loops_large_doppler(Harness &h) {
   require_loops(h);
   const int sat = add_galileo(h, 45.0);
   h.synth().sat(sat).doppler_hz = 3212.5;
-  program_common(h, 4);
+  program_common(h);
   const int channel = 14;
   LoopChannel c = prepare_loop(h, channel, sat, 8, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000));
@@ -348,7 +347,7 @@ void test_loops_large_doppler(Harness &h) {
 void test_loops_half_cycle(Harness &h) {
   require_loops(h);
   const int sat = add_galileo(h, 45.0);
-  program_common(h, 4);
+  program_common(h);
   const int channel = 21;
   LoopChannel c = prepare_loop(h, channel, sat, 8, false);
   const uint64_t apply = aligned_start(h, sat, 1000);
@@ -400,7 +399,7 @@ void test_loops_overlay_search(Harness &h) {
   require_loops(h);
   const int overlay_len = 11;
   const int sat = add_galileo(h, 45.0, overlay_len);
-  program_common(h, 4);
+  program_common(h);
   const int channel = 36;
   LoopChannel c = prepare_loop(h, channel, sat, 4, true);
   handoff_loop(h, c, aligned_start(h, sat, 1000), 0.0, 0, 7);
@@ -425,7 +424,7 @@ void test_loops_bump_jump(Harness &h) {
   const int sat = add_galileo(h, 48.0);
   CommonPlan common = common_plan();
   common.ctrl.bump_thresh = 3;
-  program_common(h, 4, &common);
+  program_common(h, &common);
   const int channel = 9;
   LoopChannel c = prepare_loop(h, channel, sat, 4, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000), 0.5);
@@ -449,10 +448,10 @@ void test_loops_loss_reacq(Harness &h) {
   const int lost_sat = add_galileo(h, 48.0);
   const int back_sat = add_galileo(h, 48.0);
   CommonPlan common = common_plan();
-  common.ctrl.loss_count = 2;
+  common.ctrl.loss_ms = 8;
   common.ctrl.reacq_len = 3;
-  common.ctrl.reacq_dwell = 4;
-  program_common(h, 4, &common);
+  common.ctrl.reacq_dwell = common.lock.cn0_ms;
+  program_common(h, &common);
   h.write(reg::kIrqEnable, (1u << 7) | (1u << 8));
   LoopChannel lost = prepare_loop(h, 5, lost_sat, 4, false);
   LoopChannel back = prepare_loop(h, 6, back_sat, 4, false);
@@ -501,7 +500,8 @@ void test_loops_stale_lost(Harness &h) {
   common.ctrl.pull_timeout = 1;
   common.ctrl.reacq_len = 1;
   common.ctrl.reacq_dwell = 1;
-  program_common(h, 1, &common);
+  common.lock.cn0_ms = 1;
+  program_common(h, &common);
   constexpr int kChannel = 7;
   LoopChannel c = prepare_loop(h, kChannel, sat, 4, false);
   handoff_loop(h, c, h.sample() + 1000);
@@ -547,7 +547,7 @@ void test_loops_all40_latency(Harness &h) {
     sats.push_back(add_galileo(h, 45.0));
     h.synth().sat(sats.back()).doppler_hz = 1500.0;
   }
-  program_common(h, 4);
+  program_common(h);
   h.axi_timing().max_valid_delay = 1;
   h.axi_timing().ready_prob = 0.9;
   std::vector<LoopChannel> channels;
@@ -591,7 +591,7 @@ void test_loops_all40_latency(Harness &h) {
 void test_loops_mode_change(Harness &h) {
   require_loops(h);
   const int sat = add_l1c(h, 48.0);
-  program_common(h, 5);
+  program_common(h);
   const int channel = 18;
   LoopChannel c = prepare_loop(h, channel, sat, 10, false);
   handoff_loop(h, c, aligned_start(h, sat, 1000));

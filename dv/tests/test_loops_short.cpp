@@ -22,9 +22,11 @@ constexpr uint64_t kDumpsAfterEvent = 2;
 // Lock settings that reach lock a few dumps after the C/N0 estimate is first
 // valid. Two overlay bits with no error allowed still tell an inverted match
 // from an upright one, and the channel tracks on dumps of one code period.
-CommonPlan short_plan(int cn0_dumps) {
+// The PLI follows 4 ms, so that it settles within the first C/N0 window.
+CommonPlan short_plan(int cn0_ms) {
   CommonPlan plan = common_plan();
-  plan.lock.cn0_dumps = static_cast<uint8_t>(cn0_dumps);
+  plan.lock.cn0_ms = static_cast<uint8_t>(cn0_ms);
+  plan.lock.pli_shift = 2;
   plan.ctrl.pull_qual = 1;
   plan.ctrl.ovl_confirm = 2;
   plan.ctrl.ovl_errors = 0;
@@ -48,7 +50,8 @@ struct ShortChannel {
 // Load a channel with its code, settings and loop coefficients
 ShortChannel prepare(Harness &h, int channel, int sat, int track_ms, bool overlay_search) {
   const Satellite &s = h.synth().sat(sat);
-  const LoopPlan plan = loop_plan(s.code_ms, track_ms, overlay_search);
+  LoopPlan plan = loop_plan(s.code_ms, track_ms, overlay_search);
+  plan.channel.cn0_offset = cn0_offset(s.kind == SignalKind::kGalileoE1, PromptReplica::kBoc11);
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
   settings.off_vl = 32;
@@ -145,11 +148,11 @@ void lock_short(Harness &h, bool galileo) {
   const int sat = galileo ? add_galileo(h, 45.0) : add_l1c(h, 45.0);
   const Satellite &s = h.synth().sat(sat);
   h.info("%s pilot at %.0f dB-Hz and %.1f Hz", galileo ? "Galileo CBOC" : "L1C TMBOC", s.cn0_dbhz, s.doppler_hz);
-  const int cn0_dumps = galileo ? 4 : 5;
-  write_all(h, common_writes(short_plan(cn0_dumps)));
+  const int cn0_ms = galileo ? 4 : 5;
+  write_all(h, common_writes(short_plan(cn0_ms)));
   const int channel = galileo ? 3 : 27;
   ShortChannel c = prepare(h, channel, sat, s.code_ms, false);
-  hand_off(h, c, start_in_ms(h, sat, s.code_ms - cn0_dumps));
+  hand_off(h, c, start_in_ms(h, sat, s.code_ms - cn0_ms));
   run_to_state(h, channel, cg::kStateLock, 80);
   run_track_dumps(h, channel, kDumpsAfterEvent);
   h.check(h.model().slot(channel).state == cg::kStateLock, "channel %d left lock", channel);
@@ -307,7 +310,7 @@ void test_loops_loss_reacq_short(Harness &h) {
   const int lost_sat = add_galileo(h, 48.0);
   const int back_sat = add_galileo(h, 48.0);
   CommonPlan plan = short_plan(4);
-  plan.ctrl.loss_count = 2;
+  plan.ctrl.loss_ms = 8;
   plan.ctrl.reacq_len = 3;
   plan.ctrl.reacq_dwell = 4;
   write_all(h, common_writes(plan));

@@ -49,7 +49,7 @@ void random_memory(Harness &h) {
 // Lower PULL_QUAL to 3 so that pull-in ends within a short run
 void program_common(Harness &h) {
   CommonPlan common = common_plan();
-  common.lock.cn0_dumps = 4;
+  common.lock.cn0_ms = 4;
   common.ctrl.pull_qual = 3;
   write_all(h, common_writes(common));
 }
@@ -57,7 +57,8 @@ void program_common(Harness &h) {
 // Load a channel and hand it off accurately on 1 ms dumps without wipe
 void start_tracking(Harness &h, int channel, int sat, uint64_t apply) {
   const Satellite &s = h.synth().sat(sat);
-  const LoopPlan plan = loop_plan(s.code_ms, 2 * s.code_ms, false);
+  LoopPlan plan = loop_plan(s.code_ms, 2 * s.code_ms, false);
+  plan.channel.cn0_offset = cn0_offset(s.kind == SignalKind::kGalileoE1, PromptReplica::kBoc11);
   cg::Settings settings = settings_for(s);
   settings.off_ve = -32;
   settings.off_vl = 32;

@@ -214,6 +214,14 @@ module cg_chan_ctrl
     return value + CountWidth'(value != '1);
   endfunction
 
+  function automatic logic [CountWidth-1:0] add_ms(input logic [CountWidth-1:0] value,
+                                                   input logic [DumpMsWidth-1:0] dump_ms);
+    logic [CountWidth:0] sum;
+
+    sum = {1'b0, value} + (CountWidth + 1)'(dump_ms);
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
+  endfunction
+
   // Prepare the counters, the overlay collection and the words
   always_comb begin
     logic [StateWidth-1:0] state;
@@ -248,13 +256,13 @@ module cg_chan_ctrl
     prep.pull_next = prep.base.counters.pull_count +
         PullWidth'(prep.base.counters.pull_count != '1);
     prep.qual_next = both_locks ? count_up(prep.base.counters.qual) : '0;
-    prep.loss_next = both_locks ? '0 : count_up(prep.base.counters.loss);
+    prep.loss_next = both_locks ? '0 : add_ms(prep.base.counters.loss, in_q.tlp.dump_ms);
     prep.dwell_next = count_up(prep.base.progress.dwell);
 
     prep.pull_ready = prep.qual_next >= ctrl_cfg.pull_qual &&
         in_q.tlp.info.ms_in_code == in_q.tlp.info.code_ms - 1'b1;
     prep.pull_expired = prep.pull_next >= ctrl_cfg.pull_timeout;
-    prep.loss_trip = !both_locks && prep.loss_next >= ctrl_cfg.loss_count;
+    prep.loss_trip = !both_locks && prep.loss_next >= ctrl_cfg.loss_ms;
 
     // Collect one overlay period
     sign = in_q.tlp.prompt_i < 0;

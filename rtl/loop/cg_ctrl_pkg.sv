@@ -33,7 +33,7 @@ package cg_ctrl_pkg;
     logic [PullWidth-1:0] pull_timeout;
     logic [CountWidth-1:0] ovl_confirm;
     logic [4:0] ovl_errors;
-    logic [CountWidth-1:0] loss_count;
+    logic [CountWidth-1:0] loss_ms;
     logic [CountWidth-1:0] bump_thresh;
     logic [EntryWidth-1:0] reacq_len;
     logic [CountWidth-1:0] reacq_dwell;

@@ -58,18 +58,26 @@ module cg_ctrl_regs
 
   localparam int HiChannels = NumChannels - 32;
 
+  // Common lock estimator settings
+  typedef struct packed {
+    logic [Cn0MsWidth-1:0] cn0_ms;
+    logic [3:0] pli_shift;
+    logic signed [15:0] pli_thresh;
+    logic [Cn0Width-1:0] cn0_thresh;
+  } lock_common_t;
+
   // Reset values
-  localparam cg_lock_cfg_t LockCfgReset = '{
-      cn0_dumps: 8'd20,
+  localparam lock_common_t LockCfgReset = '{
+      cn0_ms: 8'd20,
       pli_shift: 4'd4,
-      pli_thresh: 16'sh6666,
+      pli_thresh: 16'sh4000,
       cn0_thresh: 8'd30
   };
   localparam logic [CountWidth-1:0] PullQualReset = 8'd50;
   localparam logic [PullWidth-1:0] PullTimeoutReset = 16'd2000;
   localparam logic [CountWidth-1:0] OvlConfirmReset = 8'd8;
   localparam logic [4:0] OvlErrorsReset = 5'd2;
-  localparam logic [CountWidth-1:0] LossCountReset = 8'd20;
+  localparam logic [CountWidth-1:0] LossMsReset = 8'd40;
   localparam logic [CountWidth-1:0] BumpThreshReset = 8'd8;
   localparam logic [EntryWidth-1:0] ReacqLenReset = 4'd4;
   localparam logic [CountWidth-1:0] ReacqDwellReset = 8'd50;
@@ -79,9 +87,10 @@ module cg_ctrl_regs
   logic error_q;
   logic [HostDataWidth-1:0] rdata_q;
 
-  cg_lock_cfg_t lock_cfg_q;
+  lock_common_t lock_cfg_q;
   ctrl_cfg_t ctrl_cfg_q;
   chan_cfg_t [NumChannels-1:0] chan_cfg_q;
+  logic [NumChannels-1:0][Cn0OffsetWidth-1:0] cn0_offset_q;
   logic [NumChannels-1:0] change_q;
   logic [NumChannels-1:0] lost_q;
 
@@ -161,7 +170,7 @@ module cg_ctrl_regs
     end else if (common_hit) begin
       unique case (offset) inside
         OffLockCfg: begin
-          rdata = {8'd0, lock_cfg_q.cn0_thresh, 4'd0, lock_cfg_q.pli_shift, lock_cfg_q.cn0_dumps};
+          rdata = {8'd0, lock_cfg_q.cn0_thresh, 4'd0, lock_cfg_q.pli_shift, lock_cfg_q.cn0_ms};
           error = reg_req_i.write && (wdata[7:0] == '0 || wdata[7:0] > ctrl_cfg_q.reacq_dwell);
           write_lock_cfg = reg_req_i.write && !error;
         end
@@ -178,13 +187,13 @@ module cg_ctrl_regs
           write_overlay = reg_req_i.write;
         end
         OffTrackCfg: begin
-          rdata = {16'd0, ctrl_cfg_q.bump_thresh, ctrl_cfg_q.loss_count};
+          rdata = {16'd0, ctrl_cfg_q.bump_thresh, ctrl_cfg_q.loss_ms};
           write_track = reg_req_i.write;
         end
         OffReacqCfg: begin
           rdata = {16'd0, ctrl_cfg_q.reacq_dwell, 4'd0, ctrl_cfg_q.reacq_len};
           error = reg_req_i.write &&
-              (wdata[3:0] > 4'(PatternEntries) || wdata[15:8] < lock_cfg_q.cn0_dumps);
+              (wdata[3:0] > 4'(PatternEntries) || wdata[15:8] < lock_cfg_q.cn0_ms);
           write_reacq = reg_req_i.write && !error;
         end
         OffChangeLo: begin
@@ -212,7 +221,14 @@ module cg_ctrl_regs
     end else begin
       unique case (offset)
         OffCtrlCfg: begin
-          rdata = {23'd0, chan_cfg_q[channel].overlay_search, 3'd0, chan_cfg_q[channel].track_ms};
+          rdata = {
+            8'd0,
+            cn0_offset_q[channel],
+            7'd0,
+            chan_cfg_q[channel].overlay_search,
+            3'd0,
+            chan_cfg_q[channel].track_ms
+          };
           error = reg_req_i.write && (wdata[4:0] == '0 || wdata[4:0] > 5'(CG_CFG.max_dump_ms));
           write_chan_cfg = reg_req_i.write && !error;
         end
@@ -308,7 +324,7 @@ module cg_ctrl_regs
       ctrl_cfg_q.pull_timeout <= PullTimeoutReset;
       ctrl_cfg_q.ovl_confirm  <= OvlConfirmReset;
       ctrl_cfg_q.ovl_errors   <= OvlErrorsReset;
-      ctrl_cfg_q.loss_count   <= LossCountReset;
+      ctrl_cfg_q.loss_ms      <= LossMsReset;
       ctrl_cfg_q.bump_thresh  <= BumpThreshReset;
       ctrl_cfg_q.reacq_len    <= ReacqLenReset;
       ctrl_cfg_q.reacq_dwell  <= ReacqDwellReset;
@@ -316,9 +332,10 @@ module cg_ctrl_regs
         chan_cfg_q[index].track_ms       <= TrackMsReset;
         chan_cfg_q[index].overlay_search <= 1'b0;
       end
+      cn0_offset_q <= '0;
     end else if (access) begin
       if (write_lock_cfg) begin
-        lock_cfg_q.cn0_dumps  <= wdata[7:0];
+        lock_cfg_q.cn0_ms     <= wdata[7:0];
         lock_cfg_q.pli_shift  <= wdata[11:8];
         lock_cfg_q.cn0_thresh <= wdata[23:16];
       end
@@ -334,7 +351,7 @@ module cg_ctrl_regs
         ctrl_cfg_q.ovl_errors  <= wdata[12:8];
       end
       if (write_track) begin
-        ctrl_cfg_q.loss_count  <= wdata[7:0];
+        ctrl_cfg_q.loss_ms     <= wdata[7:0];
         ctrl_cfg_q.bump_thresh <= wdata[15:8];
       end
       if (write_reacq) begin
@@ -347,11 +364,18 @@ module cg_ctrl_regs
       if (write_chan_cfg) begin
         chan_cfg_q[channel].track_ms       <= wdata[4:0];
         chan_cfg_q[channel].overlay_search <= wdata[8];
+        cn0_offset_q[channel]              <= wdata[23:16];
       end
     end
   end
 
-  assign lock_cfg_o = lock_cfg_q;
+  always_comb begin
+    lock_cfg_o.cn0_ms     = lock_cfg_q.cn0_ms;
+    lock_cfg_o.pli_shift  = lock_cfg_q.pli_shift;
+    lock_cfg_o.pli_thresh = lock_cfg_q.pli_thresh;
+    lock_cfg_o.cn0_thresh = lock_cfg_q.cn0_thresh;
+    lock_cfg_o.cn0_offset = cn0_offset_q;
+  end
   assign ctrl_cfg_o = ctrl_cfg_q;
   assign chan_cfg_o = chan_cfg_q;
 

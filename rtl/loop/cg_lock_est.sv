@@ -30,6 +30,9 @@ module cg_lock_est #(
   localparam int WbpWidth = 59;
   localparam int WbpSplit = 30;
   localparam int CountWidth = 8;
+  localparam int ElapsedWidth = Cn0MsWidth + 1;
+  localparam int PliWeightWidth = DumpMsWidth + 1;
+  localparam int OffsetStepBits = 5;
   localparam int KwLowWidth = WbpSplit + CountWidth;
   localparam int KwHighWidth = WbpWidth - WbpSplit + CountWidth;
   localparam int PowerWidth = 67;
@@ -45,6 +48,7 @@ module cg_lock_est #(
   localparam int DbFracBits = 10;
   localparam int Cn0Max = 255;
   localparam int Q15Width = 16;
+  localparam int ProductWidth = Q15Width + 1 + PliWeightWidth;
   localparam int BufDepth = 8;
   localparam int TagWidth = $clog2(BufDepth);
   localparam int FillWidth = TagWidth + 1;
@@ -60,7 +64,8 @@ module cg_lock_est #(
   localparam int StageNorm = 15;
   localparam int StageDivide = 16;
   localparam int StageLog = StageDivide + QuotBits;
-  localparam int StageFilter = StageLog + 1;
+  localparam int StageWeight = StageLog + 1;
+  localparam int StageFilter = StageWeight + 1;
   localparam int StageRound = StageFilter + 1;
   localparam int LastStage = StageRound + 1;
 
@@ -95,7 +100,7 @@ module cg_lock_est #(
   typedef struct packed {
     logic [WbpWidth-1:0] wbp;
     logic [CountWidth-1:0] block_count;
-    logic [CountWidth-1:0] count;
+    logic [ElapsedWidth-1:0] elapsed;
     logic [DumpMsWidth-1:0] window_ms;
   } window_t;
 
@@ -103,6 +108,15 @@ module cg_lock_est #(
     sums_t   sums;
     window_t window;
   } block_t;
+
+  // Settings of one buffered result
+  typedef struct packed {
+    logic [Cn0MsWidth-1:0] cn0_ms;
+    logic [3:0] pli_shift;
+    logic signed [Q15Width-1:0] pli_thresh;
+    logic [Cn0Width-1:0] cn0_thresh;
+    logic [Cn0OffsetWidth-1:0] cn0_offset;
+  } settings_t;
 
   // Lock fields of a finished result
   typedef struct packed {
@@ -135,14 +149,16 @@ module cg_lock_est #(
     logic signed [SquareWidth-1:0] diff;
     sums_t sums;
     logic [CountWidth-1:0] block_count;
-    logic [CountWidth-1:0] count;
+    logic [ElapsedWidth-1:0] elapsed;
+    logic second_dump;
     logic [WbpWidth-1:0] wbp;
   } s3_t;
 
   typedef struct packed {
     sums_t sums;
     logic [CountWidth-1:0] block_count;
-    logic [CountWidth-1:0] count;
+    logic [ElapsedWidth-1:0] elapsed;
+    logic second_dump;
     logic [WbpWidth-WbpSplit-1:0] wbp_high;
     logic [WbpWidth-WbpSplit-1:0] wide_high;
     logic carry;
@@ -249,26 +265,34 @@ module cg_lock_est #(
     logic signed [DbWidth-1:0] scaled;
     logic [LogBits-1:0] log;
     logic [OffsetBits-1:0] offset;
+    logic [Cn0OffsetWidth-1:0] cn0_offset;
     logic signed [Q15Width-1:0] inst;
     logic signed [Q15Width-1:0] pli_old;
+    logic [PliWeightWidth-1:0] weight;
   } s32_t;
+
+  typedef struct packed {
+    logic signed [DbWidth-1:0] x;
+    logic signed [ProductWidth-1:0] product;
+    logic signed [Q15Width-1:0] pli_old;
+  } s33_t;
 
   typedef struct packed {
     logic signed [DbWidth-1:0] x;
     logic signed [Q15Width-1:0] pli;
     logic phase_lock;
-  } s33_t;
+  } s34_t;
 
   typedef struct packed {
     logic [Cn0Width-1:0] cn0_calc;
     logic [Cn0Width-1:0] cn0_old;
     logic signed [Q15Width-1:0] pli;
     logic phase_lock;
-  } s34_t;
+  } s35_t;
 
   // Result buffer
   result_t [BufDepth-1:0] entry_q;
-  cg_lock_cfg_t [BufDepth-1:0] cfg_q;
+  settings_t [BufDepth-1:0] cfg_q;
   fields_t [BufDepth-1:0] fields_q;
   logic [BufDepth-1:0] done_q;
   tag_t head_q;
@@ -338,6 +362,8 @@ module cg_lock_est #(
   s33_t s33_d;
   s34_t s34_q;
   s34_t s34_d;
+  s35_t s35_q;
+  s35_t s35_d;
 
   // Stage signals
   logic clear;
@@ -364,6 +390,7 @@ module cg_lock_est #(
   logic [IndexWidth-1:0] log_index;
   logic [Q15Width-1:0] pli_mag;
   logic signed [Q15Width:0] pli_diff;
+  logic signed [Q15Width-1:0] pli_step;
   logic signed [DbWidth-DbFracBits:0] rounded;
   logic cn0_valid;
   logic [Cn0Width-1:0] cn0_new;
@@ -414,7 +441,13 @@ module cg_lock_est #(
       cfg_q   <= '0;
     end else if (take) begin
       entry_q[tail_q] <= result_i;
-      cfg_q[tail_q]   <= cfg_i;
+      cfg_q[tail_q] <= '{
+          cn0_ms: cfg_i.cn0_ms,
+          pli_shift: cfg_i.pli_shift,
+          pli_thresh: cfg_i.pli_thresh,
+          cn0_thresh: cfg_i.cn0_thresh,
+          cn0_offset: cfg_i.cn0_offset[result_i.channel]
+      };
     end
   end
 
@@ -451,7 +484,7 @@ module cg_lock_est #(
 
   // Restart the window and add the prompt to the sums
   assign clear = meta_q[StageSum].restart
-      || (s2_q.window.count != '0 && s2_q.window.window_ms != meta_q[StageSum].dump_ms);
+      || (s2_q.window.elapsed != '0 && s2_q.window.window_ms != meta_q[StageSum].dump_ms);
 
   always_comb begin
     logic signed [PromptWidth-1:0] prompt_i;
@@ -461,11 +494,19 @@ module cg_lock_est #(
     prompt_q = PromptWidth'(s2_q.y_q) <<< s2_q.exponent;
     s3_d.exponent = s2_q.exponent;
     s3_d.power = s2_q.p_i + s2_q.p_q;
-    s3_d.diff = s2_q.p_i - s2_q.p_q;
+
+    // While the overlay is wiped a negative in-phase rail counts as -1, so the indicator sees a
+    // loop that settles half a cycle off.
+    if (meta_q[StageSum].overlay_wipe && s2_q.y_i < 0) begin
+      s3_d.diff = -$signed(s2_q.p_i + s2_q.p_q);
+    end else begin
+      s3_d.diff = s2_q.p_i - s2_q.p_q;
+    end
     s3_d.sums.sum_i = (clear ? '0 : s2_q.sums.sum_i) + SumWidth'(prompt_i);
     s3_d.sums.sum_q = (clear ? '0 : s2_q.sums.sum_q) + SumWidth'(prompt_q);
     s3_d.block_count = (clear ? '0 : s2_q.window.block_count) + CountWidth'(1);
-    s3_d.count = (clear ? '0 : s2_q.window.count) + CountWidth'(1);
+    s3_d.elapsed = (clear ? '0 : s2_q.window.elapsed) + ElapsedWidth'(meta_q[StageSum].dump_ms);
+    s3_d.second_dump = !clear && s2_q.window.elapsed != '0;
     s3_d.wbp = clear ? '0 : s2_q.window.wbp;
   end
 
@@ -483,7 +524,8 @@ module cg_lock_est #(
   always_comb begin
     s4_d.sums = s3_q.sums;
     s4_d.block_count = s3_q.block_count;
-    s4_d.count = s3_q.count;
+    s4_d.elapsed = s3_q.elapsed;
+    s4_d.second_dump = s3_q.second_dump;
     s4_d.wbp_high = s3_q.wbp[WbpWidth-1:WbpSplit];
     s4_d.wide_high = wide[WbpWidth-1:WbpSplit];
     {s4_d.carry, s4_d.wbp_low} = {1'b0, s3_q.wbp[WbpSplit-1:0]} + {1'b0, wide[WbpSplit-1:0]};
@@ -493,8 +535,9 @@ module cg_lock_est #(
   end
 
   // Finish the wideband power and find the end of the block and the window
-  assign window_end = s4_q.count >= cfg_q[meta_q[StageWrite].tag].cn0_dumps;
-  assign block_end  = window_end || (!meta_q[StageWrite].overlay_wipe && meta_q[StageWrite].epoch);
+  assign window_end = s4_q.second_dump
+      && s4_q.elapsed >= ElapsedWidth'(cfg_q[meta_q[StageWrite].tag].cn0_ms);
+  assign block_end = window_end || (!meta_q[StageWrite].overlay_wipe && meta_q[StageWrite].epoch);
 
   always_comb begin
     s5_d.sums = s4_q.sums;
@@ -523,7 +566,7 @@ module cg_lock_est #(
       block_wdata.sums = block_end ? '0 : s5_d.sums;
       block_wdata.window.wbp = block_end ? '0 : s5_d.wbp;
       block_wdata.window.block_count = block_end ? '0 : s5_d.block_count;
-      block_wdata.window.count = window_end ? '0 : s4_q.count;
+      block_wdata.window.elapsed = window_end ? '0 : s4_q.elapsed;
       block_wdata.window.window_ms = meta_q[StageWrite].dump_ms;
     end
   end
@@ -771,9 +814,13 @@ module cg_lock_est #(
   assign pli_mag = pli_quot[QuotBits-1:1];
 
   always_comb begin
+    logic [3:0] shift;
+
+    shift = cfg_q[meta_q[StageLog].tag].pli_shift;
     s32_d.scaled = DbWidth'(exp_final) * DbWidth'(Log2Db);
     s32_d.log = Log[log_index];
     s32_d.offset = Offset[meta_q[StageLog].dump_ms];
+    s32_d.cn0_offset = cfg_q[meta_q[StageLog].tag].cn0_offset;
     if (meta_q[StageLog].pli_zero) begin
       s32_d.inst = '0;
     end else if (meta_q[StageLog].pli_negative) begin
@@ -782,22 +829,39 @@ module cg_lock_est #(
       s32_d.inst = pli_mag[Q15Width-1] ? Q15Width'({1'b0, {(Q15Width - 1) {1'b1}}}) : pli_mag;
     end
     s32_d.pli_old = meta_q[StageLog].restart ? '0 : pli_q[meta_q[StageLog].channel];
+    if (shift < 4'(PliWeightWidth - 1) && PliWeightWidth'(meta_q[StageLog].dump_ms) > (PliWeightWidth'(1) << shift)) begin
+      s32_d.weight = PliWeightWidth'(1) << shift;
+    end else begin
+      s32_d.weight = PliWeightWidth'(meta_q[StageLog].dump_ms);
+    end
   end
 
-  // Filter the PLI and sum the logarithm
+  // Weight the PLI step by the dump period and sum the logarithm
   assign pli_diff = (Q15Width + 1)'(s32_q.inst) - (Q15Width + 1)'(s32_q.pli_old);
 
   always_comb begin
-    s33_d.x = s32_q.scaled + DbWidth'(s32_q.log) + DbWidth'(s32_q.offset);
-    s33_d.pli = s32_q.pli_old + Q15Width'(pli_diff >>> cfg_q[meta_q[StageFilter].tag].pli_shift);
-    s33_d.phase_lock = s33_d.pli > cfg_q[meta_q[StageFilter].tag].pli_thresh;
+    s33_d.x = s32_q.scaled + DbWidth'(s32_q.log) + DbWidth'(s32_q.offset)
+        + DbWidth'({s32_q.cn0_offset, {OffsetStepBits{1'b0}}});
+    s33_d.product = ProductWidth'(pli_diff) * $signed({1'b0, s32_q.weight});
+    s33_d.pli_old = s32_q.pli_old;
+  end
+
+  // Filter the PLI
+  // The step can need 17 bits, but the sum stays between the old value and the instantaneous one,
+  // so it is formed modulo 2^16.
+  assign pli_step = Q15Width'(s33_q.product >>> cfg_q[meta_q[StageFilter].tag].pli_shift);
+
+  always_comb begin
+    s34_d.x = s33_q.x;
+    s34_d.pli = s33_q.pli_old + pli_step;
+    s34_d.phase_lock = s34_d.pli > cfg_q[meta_q[StageFilter].tag].pli_thresh;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pli_q <= '0;
     end else if (meta_q[StageFilter].valid) begin
-      pli_q[meta_q[StageFilter].channel] <= s33_d.pli;
+      pli_q[meta_q[StageFilter].channel] <= s34_d.pli;
     end
   end
 
@@ -807,31 +871,31 @@ module cg_lock_est #(
     round_db = (DbWidth - DbFracBits + 1)'((x + DbWidth'(1 << (DbFracBits - 1))) >>> DbFracBits);
   endfunction
 
-  assign rounded = round_db(s33_q.x);
+  assign rounded = round_db(s34_q.x);
 
   always_comb begin
     if (meta_q[StageRound].ratio_zero || rounded < 0) begin
-      s34_d.cn0_calc = '0;
+      s35_d.cn0_calc = '0;
     end else if (meta_q[StageRound].ratio_full || rounded > (DbWidth - DbFracBits + 1)'(Cn0Max)) begin
-      s34_d.cn0_calc = Cn0Width'(Cn0Max);
+      s35_d.cn0_calc = Cn0Width'(Cn0Max);
     end else begin
-      s34_d.cn0_calc = Cn0Width'(rounded);
+      s35_d.cn0_calc = Cn0Width'(rounded);
     end
-    s34_d.cn0_old = meta_q[StageRound].restart ? '0 : cn0_q[meta_q[StageRound].channel];
-    s34_d.pli = s33_q.pli;
-    s34_d.phase_lock = s33_q.phase_lock;
+    s35_d.cn0_old = meta_q[StageRound].restart ? '0 : cn0_q[meta_q[StageRound].channel];
+    s35_d.pli = s34_q.pli;
+    s35_d.phase_lock = s34_q.phase_lock;
   end
 
   // Hold the C/N0 and set the lock flags
   assign cn0_valid = meta_q[LastStage].window_end && !meta_q[LastStage].no_value;
-  assign cn0_new   = cn0_valid ? s34_q.cn0_calc : s34_q.cn0_old;
+  assign cn0_new   = cn0_valid ? s35_q.cn0_calc : s35_q.cn0_old;
 
   always_comb begin
-    fields.lock[0] = s34_q.phase_lock;
+    fields.lock[0] = s35_q.phase_lock;
     fields.lock[1] = cn0_new >= cfg_q[meta_q[LastStage].tag].cn0_thresh;
     fields.cn0_valid = cn0_valid;
     fields.cn0 = cn0_new;
-    fields.pli = s34_q.pli;
+    fields.pli = s35_q.pli;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -905,6 +969,7 @@ module cg_lock_est #(
       s32_q <= '0;
       s33_q <= '0;
       s34_q <= '0;
+      s35_q <= '0;
     end else begin
       meta_q[LastStage:StageRead+1] <= meta_d;
       s2_q <= s2_d;
@@ -925,6 +990,7 @@ module cg_lock_est #(
       s32_q <= s32_d;
       s33_q <= s33_d;
       s34_q <= s34_d;
+      s35_q <= s35_d;
     end
   end
 

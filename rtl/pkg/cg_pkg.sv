@@ -77,6 +77,8 @@ package cg_pkg;
   localparam int StateWidth = 4;
   localparam int LockWidth = 2;
   localparam int Cn0Width = 8;
+  localparam int Cn0MsWidth = 8;
+  localparam int Cn0OffsetWidth = 8;
   localparam int TapOffsetWidth = 8;
   localparam int WeightWidth = 16;
   localparam int TlpModeWidth = 8;
@@ -363,12 +365,13 @@ package cg_pkg;
     logic overlay_wipe;
   } cg_tlp_result_t;
 
-  // Lock estimator settings, common to every channel
+  // Lock estimator settings, common ones and the C/N0 offset of every channel
   typedef struct packed {
-    logic [7:0] cn0_dumps;
+    logic [Cn0MsWidth-1:0] cn0_ms;
     logic [3:0] pli_shift;
     logic signed [15:0] pli_thresh;
     logic [Cn0Width-1:0] cn0_thresh;
+    logic [NumChannels-1:0][Cn0OffsetWidth-1:0] cn0_offset;
   } cg_lock_cfg_t;
 
   // Lock estimator result for one dump, on to the channel controller
