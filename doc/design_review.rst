@@ -394,11 +394,13 @@ coefficient banks and the acquisition status.
        share and the prompt replica's loss. The specification tabulates the
        offsets for the whole-signal scale and gives ``cn0_thresh`` on the
        reported scale.
-     - model test ``loop_model_selftest scale``: six channels for each of
+     - model tests ``loop_scale_35`` and ``loop_scale_45``
+       (``loop_model_selftest scale LEVEL 1``): six channels for each of
        Galileo E1 and L1C with the BOC(1,1) prompt, TM61 and the dual
-       combination, reported against set C/N0 at 45 and 35 dB-Hz within
-       1.5 dB, and the lock estimator bench ``lock_tb`` with random offsets
-       for bit-exactness
+       combination, the mean reported C/N0 within 2 dB of the set C/N0. The
+       35 dB-Hz test passes, and at 45 dB-Hz two Galileo cases read up to
+       3.2 dB low, a listed known issue. The lock estimator bench
+       ``lock_tb`` checks the offsets bit for bit with random values
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset
        names a sample index that the first sample after the reset takes

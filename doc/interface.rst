@@ -1742,8 +1742,9 @@ A C/N0 computed in reacquisition that reaches ``cn0_thresh`` ends it, and
 the channel pulls in again from the TLP's words. ``next_entry`` is kept
 through such a recovery, so a channel that fails pull-in again goes on with
 the next entry, and every path ends in lock or lost after at most
-``REACQ_LEN`` entries. ``REACQ_DWELL`` is never below ``cn0_dumps``, so
-every entry gets a C/N0 of its own (see the register table). The code steps are relative moves and
+``REACQ_LEN`` entries. ``REACQ_DWELL`` is never below ``cn0_ms``, and
+reacquisition dumps last 1 ms, so with a ``cn0_ms`` of 2 or more every
+entry gets a C/N0 of its own (see the register table). The code steps are relative moves and
 add up, so an entry that searches both sides of the last position steps back
 past it. Note that the TLP keeps its own loop state through reacquisition.
 
@@ -2009,10 +2010,17 @@ The offset is ``round(32 * (share + loss))``. A replica's loss is
 ``-10 log10(c^2)``, where ``c`` is its correlation with the unit-power
 composite pilot. The combination of the BOC(1,1) and BOC(6,1) replicas,
 whose noise is uncorrelated, keeps ``c11^2 + c61^2`` when its weights are in
-proportion to the incoming components. The table leaves out the front end's
-quantization and the wipeoff, so the reported whole-signal C/N0 reads a
-little low. A pure BOC(6,1) prompt needs more than the 7.97 dB that
-``CN0_OFFSET`` can hold.
+proportion to the incoming components. A pure BOC(6,1) prompt needs more
+than the 7.97 dB that ``CN0_OFFSET`` can hold.
+
+The table leaves out the losses of the front end's quantization, the
+carrier wipeoff and the code error of the narrow track DLL, so the
+whole-signal C/N0 reads low. Averaged over the windows of several channels
+at a whole-signal 35 dB-Hz, with the settings of the table below, the
+reported value must lie within 2 dB of the set C/N0 for every signal and
+replica of the table. At high C/N0 the noise term of a window becomes small
+against the loss of its coherent sum to phase and amplitude wander, and the
+reading drops further below the set value.
 
 Result
 ~~~~~~

@@ -560,12 +560,13 @@ Tests
        35 dB-Hz for 60 ms, then the signal is removed or its carrier phase
        jumps by half a cycle, and every channel must leave lock within
        100 ms of the event
-   * - ``model/loop_scale``
-     - ``loop_model_selftest scale 1``: six channels for each of Galileo E1
-       and L1C with the BOC(1,1) prompt, TM61 and the dual combination, with
-       the ``CN0_OFFSET`` of the specification's table and 40 ms windows. The
-       mean reported C/N0 must lie within 1.5 dB of the set whole-signal
-       C/N0 at 45 and at 35 dB-Hz
+   * - ``model/loop_scale_35``, ``model/loop_scale_45``
+     - ``loop_model_selftest scale LEVEL 1``: six channels on their own
+       satellites for each of Galileo E1 and L1C with the BOC(1,1) prompt,
+       TM61 and the dual combination, with the ``CN0_OFFSET`` of the
+       specification's table, pulled in at 45 dB-Hz and set to the level on
+       lock. The mean of the values whose windows lie wholly at the level,
+       over 90 ms, must lie within 2 dB of the set whole-signal C/N0
    * - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``
      - a Galileo CBOC and an L1C TMBOC pilot from a handoff with the overlay
        index through pull-in and overlay confirmation to lock, every dump,

@@ -262,73 +262,96 @@ low until the last row is cleared.
 Lock behaviour at low C/N0
 --------------------------
 
-The causes below were measured with the loop model and the double-precision
-twin on the same samples (``make -f dv/model/Makefile.inc
-build/model/loop_model_selftest``). ``loop_model_selftest study 45 35 SEED``
-runs 40 channels on eight Galileo satellites with the settings of the
-top-level accuracy runs (4 ms track dumps, ``cn0_dumps`` 4, ``LOSS_COUNT``
-3, ``cn0_thresh`` 30, ``pli_thresh`` 0.5, ``pli_shift`` 2), drops the
-signal from 45 to 35 dB-Hz once every channel is in lock, and follows each
-channel for 50 ms beside its twin. The five channels of one satellite see
-the same samples, so each seed gives eight independent loops.
+Both lock indicators are averaged over a set time, so one setting serves
+the 1 ms dumps of pull-in and the 4 to 20 ms dumps of lock. The C/N0 is
+reported on the whole-signal scale through the channel's ``CN0_OFFSET``, so
+``cn0_thresh`` 30 sits 5 dB below the 35 dB-Hz that the loops must hold,
+whatever the signal and replica. A 20 ms window spreads its estimate by
+about 2.7 dB at 35 dB-Hz, so one value in a hundred falls below 30. A held
+value keeps the code lock flag clear for one window, and ``LOSS_MS`` 40 is
+two windows of 4 ms dumps, so a loss needs two low values in a row. The PLI
+follows 16 ms and is four-quadrant while the overlay is wiped, so a loop
+half a cycle off reads about -1 and ends lock within ``LOSS_MS``.
 
-.. list-table:: Channels that left lock after the drop to 35 dB-Hz
+You can repeat the runs below with the loop model and its double-precision
+twin (``make -f dv/model/Makefile.inc build/model/loop_model_selftest``).
+``loop_model_selftest study 45 35 SEED`` runs 40 channels on eight Galileo
+satellites with the settings of the top-level accuracy runs (4 ms track
+dumps and the lock settings of the specification's table), drops the signal
+from 45 to 35 dB-Hz once every channel is in lock, and follows each channel
+for 50 ms beside its twin. The five channels of one satellite see the same
+samples, so each seed gives eight independent loops.
+
+.. list-table:: Channels in lock at 35 dB-Hz, ``study 45 35 SEED``
    :header-rows: 1
 
-   * - Seed
+   * - Seeds
      - Channels lost
-     - Flag low in the dumps before the loss
-     - Carrier and code moved from lock to loss
-   * - 1
-     - 15 of 40
-     - code lock only (C/N0 of 28 or 29 dB-Hz)
-     - at most 0.008 cycle and 0.010 chip
-   * - 2
-     - 30 of 40
-     - code lock, once with the phase lock flag on the last dump
-       (C/N0 of 26 to 29 dB-Hz)
-     - at most 0.028 cycle and 0.008 chip
-   * - 3
-     - 10 of 40
-     - code lock only
-     - at most 0.020 cycle and 0.007 chip
+     - Lock dumps with the phase lock flag clear
+     - Lowest mean C/N0 of a channel
+   * - 1 to 3
+     - 0 of 40 on each seed
+     - 35 of 1,440
+     - 30.0 dB-Hz
+   * - 4 to 9
+     - 0 of 40 on each seed
+     - 35 of 2,880
+     - 31.0 dB-Hz
 
-No loop slipped. Every lost channel left lock because one C/N0 value fell
-below ``cn0_thresh``, and the held value kept the code lock flag clear for
-the three dumps of ``LOSS_COUNT``. A window of ``cn0_dumps`` 4 spans only
-16 ms on 4 ms dumps, and its estimate spreads by several dB. The estimator
-measures the tracked pilot, which at a whole-signal 35 dB-Hz is about
-31.6 dB-Hz on E1 with the BOC(1,1) replica, so a threshold of 30 dB-Hz is
-only 1.6 dB below the mean. The phase lock flag held on every channel (mean
-PLI 0.67 to 0.90). The twin, which has no lock flags and goes on tracking,
-stayed within 0.03 cycle and 0.008 chip of its phase at lock for the whole
-50 ms on every channel, so the same loops would have tracked on. The
-top-level run ``tb/loops_accuracy_35_tracked`` (20 of 40 lost on seed 1)
-uses other random satellites and was not repeated, but its lost channels
-left lock in the same way: one channel that left lock was still 0.024
-cycle from its twin.
+No lock dump had the code lock flag clear. With the dump-counted
+indicators of the earlier design (windows of 4 dumps, 16 ms, on the
+pilot's own scale, and a loss after 3 dumps) the same seeds 1 to 3 lost 15,
+30 and 10 channels, every one through a single C/N0 value below the
+threshold and with no slip of the loop or its twin.
 
-Two single-channel model runs leave lock for another reason. With a 5 Hz
-handoff error and 4 ms track dumps (``LOOP_TRACK_MS=4 LOOP_ONLY=0
-loop_model_selftest 1``) the usual pull-in set qualifies after 23 ms with
-the carrier still 4 Hz off, because its 10 Hz PLL is designed for one code
-period and removes a frequency error over about 75 ms. The 5 Hz track loop
-then inherits 3.6 Hz. Its phase error grows from 0.08 to 0.12 cycle over
-28 ms, the PLI falls to 0.29, and the phase lock flag ends lock 28 ms after
-it began. The loop had not slipped, and the twin on the same samples
-drifted the same way (0.0004 cycle from the model). The acquisition
-pull-in set on seed 3 with -0.125 chip and 62.5 Hz (``LOOP_ACQ_PLAN=1
-LOOP_TRACK_MS=4 loop_model_selftest handoff -0.125 62.5 3``) enters lock
-with 1.8 Hz left from the FLL's frequency noise. The first lock dump is
-still integrated without the overlay wipe, and its overlay bit of 1 puts
-the four-quadrant PLL 0.43 cycle off, which kicks the carrier by 0.027
-cycle and 0.15 Hz. The phase error then grows to 0.17 cycle, the PLI falls
-to 0.22, and the phase lock flag ends lock 24 ms after it began, again with
-no slip and with the twin within 0.001 cycle of the model. In both runs the
-flag reported a real loss of phase tracking, caused by a frequency error
-handed from pull-in to a narrow track loop.
+``loop_model_selftest loss SIGNAL EVENT SEED`` tracks eight channels at
+35 dB-Hz for 60 ms, then removes the signal (``removed``) or moves its
+carrier phase by half a cycle (``slip``), and reports the dump that ends
+lock on each channel.
 
-The model's 0.0054 cycle RMS from the twin on 20 ms dumps at 35 dB-Hz comes
+.. list-table:: Loss of lock at 35 dB-Hz, seed 1, bound 100 ms
+   :header-rows: 1
+
+   * - Signal and track dumps
+     - Event
+     - Latest loss after the event
+     - Flags at the loss
+   * - Galileo E1, 4 ms
+     - signal removed
+     - 52 ms
+     - both clear, C/N0 0 to 24 dB-Hz
+   * - Galileo E1, 4 ms
+     - half-cycle jump
+     - 40 ms
+     - phase lock clear, PLI about -0.9, C/N0 31 to 38 dB-Hz
+   * - L1C, 10 ms
+     - signal removed
+     - 40 ms
+     - both clear
+   * - L1C, 10 ms
+     - half-cycle jump
+     - 40 ms
+     - phase lock clear, PLI about -0.96
+
+The half-cycle jump leaves the C/N0 high, so only the four-quadrant PLI
+sees it.
+
+A narrow track loop that pull-in hands a few Hz of frequency error shows a
+phase excursion of 0.1 to 0.2 cycle for 40 to 100 ms, and the 16 ms PLI
+clears the phase lock flag for that time although the loop does not slip.
+``loop_model_selftest`` (5 Hz handoff error, 20 ms track dumps) left lock
+in both 45 dB-Hz cases with ``LOSS_MS`` 40 and held with 100. A
+``LOSS_MS`` of 100, however, let the half-cycle jump go undetected for up
+to 308 ms, and 150 missed it on all eight channels for 800 ms. The
+specification's settings therefore keep ``LOSS_MS`` 40 for the accuracy
+runs, which hand off without a frequency error, and ``loop_model_selftest``
+runs its single channels with ``LOSS_MS`` 100. The excursion comes from the
+frequency error that pull-in leaves, and the indicators report it
+correctly.
+
+The split below was measured with the earlier, dump-counted lock settings,
+which only change when a run enters lock. The model's 0.0054 cycle RMS from
+the twin on 20 ms dumps at 35 dB-Hz comes
 from the 3-bit carrier wipeoff. ``SPLIT_WIPE=1 SPLIT_CASE=4
 loop_model_selftest split`` runs, beside the model, twins with the exact
 wipeoff and with tables of 16, 32 and 64 phases whose amplitudes are

@@ -97,7 +97,7 @@ list_suite() {
     model)
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
         acq_trials_noise_only acq_rates_galileo_42 acq_rates_l1c_42 acq_trials_review_a1 acq_trials_review_a2 \
-        acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest loop_scale loop_study_35_1 loop_study_35_2 \
+        acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest loop_scale_35 loop_scale_45 loop_study_35_1 loop_study_35_2 \
         loop_study_35_3 loop_loss_galileo_removed loop_loss_galileo_slip loop_loss_l1c_removed loop_loss_l1c_slip; do
         echo "model $name"
       done ;;
@@ -193,8 +193,8 @@ run_one() {
     model)
       if [ "$name" = loop_selftest ]; then
         timed "$limit" "$build/model/loop_model_selftest" > "$log" 2>&1
-      elif [ "$name" = loop_scale ]; then
-        timed "$limit" "$build/model/loop_model_selftest" scale 1 > "$log" 2>&1
+      elif [ "${name#loop_scale_}" != "$name" ]; then
+        timed "$limit" "$build/model/loop_model_selftest" scale "${name#loop_scale_}" 1 > "$log" 2>&1
       elif [ "${name#loop_study_35_}" != "$name" ]; then
         timed "$limit" "$build/model/loop_model_selftest" study 45 35 "${name#loop_study_35_}" > "$log" 2>&1
       elif [ "${name#loop_loss_}" != "$name" ]; then

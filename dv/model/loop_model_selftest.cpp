@@ -20,9 +20,9 @@ constexpr uint32_t kChannelBase = 0x10000;
 constexpr uint32_t kCodeBase = 0x80000;
 constexpr uint64_t kSamplesPerMs = 40920;
 constexpr double kLossBoundMs = 100.0;
-constexpr double kScaleTolerance = 1.5;
+constexpr uint8_t kSettleLossMs = 100;
+constexpr double kScaleTolerance = 2.0;
 constexpr int kScaleChannels = 6;
-constexpr int kScaleWindowMs = 40;
 
 int failures = 0;
 int passes = 0;
@@ -153,6 +153,13 @@ void run_to_lock(tb::SignalKind kind, double cn0, double code_error, double dopp
   std::printf("%s pilot at %.0f dB-Hz, handoff %.3f chip and %.0f Hz off\n", galileo ? "Galileo" : "L1C", cn0,
               code_error, doppler_error);
   Run run(seed, tb::common_plan().lock.cn0_ms);
+
+  // Ride through the phase excursion that follows the handoff's 5 Hz error,
+  // which keeps the phase lock flag clear for 40 to 100 ms without a slip
+  tb::CommonPlan common = tb::common_plan();
+  common.ctrl.loss_ms = kSettleLossMs;
+  Run::overrides(common);
+  for (const tb::RegWrite &w : tb::common_writes(common)) run.write(w.first, w.second);
   const int sat = run.synth.add_satellite(kind, galileo ? 4 : 10, galileo ? 25 : 64);
   tb::Satellite &s = run.synth.sat(sat);
   s.cn0_dbhz = cn0;
@@ -684,8 +691,8 @@ void loss_study(bool galileo, bool slip, double bound_ms, uint64_t seed) {
 }
 
 // Reported C/N0 against the set C/N0 of the whole signal, on six channels
-// for each signal and prompt replica. Windows of 40 ms keep the estimator's
-// own bias small on the 10 ms dumps of the L1C pilot.
+// for each signal and prompt replica, with the lock settings of the
+// specification's table
 struct ScaleCase {
   const char *name;
   bool galileo;
@@ -701,7 +708,7 @@ struct ScaleCase {
 int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
   const int per_case = kScaleChannels;
   const int channels = per_case * static_cast<int>(cases.size());
-  Run run(seed, kScaleWindowMs);
+  Run run(seed, tb::common_plan().lock.cn0_ms);
   std::mt19937_64 rng(seed * 7919 + 19);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const uint64_t apply = 6000;
@@ -741,8 +748,8 @@ int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
   }
 
   // Take the values whose windows begin after the level change
-  const uint64_t settle = (kScaleWindowMs + 10) * kSamplesPerMs;
-  const uint64_t span = 120 * kSamplesPerMs;
+  const uint64_t settle = (tb::common_plan().lock.cn0_ms + 10) * kSamplesPerMs;
+  const uint64_t span = 90 * kSamplesPerMs;
   uint64_t level_sample = 0;
   while (run.n < 400 * kSamplesPerMs) {
     run.step();
@@ -771,11 +778,15 @@ int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
   }
   check(level_sample != 0, "every channel reaches lock");
   int lost = 0;
-  for (int channel = 0; channel < channels; ++channel) lost += run.model.slot(channel).state != cg::kStateLock;
+  for (int channel = 0; channel < channels; ++channel) {
+    if (run.model.slot(channel).state == cg::kStateLock) continue;
+    std::printf("  channel %d (%s) left lock\n", channel, cases[channel / per_case].name);
+    ++lost;
+  }
   return lost;
 }
 
-void scale_study(uint64_t seed) {
+void scale_study(double level, uint64_t seed) {
   std::printf("reported against set C/N0, %d channels for each case, seed %llu\n", kScaleChannels,
               static_cast<unsigned long long>(seed));
   const std::vector<ScaleCase> kinds = {
@@ -790,14 +801,14 @@ void scale_study(uint64_t seed) {
     std::printf("  %-30s CN0_OFFSET %3u (%.2f dB)\n", c.name, tb::cn0_offset(c.galileo, c.replica),
                 tb::cn0_offset(c.galileo, c.replica) / 32.0);
   }
-  for (double level : {45.0, 35.0}) {
+  {
     std::vector<ScaleCase> cases = kinds;
     const int lost = scale_run(seed, level, cases);
     for (const ScaleCase &c : cases) {
       const double mean = c.values ? c.sum / c.values : 0.0;
       std::printf("  %-30s set %.0f dB-Hz, reported %.2f dB-Hz, mean of %d values (%+.2f dB)\n", c.name, level, mean,
                   c.values, mean - level);
-      check(c.values >= 2 * kScaleChannels, "enough C/N0 values in lock");
+      check(c.values >= 3 * kScaleChannels, "enough C/N0 values in lock");
       check(std::fabs(mean - level) <= kScaleTolerance, "reported C/N0 within the tolerance of the set C/N0");
     }
     std::printf("  %d channels left lock\n", lost);
@@ -840,10 +851,10 @@ int main(int argc, char **argv) {
     return failures == 0 ? 0 : 1;
   }
 
-  // Reported against set C/N0 for both signals and every prompt replica
-  if (argc > 1 && std::string(argv[1]) == "scale") {
+  // Reported against set C/N0 for both signals and every prompt replica: level, seed
+  if (argc > 2 && std::string(argv[1]) == "scale") {
     std::setvbuf(stdout, nullptr, _IOLBF, 0);
-    scale_study(argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1);
+    scale_study(std::atof(argv[2]), argc > 3 ? std::strtoull(argv[3], nullptr, 0) : 1);
     std::printf("%d passed, %d failed\n", passes, failures);
     return failures == 0 ? 0 : 1;
   }

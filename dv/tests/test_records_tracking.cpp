@@ -46,10 +46,12 @@ void random_memory(Harness &h) {
   rules.awprot = 0;
 }
 
-// Lower PULL_QUAL to 3 so that pull-in ends within a short run
+// Lower PULL_QUAL to 3 and the PLI time constant to 4 ms so that pull-in
+// ends within a short run
 void program_common(Harness &h) {
   CommonPlan common = common_plan();
   common.lock.cn0_ms = 4;
+  common.lock.pli_shift = 2;
   common.ctrl.pull_qual = 3;
   write_all(h, common_writes(common));
 }

@@ -91,10 +91,13 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   in use and `COEF_STATUS` to show when a bank is free, the carrier mode
   chosen by the channel state, one dump every 64 cycles. A four-entry dump queue in front
   of it lets the arbiter drain the engines at full rate.
-- Lock estimators (`cg_lock_est`): filtered phase lock indicator every dump
-  and C/N0 by the narrowband-to-wideband power ratio through their own
-  divider and a logarithm table, summed within one code period while the
-  overlay wipe is off.
+- Lock estimators (`cg_lock_est`): a phase lock indicator filtered over a
+  set time, four-quadrant while the overlay is wiped, and C/N0 by the
+  narrowband-to-wideband power ratio over a window set in ms, through their
+  own divider and a logarithm table, summed within one code period while
+  the overlay wipe is off. A per-channel offset puts the C/N0 on the
+  whole-signal scale, and loss of lock is declared after a set time without
+  both lock flags.
 - Channel controller (`cg_chan_ctrl`): pull-in, bit sync by alignment to the
   code epoch, overlay confirmation and search over every rotation and
   inverted rotation of overlays up to 32 bits, the half-cycle carrier step
@@ -178,7 +181,7 @@ SymbiYosys.
 | Worst dump-to-update time, 40 channels dumping on one sample | 2,722 core cycles (6.65 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
-| Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
+| Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
@@ -374,11 +377,6 @@ Other:
   training run of every profile-fed build). So `make test` no longer measures the
   tracking-accuracy and SNR-loss targets on every landing, against review
   finding C1, until the top-level simulation is faster.
-- The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
-  the `cn0_dumps` in force, which the specification and the design refuse
-  with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
-  dwell, and every record after the refused write differed. The test now
-  writes the dwell of the long run.
 - The wall-clock limits of the test runner and of `make mutants` assume a
   machine that is not oversubscribed. At a load of 30 on 8 cores
   `acq_search/search_trials_l1c_42` was stopped after 180 processor seconds
