@@ -185,6 +185,9 @@ SymbiYosys.
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
+| Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
+| Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
@@ -288,6 +291,25 @@ Tracking loops:
   cycle RMS from the twin (target 0.005). The 16-phase carrier wipeoff table
   causes all of it, and a 32-phase table with the same 3-bit amplitudes
   leaves 0.00026 cycle.
+- The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
+  PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
+  per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
+  (`model/loop_scale_35`) one of the six L1C channels with the TMBOC
+  combination and no blanking left lock within 120 ms, and the cause has
+  not been studied. At 45 dB-Hz (`model/loop_scale_45`) the Galileo TM61
+  and CBOC combination channels read 2.96 and 3.21 dB below the set C/N0
+  against a tolerance of 2 dB. With the 16 ms PLI a narrow track loop that
+  pull-in hands a few Hz of frequency error clears its phase lock flag for
+  40 to 100 ms without slipping, so the single-channel runs of
+  `model/loop_selftest` (5 Hz handoff error) use `LOSS_MS` 100. A
+  `LOSS_MS` of 100 would miss a half-cycle carrier jump for up to 308 ms,
+  so the specification keeps 40 (doc/unit_loop.rst, "Lock behaviour at low
+  C/N0").
+- After pull-in the narrow track DLL (0.5 Hz) lets the code drift by about
+  0.25 chip per second on Galileo and up to 0.45 chip per second on L1C with
+  TM61 in the model, so a channel that tracks for several hundred ms loses
+  prompt power and, at 35 dB-Hz, lock. The twin drifts the same way, so the
+  accuracy runs do not see it.
 - The pull-in set of most closed-loop tests locks from a 20 or 30 Hz carrier
   error but not from 40 Hz or more within 200 ms. The set that
   `tb/acq_handoff` uses after a search (PLL 40 Hz and DLL 10 Hz for 1 ms
