@@ -819,6 +819,48 @@ matches the model bit for bit wherever the top-level tests have compared
 them, so its figures stand for the design only as far as those tests have
 run.
 
+Runs with the time-based lock indicators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made with ``cg_tb TEST 1`` on the profile-fed build after
+the lock indicators were put on a time base, at a load of 21 to 32 on 8
+cores. The other closed-loop tests of ``make regress`` were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Core cycles, processor time
+   * - ``tb/loops_accuracy_35_tracked``
+     - pass: every channel in lock at sample 2,144,162, no channel leaves
+       lock after the drop to 35 dB-Hz, worst of 40 channels 0.00118 chip
+       and 0.00310 cycle RMS from the twin, 2,200 TLP results and updates
+       bit-exact, worst dump-to-update time 2,713 core cycles
+     - 42.3 M, 2,909 s
+   * - ``tb/loops_accuracy_45``
+     - pass: worst of 40 channels 0.00027 chip and 0.00120 cycle RMS,
+       2,200 TLP results and updates bit-exact
+     - 42.3 M, 1,605 s
+   * - ``tb/loops_all40_latency``
+     - pass, 320 dumps bit-exact
+     - 3.4 M
+   * - ``tb/loops_galileo_lock_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 406 s
+   * - ``tb/records_tracking_all40``
+     - pass, 200 dumps bit-exact
+     - 2.1 M, 110 s
+   * - ``tb/loops_stale_lost``
+     - fail as listed (``code_step`` 16 in the design, 0 in the model)
+     - 1.0 M
+
+The accuracy runs now take 42.3 M core cycles instead of 35.8 M, because
+pull-in waits for a first 20 ms C/N0 window instead of a 4 ms one.
+``tb/records_tracking_one`` failed with a 16 ms PLI, because pull-in did not
+end within its 22 epochs, and the records tracking tests now use a 4 ms PLI
+as the short closed-loop tests do.
+
 Carrier difference at 35 dB-Hz
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

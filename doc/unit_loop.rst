@@ -298,7 +298,10 @@ samples, so each seed gives eight independent loops.
      - 35 of 2,880
      - 31.0 dB-Hz
 
-No lock dump had the code lock flag clear. With the dump-counted
+No lock dump had the code lock flag clear. The top-level run
+``tb/loops_accuracy_35_tracked`` (seed 1, other random satellites) held lock
+on all 40 channels with the same settings, and its worst channel stayed
+0.00118 chip and 0.00310 cycle RMS from the twin. With the dump-counted
 indicators of the earlier design (windows of 4 dumps, 16 ms, on the
 pilot's own scale, and a loss after 3 dumps) the same seeds 1 to 3 lost 15,
 30 and 10 channels, every one through a single C/N0 value below the

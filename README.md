@@ -183,8 +183,8 @@ SymbiYosys.
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
 | Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
-| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00027 chip and 0.00120 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 1,605 processor seconds | `make regress` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: every channel holds lock, worst channel 0.00118 chip and 0.00310 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 42.3 M core cycles in 2,909 processor seconds; model, Galileo on 20 ms dumps: 0.0003 chip and 0.0064 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
 | Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
 | Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
 | Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
@@ -274,23 +274,14 @@ Front end:
 
 Tracking loops:
 
-- The 35 dB-Hz accuracy target is missed after two attempts. In
-  `tb/loops_accuracy_35_tracked` the 40 channels lock at 45 dB-Hz, the
-  signal drops to 35 dB-Hz, and 30 channels left lock during the 50 ms
-  comparison in the last run (20 in the run before the step-boundary and
-  ADC-port changes, which move the samples each channel sees). The
-  worst channel, lost ones included, was 0.00514 chip and 0.02088 cycle RMS
-  from the twin. In a model run of the same kind no loop
-  slips: every channel leaves lock because one C/N0 value of a 16 ms window
-  falls below the 30 dB-Hz threshold, while the tracked pilot reads only
-  about 31.6 dB-Hz, and the held value clears the code lock flag for the
-  three dumps of `LOSS_COUNT` (doc/unit_loop.rst, "Lock behaviour at low
-  C/N0"). `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, runs to the
-  runner's 3,600 s limit, because a 35 dB-Hz pilot on 1 ms dumps does not
-  hold its lock flags. On 20 ms dumps the model's carrier phase stays 0.0054
-  cycle RMS from the twin (target 0.005). The 16-phase carrier wipeoff table
-  causes all of it, and a 32-phase table with the same 3-bit amplitudes
-  leaves 0.00026 cycle.
+- `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, ran to the runner's
+  3,600 s limit with the dump-counted lock indicators, because a 35 dB-Hz
+  pilot on 1 ms dumps did not hold its lock flags, and it has not been run
+  with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
+  45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
+  the model's carrier phase stays 0.0064 cycle RMS from the twin (target
+  0.005). The 16-phase carrier wipeoff table causes it, and a 32-phase table
+  with the same 3-bit amplitudes left 0.00026 cycle.
 - The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
   PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
   per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
@@ -372,8 +363,11 @@ Other:
   time reference were built. Of its tests, `tb/loops_accuracy_45`,
   `tb/replica_snr_loss`, `tb/accum_saturation`,
   `tb/multipath_discriminators`, `tb/dump_periods` and
-  `tb/loops_galileo_lock_short` passed on the present design and
-  `tb/loops_accuracy_35_tracked` failed as listed. The full closed-loop
+  `tb/loops_galileo_lock_short` passed before the lock indicators were put
+  on a time base. With the time-based indicators `tb/loops_accuracy_35_tracked`,
+  `tb/loops_accuracy_45`, `tb/loops_galileo_lock_short`,
+  `tb/records_tracking_all40` and `tb/loops_all40_latency` passed and
+  `tb/loops_stale_lost` failed as listed. The full closed-loop
   runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
   other short closed-loop runs and the long acquisition cases were not run
   on it, so their figures in the results table come from the design before
