@@ -562,9 +562,11 @@ Tests
        dump it came from
    * - ``ctrl_tb/smoke``
      - controller register reset values and refused writes (a
-       ``REACQ_DWELL`` below ``cn0_dumps`` included), pull-in and its
+       ``REACQ_DWELL`` below ``cn0_ms`` included), ``CN0_OFFSET`` reaching
+       the lock estimators for its own channel only, pull-in and its
        alignment to the code epoch, overlay search and confirmation,
-       bump-jump, loss of lock, reacquisition to lost and a recovery, the
+       bump-jump, loss of lock, ``LOSS_MS`` counted in ms of 4 ms dumps and
+       restarted by a locked dump, reacquisition to lost and a recovery, the
        dump period staged in lock for four ``TRACK_MS`` and code period
        pairs, results without an update, the interval and latency of the
        controller and of the lock estimators, and a reset during a pass. Its expected
@@ -572,7 +574,8 @@ Tests
        written separately.
    * - ``lock_tb/random``
      - 19,200 dumps over 40 channels in eight rounds of random settings
-       (``cn0_dumps`` 2 to 41, PLI shift 0 to 6, random thresholds), with
+       (``cn0_ms`` 1 to 80, PLI shift 0 to 8, random thresholds and
+       per-channel ``cn0_offset``), with
        pilots from -10 to 30 dB above the noise of one dump, restarts, dump
        period and exponent changes, offers on half or all of the cycles and
        the sink ready on 60 % or all of them. Every lock field and the TLP
@@ -581,8 +584,9 @@ Tests
      - windows at the ends of the C/N0 ratio: constant prompts (a full
        ratio, C/N0 255), zero prompts (no value), prompts of alternating sign
        (``acc_n`` below zero), full-scale prompts with exponent 10, one-dump
-       blocks, small noisy prompts, and a restart and a dump period change
-       inside an open window
+       blocks, small noisy prompts, an inverted prompt with and without
+       overlay wipe (four- and two-quadrant PLI), offsets of 110 and 255,
+       and a restart and a dump period change inside an open window
    * - ``lock_tb/reset``
      - three core resets with results in flight. No result may be taken in
        the first cycle after a reset, nothing from before it may come out,
@@ -593,6 +597,24 @@ Tests
        handoff to lock on a Galileo and an L1C pilot at 45 dB-Hz and a
        Galileo pilot at 35 dB-Hz, with the twin started in lock beside the
        model for 50 ms
+   * - ``model/loop_study_35_1`` to ``_3``
+     - ``loop_model_selftest study 45 35 SEED``: 40 channels on eight
+       Galileo satellites with the settings of the accuracy runs pull in at
+       45 dB-Hz, the signal drops to 35 dB-Hz, and every channel must stay
+       in lock for 50 ms beside its twin
+   * - ``model/loop_loss_galileo_removed``, ``_galileo_slip``,
+       ``_l1c_removed``, ``_l1c_slip``
+     - ``loop_model_selftest loss SIGNAL EVENT 1``: eight channels track at
+       35 dB-Hz for 60 ms, then the signal is removed or its carrier phase
+       jumps by half a cycle, and every channel must leave lock within
+       100 ms of the event
+   * - ``model/loop_scale_35``, ``model/loop_scale_45``
+     - ``loop_model_selftest scale LEVEL 1``: six channels on their own
+       satellites for each of Galileo E1 and L1C with the BOC(1,1) prompt,
+       TM61 and the dual combination, with the ``CN0_OFFSET`` of the
+       specification's table, pulled in at 45 dB-Hz and set to the level on
+       lock. The mean of the values whose windows lie wholly at the level,
+       over 90 ms, must lie within 2 dB of the set whole-signal C/N0
    * - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``
      - a Galileo CBOC and an L1C TMBOC pilot from a handoff with the overlay
        index through pull-in and overlay confirmation to lock, every dump,
@@ -704,8 +726,12 @@ The closed-loop tests program the gains of ``dv/tests/loop_plan.cpp``: a
 second-order PLL of 10 Hz and a DLL of 1 Hz for the pull-in set, which also
 runs overlay sync on dumps of one code period, and a PLL of 5 Hz and a DLL of
 0.5 Hz on the track dumps. They hand off on a code epoch, so that C/N0
-windows of 1 ms dumps hold whole code periods, with ``cn0_dumps`` 4 for
-Galileo and 5 for L1C.
+windows of 1 ms dumps hold whole code periods. They use the lock settings
+of the specification's table for tracking down to 35 dB-Hz (``cn0_ms`` 20,
+``pli_shift`` 4, ``LOSS_MS`` 40, ``cn0_thresh`` 30 on the whole-signal
+scale through ``CN0_OFFSET``). The short closed-loop tests keep windows of
+4 ms (Galileo) and 5 ms (L1C) and a PLI time constant of 4 ms, so that
+pull-in qualifies on its first window.
 
 Every gain is computed from a noise bandwidth and the dump period, never
 fitted to a run. The PLL uses the usual second-order design with a damping
@@ -859,6 +885,48 @@ matches the model bit for bit wherever the top-level tests have compared
 them, so its figures stand for the design only as far as those tests have
 run.
 
+Runs with the time-based lock indicators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made with ``cg_tb TEST 1`` on the profile-fed build after
+the lock indicators were put on a time base, at a load of 21 to 32 on 8
+cores. The other closed-loop tests of ``make regress`` were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Core cycles, processor time
+   * - ``tb/loops_accuracy_35_tracked``
+     - pass: every channel in lock at sample 2,144,162, no channel leaves
+       lock after the drop to 35 dB-Hz, worst of 40 channels 0.00118 chip
+       and 0.00310 cycle RMS from the twin, 2,200 TLP results and updates
+       bit-exact, worst dump-to-update time 2,713 core cycles
+     - 42.3 M, 2,909 s
+   * - ``tb/loops_accuracy_45``
+     - pass: worst of 40 channels 0.00027 chip and 0.00120 cycle RMS,
+       2,200 TLP results and updates bit-exact
+     - 42.3 M, 1,605 s
+   * - ``tb/loops_all40_latency``
+     - pass, 320 dumps bit-exact
+     - 3.4 M
+   * - ``tb/loops_galileo_lock_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 406 s
+   * - ``tb/records_tracking_all40``
+     - pass, 200 dumps bit-exact
+     - 2.1 M, 110 s
+   * - ``tb/loops_stale_lost``
+     - fail as listed (``code_step`` 16 in the design, 0 in the model)
+     - 1.0 M
+
+The accuracy runs now take 42.3 M core cycles instead of 35.8 M, because
+pull-in waits for a first 20 ms C/N0 window instead of a 4 ms one.
+``tb/records_tracking_one`` failed with a 16 ms PLI, because pull-in did not
+end within its 22 epochs, and the records tracking tests now use a 4 ms PLI
+as the short closed-loop tests do.
+
 Carrier difference at 35 dB-Hz
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -960,7 +1028,8 @@ cycle.
 Two limits of the loop settings showed up in these runs. At 35 dB-Hz the
 model reached lock within 300 ms on seed 1 only of seeds 1 to 3, because the
 lock flags of 1 ms pull-in dumps do not stay set for ``PULL_QUAL`` dumps in
-a row. It still failed with ``pli_shift`` 5 and ``cn0_dumps`` 40. That is
+a row. It still failed with a PLI shift of 5 and windows of 40 dumps, in the
+dump-counted lock estimators of that time. That is
 why ``loops_accuracy_35_tracked`` pulls in at 45 dB-Hz. At 45 dB-Hz with a
 5 Hz handoff error and 4 ms track dumps, the model left lock about 28 ms
 after entering it on every seed and Doppler tried (0, 600, -1,200 and

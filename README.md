@@ -91,10 +91,13 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   in use and `COEF_STATUS` to show when a bank is free, the carrier mode
   chosen by the channel state, one dump every 64 cycles. A four-entry dump queue in front
   of it lets the arbiter drain the engines at full rate.
-- Lock estimators (`cg_lock_est`): filtered phase lock indicator every dump
-  and C/N0 by the narrowband-to-wideband power ratio through their own
-  divider and a logarithm table, summed within one code period while the
-  overlay wipe is off.
+- Lock estimators (`cg_lock_est`): a phase lock indicator filtered over a
+  set time, four-quadrant while the overlay is wiped, and C/N0 by the
+  narrowband-to-wideband power ratio over a window set in ms, through their
+  own divider and a logarithm table, summed within one code period while
+  the overlay wipe is off. A per-channel offset puts the C/N0 on the
+  whole-signal scale, and loss of lock is declared after a set time without
+  both lock flags.
 - Channel controller (`cg_chan_ctrl`): pull-in, bit sync by alignment to the
   code epoch, overlay confirmation and search over every rotation and
   inverted rotation of overlays up to 32 bits, the half-cycle carrier step
@@ -205,10 +208,13 @@ rows. Together with the two-level run the stages add up to about 10,350 to
 | Worst dump-to-update time, 40 channels dumping on one sample | 2,722 core cycles (6.65 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
-| Lock estimator interval and latency | 8 and 37 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
+| Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
-| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00091 chip and 0.00056 cycle RMS (targets 0.002 and 0.005), 1,560 TLP results and updates bit-exact | `make regress` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: 30 of 40 leave lock during the comparison, worst channel 0.00514 chip and 0.02088 cycle RMS (test fails); model, Galileo on 20 ms dumps: 0.0008 chip and 0.0054 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00027 chip and 0.00120 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 1,605 processor seconds | `make regress` (`tb/loops_accuracy_45`) |
+| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: every channel holds lock, worst channel 0.00118 chip and 0.00310 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 42.3 M core cycles in 2,909 processor seconds; model, Galileo on 20 ms dumps: 0.0003 chip and 0.0064 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
+| Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
+| Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
 | Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make test` (`tb/loops_accuracy_levels`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
@@ -315,26 +321,33 @@ Front end:
 
 Tracking loops:
 
-- The 35 dB-Hz accuracy target is missed after two attempts. In
-  `tb/loops_accuracy_35_tracked` the 40 channels lock at 45 dB-Hz, the
-  signal drops to 35 dB-Hz, and 30 channels left lock during the 50 ms
-  comparison in the last run (20 in the run before the step-boundary and
-  ADC-port changes, which move the samples each channel sees). The
-  worst channel, lost ones included, was 0.00514 chip and 0.02088 cycle RMS
-  from the twin. The 35 dB-Hz part of `tb/loops_accuracy_levels` in
-  `make test` fails in the same way (30 of 40 channels left lock, worst
-  channel 0.00550 chip and 0.02002 cycle RMS) and is listed as a known
-  failure of that part alone, while its 45 dB-Hz part passes. In a model run of the same kind no loop
-  slips: every channel leaves lock because one C/N0 value of a 16 ms window
-  falls below the 30 dB-Hz threshold, while the tracked pilot reads only
-  about 31.6 dB-Hz, and the held value clears the code lock flag for the
-  three dumps of `LOSS_COUNT` (doc/unit_loop.rst, "Lock behaviour at low
-  C/N0"). `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, runs to the
-  runner's 3,600 s limit, because a 35 dB-Hz pilot on 1 ms dumps does not
-  hold its lock flags. On 20 ms dumps the model's carrier phase stays 0.0054
-  cycle RMS from the twin (target 0.005). The 16-phase carrier wipeoff table
-  causes all of it, and a 32-phase table with the same 3-bit amplitudes
-  leaves 0.00026 cycle.
+- `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, ran to the runner's
+  3,600 s limit with the dump-counted lock indicators, because a 35 dB-Hz
+  pilot on 1 ms dumps did not hold its lock flags, and it has not been run
+  with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
+  45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
+  the model's carrier phase stays 0.0064 cycle RMS from the twin (target
+  0.005). The 16-phase carrier wipeoff table causes it, and a 32-phase table
+  with the same 3-bit amplitudes left 0.00026 cycle.
+- The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
+  PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
+  per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
+  (`model/loop_scale_35`) one of the six L1C channels with the TMBOC
+  combination and no blanking left lock within 120 ms, and the cause has
+  not been studied. At 45 dB-Hz (`model/loop_scale_45`) the Galileo TM61
+  and CBOC combination channels read 2.96 and 3.21 dB below the set C/N0
+  against a tolerance of 2 dB. With the 16 ms PLI a narrow track loop that
+  pull-in hands a few Hz of frequency error clears its phase lock flag for
+  40 to 100 ms without slipping, so the single-channel runs of
+  `model/loop_selftest` (5 Hz handoff error) use `LOSS_MS` 100. A
+  `LOSS_MS` of 100 would miss a half-cycle carrier jump for up to 308 ms,
+  so the specification keeps 40 (doc/unit_loop.rst, "Lock behaviour at low
+  C/N0").
+- After pull-in the narrow track DLL (0.5 Hz) lets the code drift by about
+  0.25 chip per second on Galileo and up to 0.45 chip per second on L1C with
+  TM61 in the model, so a channel that tracks for several hundred ms loses
+  prompt power and, at 35 dB-Hz, lock. The twin drifts the same way, so the
+  accuracy runs do not see it.
 - The pull-in set of most closed-loop tests locks from a 20 or 30 Hz carrier
   error but not from 40 Hz or more within 200 ms. The set that
   `tb/acq_handoff` uses after a search (PLL 40 Hz and DLL 10 Hz for 1 ms
@@ -415,9 +428,11 @@ Other:
   time reference were built. Of its tests, `tb/loops_accuracy_45`,
   `tb/replica_snr_loss`, `tb/accum_saturation`,
   `tb/multipath_discriminators`, `tb/dump_periods` and
-  `tb/loops_galileo_lock_short` passed on the present design, and
-  `tb/loops_accuracy_35_tracked` and `tb/loops_loss_reacq_short` failed as
-  listed. The full closed-loop
+  `tb/loops_galileo_lock_short` passed before the lock indicators were put
+  on a time base. With the time-based indicators `tb/loops_accuracy_35_tracked`,
+  `tb/loops_accuracy_45`, `tb/loops_galileo_lock_short`,
+  `tb/records_tracking_all40` and `tb/loops_all40_latency` passed and
+  `tb/loops_stale_lost` failed as listed. The full closed-loop
   runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
   other short closed-loop runs and the long acquisition cases were not run
   on it, so their figures in the results table come from the design before
