@@ -14,7 +14,10 @@ front-end design added F1 to F6. The review of the closure revisions added
 C1 to C6. A second review of those revisions, made before their RTL was
 changed, added T1 to T4 on the time reference, C7 on the channel
 controller and I1 to I5 on the dump rule, the record buffer, the
-coefficient banks and the acquisition status.
+coefficient banks and the acquisition status. A review of the specification
+of the time-based lock indicators, read while their RTL was written, added
+L1 to L7. None of them is fixed yet, and each is listed in the known issues
+of the README.
 
 .. list-table::
    :header-rows: 1
@@ -550,3 +553,86 @@ coefficient banks and the acquisition status.
      - The specification takes the accepted start.
      - top-level test ``records_acq``, which compares every status read of a
        search with the model
+   * - L1
+     - At a whole-signal 35 dB-Hz a 1 ms pull-in dump gives the E1 pilot
+       prompt an SNR of about 1.4, so the instantaneous PLI averages about
+       0.47 even at zero phase error (0.54 on L1C). The 16 ms filter
+       removes its spread but not this bias, so with ``pli_thresh`` 0.5 few
+       channels reach ``PULL_QUAL`` qualifying dumps in a row. The same mean
+       is about 0.83 on 4 ms dumps and 0.97 on 20 ms dumps, so one threshold
+       cannot serve every dump period.
+     - high
+     - None yet. Forming the PLI from the rail sums of a whole code period in
+       pull-in, or a pull-in threshold of its own, with the expected PLI at
+       35 dB-Hz stated for each dump period, would remove it.
+     - planned: pull-in trials at 35 dB-Hz with the specification's lock
+       settings (``tb/loops_accuracy_35`` is a listed known failure)
+   * - L2
+     - On 20 ms track dumps a 20 ms C/N0 window closes on its second dump
+       and spans 40 ms, as long as ``LOSS_MS`` 40, so one low estimate ends
+       lock. A two-dump estimate spreads by about 5.7 dB against 2.7 dB for
+       five dumps, and about 4 % of windows read below 30 dB-Hz at 35 dB-Hz.
+       On 10 ms L1C dumps two low values in a row end lock. After a host
+       NCO command in lock the first value decides alone.
+     - high
+     - None yet. The window must hold at least five dumps of the track
+       period and ``LOSS_MS`` must exceed the longest window by one dump,
+       with the loss bound stated per track period.
+     - planned: the 35 dB-Hz accuracy run on 20 ms and 10 ms track dumps.
+       ``tb/loops_accuracy_35_tracked`` and ``tb/loops_accuracy_levels``
+       use 4 ms track dumps
+   * - L3
+     - A handoff from the acquisition, 125 Hz off, enters lock with 0.7 to
+       3.4 Hz of frequency error, which swings a 5 Hz track PLL by 0.1 to
+       0.2 cycle for 40 to 100 ms and clears the phase lock flag, so lock
+       ends at ``LOSS_MS`` 40. ``LOSS_MS`` 100 holds lock but misses a
+       half-cycle jump for up to 308 ms, beyond the specification's 100 ms.
+       No stated setting does both.
+     - high
+     - None yet. Entering lock only once the frequency error is inside
+       what the track loop holds, for example by a condition on the FLL
+       error, would remove it.
+     - planned: the top-level handoff trials (``tb/acq_handoff``,
+       ``tb/acq_handoff_l1c``) on the specification's lock settings
+   * - L4
+     - With ``TRACK_MS`` 4, ``cn0_ms`` 20 and ``REACQ_DWELL`` 20, the first
+       dumps of a reacquisition entry still join the window of the lock
+       dumps before it, so the C/N0 of each entry is judged in the next
+       one, and a value measured in lock can end reacquisition on its first
+       dump.
+     - medium
+     - None yet. Clearing the C/N0 window on the first whole dump of each
+       entry and accepting a recovery only from a window inside the entry
+       would remove it.
+     - planned: a reacquisition test whose signal returns during one entry
+   * - L5
+     - A write of ``TRACK_MS`` 20 in lock on 4 ms dumps keeps the track set
+       designed for 4 ms, so the frequency path gain grows fivefold and the
+       rate path 25-fold per update, and a third-order 5 Hz set becomes
+       unstable. The order of a ``TRACK_MS`` write and a bank switch is not
+       stated.
+     - medium
+     - None yet. The specification must say that a track set serves one
+       ``TRACK_MS`` and give the order of the bank switch and the write.
+     - planned: ``tb/loops_mode_change`` with the order stated
+   * - L6
+     - The lock study gives a lowest channel mean of 30.0 dB-Hz at
+       35 dB-Hz and no lock dump with the code lock flag clear. With whole
+       dB-Hz values and a spread of about 2.7 dB both cannot hold, so
+       either the threshold has no margin on that channel or the figure is
+       wrong.
+     - medium
+     - None yet. The study must give each channel's mean and lowest
+       value, and ``cn0_thresh`` must be set from the measured low tail.
+     - ``loop_model_selftest study 45 35 SEED`` (``model/loop_study_35_1`` to
+       ``_3``), to be extended
+   * - L7
+     - The interface specification does not define the TLP result's
+       ``prompt_i``, ``prompt_q`` and ``exponent``, which the lock
+       estimators and the C/N0 scale use, so a verifier cannot tell which
+       ``CN0_OFFSET`` row applies to a combined channel.
+     - low
+     - None yet. The TLP result record must be added to the interface
+       specification with the source of each field.
+     - planned: ``model/loop_scale_35`` and ``model/loop_scale_45`` once the
+       record is specified

@@ -327,8 +327,25 @@ Tracking loops:
   with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
   45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
   the model's carrier phase stays 0.0064 cycle RMS from the twin (target
-  0.005). The 16-phase carrier wipeoff table causes it, and a 32-phase table
-  with the same 3-bit amplitudes left 0.00026 cycle.
+  0.005). The 16-phase carrier wipeoff table causes it (see the next item).
+- The carrier wipeoff table has 16 phases. A 32-phase table with the same
+  3-bit amplitudes was built and measured outside the repository: it brings
+  the model's carrier error on 20 ms dumps at 35 dB-Hz from 0.0054 to
+  0.0008 cycle RMS from the twin (target 0.005) and passed the engine bench,
+  the dump-comparing top-level tests and `tb/loops_accuracy_45`, but it was
+  not kept, because `tb/replica_snr_loss` and `model/snr_selftest`, which
+  pass with the 16-phase table, then fail their own standard-error limit of
+  0.05 dB (0.060 dB on the CBOC BOC(6,1) blanked rows). The 3-bit entries
+  differ in magnitude (|c|^2 of 8, 9 or 10), and when a harmonic of that
+  amplitude ripple meets the 31 kHz repetition of the TMBOC mask the
+  measured loss takes a bias that depends on the carrier phase. With 32
+  phases this happens near +-3,875 Hz, where both seeds above fall. The
+  16-phase table has the same resonance near +-2,583 Hz, which no test seed
+  draws, and there single model runs over 6 seeds of 10 ms came up to
+  0.353 dB from the expression for the TMBOC BOC(6,1) row, beyond the
+  0.3 dB target (0.381 dB at -3,875 Hz with 32 phases). A table whose
+  entries have one magnitude, or phase dither ahead of the table, would
+  remove the ripple and has not been built.
 - The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
   PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
   per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
@@ -343,6 +360,33 @@ Tracking loops:
   `LOSS_MS` of 100 would miss a half-cycle carrier jump for up to 308 ms,
   so the specification keeps 40 (doc/unit_loop.rst, "Lock behaviour at low
   C/N0").
+- Each coefficient bank holds two sets, pull-in and track, so overlay
+  sync runs on the pull-in set, and the loop state is not rescaled when the
+  dump period changes. Pull-in from the acquisition's accuracy (0.25 chip
+  and 125 Hz) at 35 dB-Hz is not met after two attempts. A revision with a
+  set per dump period (1 ms pull-in, the code period in overlay sync, the
+  track period), the rate integrator kept per millisecond and the
+  early-minus-late power discriminator on BOC(1,1) taps at 0.25 chip in
+  pull-in was built outside the repository and was bit-exact with its
+  model. Its seeded model trials (20 per pilot and level, four corners of
+  0.25 chip and 125 Hz included) locked on 20 of 20 seeds for both pilots
+  at 45 dB-Hz (slowest 185 ms) but on only 3 of 20 (Galileo) and 10 of 20
+  (L1C) at 35 dB-Hz within 400 ms, because on 1 ms dumps the FLL's cross
+  product is mostly noise. It ran on the lock indicators counted in dumps,
+  and it was not kept, because it had not been run with the time-based
+  ones. Longer pull-in dumps or a frequency search ahead of the FLL are
+  not built.
+- A review of the specification of the time-based lock indicators found
+  seven faults that are not fixed (doc/design_review.rst, L1 to L7). On
+  1 ms pull-in dumps at 35 dB-Hz the PLI averages about 0.47 at zero phase
+  error, below `pli_thresh` 0.5. On 20 ms track dumps a 20 ms C/N0 window
+  holds two dumps and spans as long as `LOSS_MS`, so one low estimate ends
+  lock. No stated `LOSS_MS` both holds lock after an acquisition handoff
+  and declares a half-cycle jump within 100 ms. The C/N0 window runs across
+  reacquisition entries. A write of `TRACK_MS` in lock keeps the track set
+  of the old period. The lock study's lowest channel mean of 30.0 dB-Hz
+  needs rechecking. The TLP result record is not in the interface
+  specification. The accuracy runs that pass use 4 ms track dumps.
 - After pull-in the narrow track DLL (0.5 Hz) lets the code drift by about
   0.25 chip per second on Galileo and up to 0.45 chip per second on L1C with
   TM61 in the model, so a channel that tracks for several hundred ms loses
