@@ -854,6 +854,9 @@ cores. The other closed-loop tests of ``make regress`` were not run again.
    * - ``tb/loops_half_cycle_short``
      - pass, 12 dumps bit-exact
      - 9.8 M, 466 s
+   * - ``tb/loops_large_doppler_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 434 s
    * - ``tb/records_tracking_one``
      - pass, 8 dumps bit-exact, on the 4 ms PLI described below
      - 4.3 M, 199 s

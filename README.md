@@ -366,7 +366,8 @@ Other:
   `tb/loops_galileo_lock_short` passed before the lock indicators were put
   on a time base. With the time-based indicators `tb/loops_accuracy_35_tracked`,
   `tb/loops_accuracy_45`, `tb/loops_galileo_lock_short`,
-  `tb/loops_half_cycle_short`, `tb/records_tracking_one`,
+  `tb/loops_half_cycle_short`, `tb/loops_large_doppler_short`,
+  `tb/records_tracking_one`,
   `tb/records_tracking_all40` and `tb/loops_all40_latency` passed and
   `tb/loops_stale_lost` failed as listed. The full closed-loop
   runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
