@@ -264,14 +264,11 @@ Acquisition:
   (15.1) would give a false detection in more than half of the L1C
   searches. The L1C miss of the target trials (seed 1) is noise, and the
   twin misses it too.
-- The top-level model answers the 0x00500 block, but `ACQ_STATUS` bits 0 to
-  3 and `IRQ_STATUS.ACQ_DONE` are not compared until the test reports the
-  end of the search, and `tb/records_acq` uses its own stand-in for the
-  block. The specification does not say what the peak flags of
-  `ACQ_STATUS` read between a start and its result. An acquisition record
-  delays measurement and event records in ring 0 by one record, which no
-  top-level test covers. The preload hook of the testbenches writes the
-  snapshot macros directly and checks nothing.
+- `tb/records_acq` polls `ACQ_STATUS` and `IRQ_STATUS` through each search
+  and compares them with the model's acquisition block, with an
+  acquisition record that holds a measurement and an event record behind
+  it in ring 0. The preload hook of the testbenches writes the snapshot
+  macros directly and checks nothing.
 - The whole engine meets 409.2 MHz before placement with 631.2 ps to spare
   (`make synth-cg_acq`, 287,504 cells and 95 macros), but it has not been
   placed. The FFT step enable (about 11,000 flops) and the 62 bank macros
