@@ -498,11 +498,6 @@ Other:
   twins running), 2.6 % in the Verilator runtime, 1.7 % in the harness,
   1.7 % in the twins, 1.2 % in the model and 0.2 % in the signal
   synthesizer, so only a faster design evaluation can bring the rest back.
-- The loop model accepts a `REACQ_CFG` write whose `REACQ_DWELL` is below
-  the `cn0_dumps` in force, which the specification and the design refuse
-  with SLVERR. A first version of `tb/loops_loss_reacq_short` wrote such a
-  dwell, and every record after the refused write differed. The test now
-  writes the dwell of the long run.
 - The wall-clock limits of the test runner and of `make mutants` assume a
   machine that is not oversubscribed. At a load of 30 on 8 cores
   `acq_search/search_trials_l1c_42` was stopped after 180 processor seconds
