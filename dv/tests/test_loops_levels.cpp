@@ -24,7 +24,6 @@ constexpr double kStrongCn0 = 45.0;
 constexpr double kWeakCn0 = 35.0;
 constexpr int kSatellites = 8;
 constexpr int kTrackMs = 4;
-constexpr int kCn0Dumps = 4;
 constexpr uint64_t kWindowSamples = 50 * kSamplesPerMs;
 constexpr uint64_t kPointSamples = 4092;
 
@@ -62,11 +61,10 @@ void write_all(Harness &h, const std::vector<RegWrite> &writes) {
   for (const RegWrite &w : writes) h.check(h.write(w.first, w.second), "write 0x%05x refused", w.first);
 }
 
-// Lock settings that reach lock a few dumps after the first C/N0 estimate,
-// as the short closed-loop tests use, because the handoff is accurate
+// Lock on the first C/N0 estimate, because the handoff is accurate
+// The lock indicators keep the settings of the specification, which hold lock at 35 dB-Hz.
 CommonPlan quick_lock_plan() {
   CommonPlan plan = common_plan();
-  plan.lock.cn0_dumps = kCn0Dumps;
   plan.ctrl.pull_qual = 1;
   plan.ctrl.ovl_confirm = 2;
   plan.ctrl.ovl_errors = 0;
