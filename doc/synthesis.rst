@@ -1293,3 +1293,69 @@ and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
 been laid out, so the part has no passing layout with the present
 constraints. In run 3, with the present budgets, every input path from the
 pipeline kept at least 106.7 ps of setup slack at WC.
+
+Layout of the small units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timebase, host interface, code memory and dump arbiter were laid out
+whole with ``make pnr`` and two flow cores each, beside other jobs. The
+host interface and the dump arbiter have far more ports than their cells
+can border at 45 % utilization, so their first runs stopped at pin
+placement (1,382 pins against 1,124 positions, and 4,052 against 1,712).
+``syn/config.mk`` now sizes their floorplans by the ports, at 12 % and 6 %.
+
+.. list-table:: Layout figures of the small units, from ``make pnr-table``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Router DRC
+     - Run time
+   * - ``cg_timebase``
+     - 8,457
+     - 1,120.9
+     - 50.6 %
+     - +60.1
+     - +279.8
+     - +20.3
+     - +26.4
+     - 0
+     - 1:34:13
+   * - ``cg_host_if``
+     - 3,600
+     - 348.0
+     - 15.7 %
+     - +879.2
+     - +1,201.7
+     - +14.9
+     - +33.7
+     - 0
+     - 0:54:34
+   * - ``cg_code_mem``
+     - 6,847
+     - 435.9
+     - 30.5 %
+     - +815.7
+     - +1,131.2
+     - +2.5
+     - −18.6
+     - 0
+     - 1:09:55
+
+``cg_timebase`` and ``cg_host_if`` pass ``make pnr-UNIT``. The timebase's
+worst setup path is ``sample_i`` to ``meas_release_ack_o`` through seven
+cells against the two port budgets. ``cg_code_mem`` is routed with no
+violation and meets setup, but 32 endpoints fail hold at BC by up to
+18.6 ps, all of them data, address and enable pins of the SRAM macros driven
+from the host and refill registers through one or two cells. The flow
+repairs hold at WC only, where the same paths keep 2.5 ps. ``cg_dump_arb``
+stopped in clock-tree synthesis on its second run: the hold repair reached
+its limit of buffers with the output registers 118 ps short, because the
+5 % minimum input delay is measured from the ideal clock while the
+registers see the propagated clock. Neither has had a further attempt.
