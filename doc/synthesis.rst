@@ -1353,9 +1353,10 @@ worst setup path is ``sample_i`` to ``meas_release_ack_o`` through seven
 cells against the two port budgets. ``cg_code_mem`` is routed with no
 violation and meets setup, but 32 endpoints fail hold at BC by up to
 18.6 ps, all of them data, address and enable pins of the SRAM macros driven
-from the host and refill registers through one or two cells. The flow
-repairs hold at WC only, where the same paths keep 2.5 ps. ``cg_dump_arb``
-stopped in clock-tree synthesis on its second run: the hold repair reached
-its limit of buffers with the output registers 118 ps short, because the
-5 % minimum input delay is measured from the ideal clock while the
-registers see the propagated clock. Neither has had a further attempt.
+from the host and refill registers through one or two cells. The same
+paths keep 2.5 ps at WC, so the hold repair left the BC corner short.
+``cg_dump_arb`` stopped in clock-tree synthesis on its second run: the hold
+repair reached its limit of buffers with the output registers 118 ps
+short. A likely cause, which has not been checked, is that the 5 % minimum
+input delay is counted from the ideal clock edge while the registers see
+the propagated clock. Neither unit has had a further attempt.
