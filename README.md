@@ -234,6 +234,7 @@ rows. Together with the two-level run the stages add up to about 10,350 to
 | Reset from X in Icarus, each unit netlist of the stitched top alone (ten units and the four engines with their parts) | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
+| Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
@@ -432,18 +433,28 @@ Replica performance and synthesis:
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
-- One unit has been laid out. `cg_engine_acc_boc6` passed
-  `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`
-  with the earlier register budgets of 15 % and 85 % between engine parts:
+- `cg_engine_acc_boc6` has no passing layout with the present register
+  budgets of 20 % and 80 % between engine parts after two attempts. With
+  the earlier budgets of 15 % and 85 % it passed
+  `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
   (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
-  (BC), from `make pnr-table`. With the present budgets of 20 % and 80 %
-  the part has not passed. A run with them and more spreading, limited to
-  two passes of detailed routing, ended with 352 router violations, worst
-  setup slack +106.7 ps (WC) and +279.8 ps (BC), and worst hold slack
-  +52.9 ps (WC) and +49.3 ps (BC).
-- Not run: the layout of the other engine parts and of the units in
-  `PNR_UNITS` (so `make pnr` as a whole).
+  (BC), from `make pnr-table`. A run with the present budgets and more
+  spreading, limited to two passes of detailed routing, ended with 352
+  router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
+  and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
+- `cg_code_mem` is routed with no violation and meets setup, but 32 paths
+  from its host and refill registers into the SRAM macro pins fail hold at
+  BC by up to 18.6 ps (+2.5 ps at WC), after one attempt
+  (`make pnr-cg_code_mem`). `cg_dump_arb` has no layout after two
+  attempts: the first stopped at pin placement (4,052 ports), and the
+  second, on a floorplan sized by its ports, stopped in clock-tree
+  synthesis when the hold repair ran out of buffers with its output
+  registers 118 ps short.
+- Not run: the layout of `cg_frontend`, `cg_replica` and the engine parts
+  other than `cg_engine_acc_boc6`, so `make pnr` as a whole has not
+  passed. Of `PNR_UNITS`, `cg_timebase` and `cg_host_if` pass (see
+  doc/synthesis.rst, "Layout of the small units").
 - Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`).
   Verilator parsed the netlist and the ASAP7 cell models and then ran out
   of its 8 GB limit 86 seconds into elaboration, so no model was built.
