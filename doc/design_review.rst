@@ -404,6 +404,21 @@ of the README.
        35 dB-Hz test passes, and at 45 dB-Hz two Galileo cases read up to
        3.2 dB low, a listed known issue. The lock estimator bench
        ``lock_tb`` checks the offsets bit for bit with random values
+   * - C5
+     - "One sample" of acquisition accuracy reads as 0.025 chip elsewhere,
+       while a snapshot sample is 0.25 chip. At 0.25 chip the BOC(6,1)
+       early and late taps of TM61 sit outside their main lobe, so a
+       channel handed off at that error cannot pull in on them.
+     - medium
+     - Not built. The pull-in bound is 0.25 chip and 125 Hz (one snapshot
+       sample and one bin), and pull-in must use BOC(1,1) early and late
+       taps wide enough for it. A revision with the early-minus-late power
+       discriminator on BOC(1,1) taps at 0.25 chip in pull-in was tried
+       and not kept (README known issues), so the closed-loop tests hand
+       off the present pull-in set from smaller errors.
+     - planned: seeded pull-in trials, 20 per pilot and level, from the
+       four corners of 0.25 chip and 125 Hz. ``tb/acq_handoff`` and
+       ``tb/acq_handoff_l1c`` pull in from the acquisition's own result
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset
        names a sample index that the first sample after the reset takes
