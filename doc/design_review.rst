@@ -349,14 +349,13 @@ of the README.
        0.005 cycle unseen, because the accuracy runs moved to the longer
        tier.
      - high
-     - Partly met. ``make test`` measures the tracking accuracy at 45 and
-       at 35 dB-Hz in one 40-channel run (``tb/loops_accuracy_levels``,
-       whose 35 dB-Hz part is a listed failure that cannot hide a failure
-       at 45 dB-Hz), the 40-dump update time, the search times and the
-       seeded detection trials. The SNR losses (about 900 processor
-       seconds) still run in ``make regress`` only, because the measured
-       stages already add up to about 10,350 to 10,600 processor seconds,
-       against the 10,000 that CI allows. The README lists this as a known issue.
+     - Partly met. ``make test`` measures the 40-dump update time, the
+       search times and the seeded detection trials. The tracking accuracy
+       at 45 and 35 dB-Hz (``tb/loops_accuracy_levels``, one 40-channel run
+       of both levels, or the two separate runs) and the SNR losses run in
+       ``make regress`` only, because with them the stages add up to more
+       than the 10,000 processor seconds that CI allows. The README lists
+       this as a known issue.
      - ``tb/loops_accuracy_levels``, the tier table of the test plan and
        the processor time of each CI stage printed by ``.ci/run``
    * - C2

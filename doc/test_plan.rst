@@ -28,11 +28,12 @@ run of that top-level test with seed N. ``make regress`` builds only the
 suites that hold one of its tests.
 
 ``make test`` runs every unit bench, the model self-tests and the directed
-and random top-level tests, and it measures every stated target once but
-the replica SNR loss, in the tests below. The SNR-loss run stays in
-``make regress`` because the whole CI run would otherwise use more than
-10,000 processor seconds (see `Run time of the checks`_), which leaves part
-of review finding C1 open. You must run it with ``make regress``.
+and random top-level tests, and it measures the stated targets in the
+tests below, except the tracking accuracy and the replica SNR loss. Those
+two runs stay in ``make regress`` because the whole CI run would otherwise
+use more than 10,000 processor seconds (see `Run time of the checks`_),
+which leaves part of review finding C1 open. You must run them with
+``make regress``.
 
 .. list-table::
    :header-rows: 1
@@ -42,8 +43,9 @@ of review finding C1 open. You must run it with ``make regress``.
      - Tier
    * - tracking accuracy at 45 dB-Hz and at 35 dB-Hz, 40 channels, 50 ms
        after lock
-     - ``tb/loops_accuracy_levels`` (its 35 dB-Hz part is a known failure)
-     - test
+     - ``tb/loops_accuracy_levels``, ``tb/loops_accuracy_45``,
+       ``tb/loops_accuracy_35_tracked``
+     - regress
    * - replica SNR loss
      - ``tb/replica_snr_loss``
      - regress
@@ -65,10 +67,14 @@ reach lock a few dumps after the first C/N0 estimate (``PULL_QUAL`` 1,
 ``OVL_CONFIRM`` 2, ``OVL_ERRORS`` 0). Each channel is compared with a twin
 started from its slot for 50 ms, the signal then drops to 35 dB-Hz, and
 fresh twins compare another 50 ms. Every channel must be beside its twin
-within 150 ms of the handoff and within 5 ms of the drop. The run replaces
-``tb/loops_accuracy_45`` and ``tb/loops_accuracy_35_tracked`` in
-``make test`` at the cost of one pull-in, and both stay in
-``make regress``.
+within 150 ms of the handoff and within 5 ms of the drop. It measures
+both levels at the cost of one pull-in. With the lock indicators on a time
+base it keeps the specification's lock settings (a 20 ms C/N0 window and a
+16 ms PLI), so lock comes later than with the short tests' settings. A
+partial run in a full ``.ci/run`` had reached 12 M core cycles with no
+channel in lock yet, at about 11,800 core cycles per processor second on a
+loaded machine, which put the whole run near 3,000 processor seconds, so
+it moved to ``make regress`` with the two separate accuracy runs.
 
 The test prints ``part 45_dBHz`` and ``part 35_dBHz`` with the errors of
 each level. A known issue can name one part (``suite/test:part`` in

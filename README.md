@@ -154,14 +154,15 @@ make pnr-table # layout figures of the unit build folders
 
 The tests come in two tiers. `make test` runs on every landing: every unit
 bench, the model self-tests and the directed and random top-level tests.
-It measures the targets with the two-level accuracy run (40 channels locked
-at 45 dB-Hz and compared with their twins for 50 ms, then for another 50 ms
-at 35 dB-Hz), the 40-dump update time, the search times and the seeded
+It measures the 40-dump update time, the search times and the seeded
 detection trials in the model and on the whole-search bench. Every dump,
-TLP result and update is compared bit for bit with the model. The replica
-SNR losses are measured by `make regress` only, which is a known issue
-below. `make regress` holds the longer runs: the SNR-loss run, the separate
-accuracy runs, the full closed-loop runs and their short forms, the 35 dB-Hz pull-in run, both handoff trials from the ADC port, the
+TLP result and update is compared bit for bit with the model. The tracking
+accuracy and the replica SNR losses are measured by `make regress` only,
+which is a known issue below. `make regress` holds the longer runs: the
+two-level accuracy run (40 channels locked at 45 dB-Hz and compared with
+their twins for 50 ms, then for another 50 ms at 35 dB-Hz), the separate
+accuracy runs, the SNR-loss run, the full closed-loop runs and their short
+forms, the 35 dB-Hz pull-in run, both handoff trials from the ADC port, the
 long acquisition cases, the saturation, multipath and dump-period runs and
 more seeds. You must run `make regress` as well as `make test` before a
 release and after any change to the replica, code memory, timebase, update
@@ -215,7 +216,7 @@ rows. Together with the two-level run the stages add up to about 10,350 to
 | Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
 | Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
 | Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
-| Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make test` (`tb/loops_accuracy_levels`) |
+| Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz, with the lock indicators counted in dumps (not run since they moved to a time base) | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make regress` (`tb/loops_accuracy_levels`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
