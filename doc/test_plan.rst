@@ -3123,70 +3123,58 @@ caches its compiled objects with ccache in the build folder
      - Measured by
    * - lint and elab
      - 500
-     - 53 and 41
-     - 134 and 44
+     - 69 and 49
+     - 867 and 831
      - ``.ci/run``
-   * - test, without ``tb/loops_accuracy_levels``
+   * - test
      - 5,500
-     - 4,906 (1,453 in builds, 3,427 in tests)
-     - 4,100
+     - 5,406 (1,611 in builds, 3,772 in tests)
+     - 1,985
      - ``.ci/run``
-   * - ``tb/loops_accuracy_levels``
-     - in test
-     - 2,031
-     - 3,209
-     - ``cg_tb loops_accuracy_levels 1``
    * - coverage
      - 1,200
-     - 1,117
-     - not kept
-     - ``.ci/run``, earlier run
+     - 1,069
+     - 728
+     - ``.ci/run``
    * - formal
      - 400
-     - 443
-     - not kept
-     - ``.ci/run``, earlier run
+     - 402
+     - 377
+     - ``.ci/run``
    * - mutants
      - 1,500
-     - 2,004, and 1,763 in the earlier run
+     - 2,004
      - 1,483
-     - ``make mutants JOBS=2``, ``.ci/run``
+     - ``make mutants JOBS=2`` alone
    * - whole run
      - 10,000
-     - about 10,350 to 10,600, summed from the rows above
-     - not measured
-     - none
+     - 6,995 before mutants, about 9,000 with the mutants row
+     - not measured to its end
+     - ``.ci/run``
 
-The lint, elab and test rows come from one ``.ci/run`` of the design
-before the two-level accuracy run was added, on a clean checkout with an
-empty compiler cache, on 8 cores at a load average of about 30. The
-profile-fed build took 952 processor seconds of the 1,453 in builds and
-ended at 1,159 s, and the top-level tests took 2,186 processor seconds and
-the others 1,241. The coverage, formal and mutants rows come from an
-earlier full run (9,351 processor seconds and 1,846 s of wall time on 8
-cores), because the later run had not finished those stages. The two-level
-run was measured alone on the profile-fed build at a load average of 20 to
-30 (48.5 M core cycles, 23,900 core cycles per processor second).
+The ``.ci/run`` rows come from one full run of the landed design on a
+clean checkout with an empty compiler cache and an empty ``HOME``, on 8
+cores, with other jobs at a load average of 10 to 15 during the first half
+of the test stage. Lint and elab ran at the lower priority of the second
+lane, beside the builds of the tests. In that run
+``tb/loops_accuracy_levels`` was still in ``make test``. It was stopped
+after 1,129 s with its processor time left out of the test row, and it
+then moved to ``make regress``, because with the specification's lock
+settings (a 20 ms C/N0 window and a 16 ms PLI) it had reached 12 M core
+cycles with no channel in lock, at about 11,800 core cycles per processor
+second, which put it near 3,000 processor seconds. The mutants stage of
+that run had not finished when this table was written, so its row comes
+from a run of ``make mutants JOBS=2`` alone at a load average of about 22.
+All 64 rows passed there (52 killed, 10 proved equivalent, 2 waived), its
+builds ended at 909 s, and the compiler cache answered 92 of their 285
+compiles. The shared ``tb`` copy took 604 s of wall time to build, and the
+faults M12, M18, M36 and M37 were built alone because their lines cannot
+carry a select.
 
-``make mutants JOBS=2`` was run alone on this design with the shared bench
-library at a load average of about 22. All 64 rows passed (52 killed, 10
-proved equivalent, 2 waived), its builds ended at 909 s, and the compiler
-cache answered 92 of their 285 compiles. The shared ``tb`` copy took 604 s
-of wall time to build, and the faults M12, M18, M36 and M37 were built
-alone because their lines cannot carry a select.
-
-The sum is about 10,350 to 10,600 processor seconds, or 87 to 89 minutes on
-two cores,
-which is over the 10,000 that ``.ci/run`` allows. The shared bench library
-below saves one of the two compiles of the tests and model in the
-profile-fed build and lets the coverage and planted-fault builds of the
-top level take them from the cache, but no full ``.ci/run`` has measured
-the result. ``tb/replica_snr_loss`` (900 processor seconds in a full run) and
-the short closed-loop runs (about 4,500 together) therefore stay in
-``make regress``. On 8 cores the two-level run makes the longest path of a
-CI run about 1,200 s of profile-fed build followed by 2,000 to 3,200 s of
-simulation, well over the half hour that the stages in parallel would
-otherwise take.
+``tb/replica_snr_loss`` (900 processor seconds in a full run), the
+two-level accuracy run and the short closed-loop runs (about 4,500
+together) stay in ``make regress``, because with them the run would pass
+the 10,000 processor seconds that ``.ci/run`` allows.
 
 A CI run compiles these builds:
 
