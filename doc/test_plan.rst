@@ -3143,13 +3143,13 @@ caches its compiled objects with ccache in the build folder
      - ``.ci/run``
    * - mutants
      - 1,500
-     - 2,004
-     - 1,483
-     - ``make mutants JOBS=2`` alone
+     - 1,952
+     - 808
+     - ``.ci/run``
    * - whole run
      - 10,000
-     - 6,995 before mutants, about 9,000 with the mutants row
-     - not measured to its end
+     - 8,947, about 75 minutes on two cores
+     - 3,611
      - ``.ci/run``
 
 The ``.ci/run`` rows come from one full run of the landed design on a
@@ -3162,10 +3162,10 @@ after 1,129 s with its processor time left out of the test row, and it
 then moved to ``make regress``, because with the specification's lock
 settings (a 20 ms C/N0 window and a 16 ms PLI) it had reached 12 M core
 cycles with no channel in lock, at about 11,800 core cycles per processor
-second, which put it near 3,000 processor seconds. The mutants stage of
-that run had not finished when this table was written, so its row comes
-from a run of ``make mutants JOBS=2`` alone at a load average of about 22.
-All 64 rows passed there (52 killed, 10 proved equivalent, 2 waived), its
+second, which put it near 3,000 processor seconds. All 64 planted bugs
+passed in that run (52 killed, 10 proved equivalent, 2 waived). In an
+earlier run of ``make mutants JOBS=2`` alone at a load average of about
+22 the stage took 2,004 processor seconds, its
 builds ended at 909 s, and the compiler cache answered 92 of their 285
 compiles. The shared ``tb`` copy took 604 s of wall time to build, and the
 faults M12, M18, M36 and M37 were built alone because their lines cannot

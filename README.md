@@ -189,8 +189,8 @@ SymbiYosys.
 | test | 5,406 (1,611 in builds, 3,772 in tests) | 1,985 | `.ci/run` |
 | coverage | 1,069 | 728 | `.ci/run` |
 | formal | 402 | 377 | `.ci/run` |
-| mutants | 2,004 | 1,483 | `make mutants JOBS=2` alone; the stage of the full run had not finished when this table was written |
-| whole run | 6,995 without mutants, about 9,000 with the mutants figure above | | `.ci/run` |
+| mutants | 1,952 | 808 | `.ci/run` |
+| whole run | 8,947 (about 75 minutes on two cores) | 3,611 | `.ci/run` |
 
 These figures come from one full `.ci/run` of the landed design on a clean
 checkout with an empty compiler cache and an empty HOME, on 8 cores, with
@@ -200,8 +200,9 @@ half of the test stage, which raises processor time. In that run
 1,129 s, with its processor time left out of the test row, and it then
 moved to `make regress`, because with the specification's lock settings it
 had reached 12 M core cycles with no channel in lock at about 11,800 core
-cycles per processor second. Every other test of `make test` passed, and
-`model/loop_selftest` failed as listed. The lint and elab stages ran at a
+cycles per processor second. Every other test of `make test` passed,
+`model/loop_selftest` failed as listed, and the 64 planted bugs gave 52
+killed, 10 proved equivalent and 2 waived. The lint and elab stages ran at a
 lower priority beside the tests, which explains their wall time.
 
 ## Measured results
@@ -496,7 +497,7 @@ Other:
   those changes.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
   in CI's 120 minutes on two cores. A full run of the landed design took
-  6,995 before its mutants stage (lint 69, elab 49, test 5,406, coverage 1,069, formal 402), and the mutants stage took 2,004 in a run of its own processor seconds without `tb/loops_accuracy_levels` (see the
+  8,947 processor seconds without `tb/loops_accuracy_levels` (see the
   table under "Running the checks"). The two-level accuracy run needs
   about 3,000 processor seconds with the specification's lock settings, and
   `tb/replica_snr_loss` about 900, so both stay in `make regress`, and
