@@ -2351,6 +2351,15 @@ millisecond ``b``, ``c[4,092 b]`` to ``c[4,092 b + 4,091]``. The code is read
 when the search starts, and you must not rewrite the channel's pilot code
 until the search has finished. Code Doppler is not applied.
 
+The chips named in the 33-bit mask ``ACQ_BLANK`` are left out of the
+replica. Code sample ``t`` is 0 when bit ``(t >> 2) mod 33`` of the mask is
+set. For the L1C pilot you should set ``ACQ_BLANK`` to the channel's TMBOC
+position mask, the same mask that its tracking replica uses. The decimator
+removes the BOC(6,1) chips of the pilot, so these replica samples would
+only add noise, and leaving them out raises the cell SNR by
+``10 log10(33 / 29)`` = 0.56 dB. With the reset value 0 every chip is used,
+which is the right setting for the Galileo pilot.
+
 Search
 ~~~~~~
 
@@ -2573,7 +2582,9 @@ truth, that is when
 where ``p`` is the incoming code phase at snapshot sample 0 in samples,
 ``fd`` the Doppler in hertz from the centre ``f0``, and ``phase + 0.5`` the
 centre of the reported quarter chip. The ten trials of each signal also
-require every pilot found to be detected at the reset ``ACQ_CFAR``.
+require every pilot found to be detected at the reset ``ACQ_CFAR``. The L1C
+trials set ``ACQ_BLANK`` to the TMBOC positions of the pilot (chips 0, 4, 6
+and 29 of every 33), and the Galileo trials leave it at 0.
 
 Search order
 ^^^^^^^^^^^^
@@ -3053,7 +3064,7 @@ All fields come from the dump record of the dump stream.
      - reserved
 
 The record carries the settings and the result of the search that raised
-``ACQ_DONE``.
+``ACQ_DONE``. ``ACQ_SCALE`` and ``ACQ_BLANK`` are not in it.
 
 Reset of the memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3679,6 +3690,15 @@ search ends or a core reset.
      - ``ACQ_PEAKp_BIN``
      - RO
      - [7:0] bin ``b``, signed; [8] valid; [9] detected
+   * - ``0x570``
+     - ``ACQ_BLANK_LO``
+     - RW
+     - ``ACQ_BLANK`` [31:0], bit ``i`` for the chips at position ``i`` of
+       33, reset 0
+   * - ``0x574``
+     - ``ACQ_BLANK_HI``
+     - RW
+     - [0] ``ACQ_BLANK`` [32], reset 0
 
 ``capturing`` is set from the accepted start until the last snapshot sample
 is written, and ``busy`` until the search ends. A capture starts at the

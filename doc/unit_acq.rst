@@ -94,7 +94,10 @@ snapshot reports the same flag. Preloading a snapshot clears it.
 The code generator keeps two code words ahead of the sample it sends and
 has one read in flight at a time, which is enough for one chip every four
 cycles. The engine of a channel is found by comparison with the slot
-boundaries, with no divider.
+boundaries, with no divider. The generator also counts each chip's position
+in the 33-chip ``ACQ_BLANK`` mask and sends 0 for a chip whose bit is set.
+The count restarts at every block, because a block starts at chip
+``1,023 b`` and 1,023 is 31 times 33.
 
 The mixer fetches snapshot rows into a two-row buffer, advances the phase
 by the frequency word per sample from ``j0 F`` (found with two partial
@@ -386,7 +389,9 @@ build and run it with ``make -f dv/acq_tb/build.mk acq_tb_run``, and
      - model capture, every snapshot row
    * - ``code_blocks``
      - every code block of a Galileo (``K`` = 4) and an L1C (``K`` = 10)
-       channel, with random read stalls and latency
+       channel, with random read stalls and latency, then of an L1C channel
+       with the TMBOC chips blanked and of a Galileo channel with a random
+       33-bit blanking mask
      - model code samples
    * - ``signal_spectrum``
      - noise with an in-band CW, captured at scale 16, an energy pass over

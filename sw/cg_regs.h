@@ -510,6 +510,8 @@
 #define CG_ACQ_PEAK_CODE(p) (0x544u + 0x10u * (unsigned)(p))
 #define CG_ACQ_PEAK_BIN(p) (0x548u + 0x10u * (unsigned)(p))
 #define CG_ACQ_PEAKS 3u
+#define CG_ACQ_BLANK_LO 0x570u
+#define CG_ACQ_BLANK_HI 0x574u
 #define CG_ACQ_SNAPSHOT_MAX 130944u
 #define CG_ACQ_DECIM_DELAY 100u
 #define CG_ACQ_CFAR_RESET 314u

@@ -163,11 +163,12 @@ uint32_t Bench::read_row(uint32_t row) {
 }
 
 std::vector<int64_t> Bench::code_block(int channel, int block, const std::vector<uint32_t> &pilot,
-                                       int &read_errors) {
+                                       uint64_t blank, int &read_errors) {
   std::vector<int64_t> samples;
   top_->code_start = 1;
   top_->code_channel = channel;
   top_->code_block = block;
+  top_->code_blank = blank;
   tick();
   top_->code_start = 0;
 

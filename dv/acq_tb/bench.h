@@ -47,7 +47,8 @@ class Bench {
 
   // Generate code block `block` of a channel, answering the reads from
   // `pilot` (the channel's pilot words) with random stalls and latency
-  std::vector<int64_t> code_block(int channel, int block, const std::vector<uint32_t> &pilot, int &read_errors);
+  std::vector<int64_t> code_block(int channel, int block, const std::vector<uint32_t> &pilot, uint64_t blank,
+                                  int &read_errors);
 
   // Candidate list: clear it for a code period, offer one cell, read an entry
   struct Entry {

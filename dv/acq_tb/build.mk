@@ -44,7 +44,7 @@ ACQ_TB_FLAGS := \
   -Wno-fatal \
   -j $(ACQ_TB_JOBS) \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$(SLOW_OPT) OPT_GLOBAL=-O2" \
-  -CFLAGS "-std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb" \
+  -CFLAGS "-std=c++20 -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb -I$(ACQ_TB_ROOT)/dv/tb" \
   --Mdir $(ACQ_TB_BUILD)
 
 ACQ_TB_BIN := $(ACQ_TB_BUILD)/Vtb_acq
@@ -78,6 +78,7 @@ ACQ_SEARCH_CPP := \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_fft.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_model.cpp \
   $(ACQ_TB_ROOT)/dv/model/cg_acq_search.cpp \
+  $(ACQ_TB_ROOT)/dv/model/cg_fe_model.cpp \
   $(ACQ_TB_ROOT)/dv/tb/synth.cpp
 
 ACQ_SEARCH_INCLUDES := -I$(ACQ_TB_ROOT)/dv/model -I$(ACQ_TB_ROOT)/dv/acq_tb -I$(ACQ_TB_ROOT)/dv/tb

@@ -10,12 +10,14 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "cg_acq_fft.h"
 #include "bench.h"
 #include "cg_acq_model.h"
 #include "cg_acq_search.h"
+#include "synth.h"
 
 namespace acq_tb {
 int check_candidate_merges(Bench &bench, std::mt19937_64 &rng);
@@ -146,16 +148,22 @@ int check_captures(Bench &bench, std::mt19937_64 &rng) {
 }
 
 // Generate every code block of a Galileo and an L1C channel and compare
-// them with the model's code samples
+// them with the model's code samples, with no chips blanked, with the TMBOC
+// positions and with a random mask
 int check_code(Bench &bench, std::mt19937_64 &rng) {
   int errors = 0;
-  for (const auto &[channel, period] : std::vector<std::pair<int, int>>{{7, 4}, {39, 10}}) {
+  const uint64_t random_mask = rng() & ((uint64_t{1} << cg::acq::kMaskLength) - 1);
+  const std::vector<std::tuple<int, int, uint64_t>> runs = {
+      {7, 4, 0}, {39, 10, 0}, {21, 10, tb::kTmbocMask}, {3, 4, random_mask | (uint64_t{1} << 32)}};
+  for (const auto &[channel, period, blank] : runs) {
     std::vector<uint32_t> pilot(320);
     for (auto &word : pilot) word = static_cast<uint32_t>(rng());
-    const auto code = cg::acq::code_samples(pilot, period);
+    const auto code = cg::acq::code_samples(pilot, period, blank);
+    std::printf("  channel %d, K %d, blanked chips 0x%09llx\n", channel, period,
+                static_cast<unsigned long long>(blank));
     for (int block = 0; block < period; ++block) {
       int read_errors = 0;
-      const auto seen = bench.code_block(channel, block, pilot, read_errors);
+      const auto seen = bench.code_block(channel, block, pilot, blank, read_errors);
       int mismatches = seen.size() == 8192 ? 0 : 1;
       for (size_t t = 0; t < seen.size(); ++t) {
         const int64_t want = t < 4092 ? 16384 * code[4092 * block + t] : 0;

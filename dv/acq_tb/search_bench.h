@@ -32,6 +32,8 @@ enum Reg : uint32_t {
   kAcqPeakValue = 0x540,
   kAcqPeakCode = 0x544,
   kAcqPeakBin = 0x548,
+  kAcqBlankLo = 0x570,
+  kAcqBlankHi = 0x574,
 };
 
 constexpr uint32_t kStatusBusy = 1u << 0;

@@ -27,6 +27,8 @@ class ModelTarget : public Target {
       case kAcqDoppler: doppler_ = data; return true;
       case kAcqCfar: cfar_ = data & 0xFFFFu; return true;
       case kAcqScale: scale_ = data & 0xFFu; return true;
+      case kAcqBlankLo: blank_ = (blank_ & ~uint64_t{0xFFFFFFFF}) | data; return true;
+      case kAcqBlankHi: blank_ = (blank_ & 0xFFFFFFFFu) | (uint64_t{data & 1u} << 32); return true;
       case kAcqLength: length_ = std::min<uint32_t>(data & 0x3FFFCu, acq::kSnapshotMax); return true;
       case kAcqCaptureLo: capture_ = (capture_ & ~uint64_t{0xFFFFFFFF}) | data; return true;
       case kAcqCaptureHi: capture_ = (capture_ & 0xFFFFFFFFu) | (uint64_t{data} << 32); return true;
@@ -45,6 +47,8 @@ class ModelTarget : public Target {
       case kAcqDoppler: return doppler_;
       case kAcqCfar: return cfar_;
       case kAcqScale: return scale_;
+      case kAcqBlankLo: return static_cast<uint32_t>(blank_);
+      case kAcqBlankHi: return static_cast<uint32_t>(blank_ >> 32);
       case kAcqLength: return length_;
       case kAcqCaptureLo: return static_cast<uint32_t>(capture_);
       case kAcqCaptureHi: return static_cast<uint32_t>(capture_ >> 32);
@@ -139,6 +143,7 @@ class ModelTarget : public Target {
     doppler_ = 0;
     cfar_ = acq::kCfarReset;
     scale_ = 128;
+    blank_ = 0;
     length_ = acq::kSnapshotMax;
     capture_ = 0;
     busy_ = capturing_ = done_ = held_ = search_due_ = false;
@@ -156,6 +161,7 @@ class ModelTarget : public Target {
     s.blocks = (search_ >> 16) & 0x1F;
     s.doppler_word = static_cast<int32_t>(doppler_);
     s.cfar = static_cast<uint16_t>(cfar_);
+    s.blank = blank_;
     return s;
   }
 
@@ -191,7 +197,7 @@ class ModelTarget : public Target {
   }
 
   void finish() {
-    const auto code = acq::code_samples(pilot_.at(running_.channel), running_.period_ms);
+    const auto code = acq::code_samples(pilot_.at(running_.channel), running_.period_ms, running_.blank);
     const auto result = acq::search(snapshot_, code, running_);
     words_ = acq::result_words(result);
     search_due_ = false;
@@ -233,6 +239,7 @@ class ModelTarget : public Target {
   std::vector<Record> records_;
   uint32_t ctrl_, search_, doppler_, cfar_, scale_, length_;
   uint64_t capture_;
+  uint64_t blank_ = 0;
   bool busy_, capturing_, done_, held_, search_due_, strobes_since_reset_;
   bool record_ = false;
   bool hold_ = false;

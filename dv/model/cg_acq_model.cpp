@@ -82,14 +82,16 @@ uint32_t snapshot_row(const Snapshot &snapshot, int macro, int address) {
   return word;
 }
 
-std::vector<int8_t> code_samples(const std::vector<uint32_t> &pilot_words, int period_ms) {
+std::vector<int8_t> code_samples(const std::vector<uint32_t> &pilot_words, int period_ms,
+                                 uint64_t blank) {
   const int length = kSamplesPerMs * period_ms;
   std::vector<int8_t> samples(length);
   for (int t = 0; t < length; ++t) {
     const int chip = t >> 2;
     const bool bit = (pilot_words.at(chip >> 5) >> (chip & 31)) & 1u;
     const int sub = (t & 2) ? -1 : 1;
-    samples[t] = static_cast<int8_t>(bit ? -sub : sub);
+    const bool blanked = (blank >> (chip % kMaskLength)) & 1u;
+    samples[t] = static_cast<int8_t>(blanked ? 0 : bit ? -sub : sub);
   }
   return samples;
 }

@@ -53,7 +53,10 @@ Snapshot capture(const InputStream &input, uint64_t start, int length, uint32_t 
 // Snapshot RAM word of macro m, address a (low 32 bits used)
 uint32_t snapshot_row(const Snapshot &snapshot, int macro, int address);
 
-// BOC(1,1) code samples of K ms from the pilot words of one channel
-std::vector<int8_t> code_samples(const std::vector<uint32_t> &pilot_words, int period_ms);
+// BOC(1,1) code samples of K ms from the pilot words of one channel; the
+// samples of chips whose position in 33 has its bit set in blank are 0
+constexpr int kMaskLength = 33;
+std::vector<int8_t> code_samples(const std::vector<uint32_t> &pilot_words, int period_ms,
+                                 uint64_t blank = 0);
 
 }  // namespace cg::acq

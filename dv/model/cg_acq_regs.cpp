@@ -28,6 +28,8 @@ enum Reg : uint32_t {
   kNoiseLo = 0x538,
   kNoiseHi = 0x53C,
   kPeakBase = 0x540,
+  kBlankLo = 0x570,
+  kBlankHi = 0x574,
 };
 
 constexpr uint32_t kSearchReset = (4u << 8) | (4u << 12) | (1u << 16);
@@ -77,6 +79,7 @@ void AcqRegs::reset() {
   doppler_ = 0;
   cfar_ = kCfarReset;
   scale_ = 128;
+  blank_ = 0;
   length_ = kSnapshotMax;
   capture_start_ = 0;
   running_ = false;
@@ -132,6 +135,12 @@ bool AcqRegs::write(uint32_t addr, uint32_t data) {
     case kLength:
       length_ = std::min<uint32_t>(data & kLengthMask, kSnapshotMax);
       return true;
+    case kBlankLo:
+      blank_ = (blank_ & ~0xFFFFFFFFull) | data;
+      return true;
+    case kBlankHi:
+      blank_ = (blank_ & 0xFFFFFFFFull) | (static_cast<uint64_t>(data & 1u) << 32);
+      return true;
     case kCaptureLo:
       capture_start_ = (capture_start_ & 0xFFFFFFFF00000000ull) | data;
       return true;
@@ -169,6 +178,12 @@ bool AcqRegs::read(uint32_t addr, uint32_t &data) {
       return true;
     case kLength:
       data = length_;
+      return true;
+    case kBlankLo:
+      data = static_cast<uint32_t>(blank_);
+      return true;
+    case kBlankHi:
+      data = static_cast<uint32_t>(blank_ >> 32);
       return true;
     case kCaptureLo:
       data = static_cast<uint32_t>(capture_start_);
@@ -226,6 +241,7 @@ bool AcqRegs::start() {
   s.blocks = static_cast<int>((search_ >> 16) & 0x1F);
   s.doppler_word = static_cast<int32_t>(doppler_);
   s.cfar = static_cast<uint16_t>(cfar_);
+  s.blank = blank_;
   request.capture = (ctrl_ & 1u) != 0;
   request.capture_length = length_;
   request.capture_start = capture_start_;
@@ -249,7 +265,7 @@ bool AcqRegs::start() {
   const uint32_t base = kCodeBase + 0x10000u * static_cast<uint32_t>(s.channel / 10) +
                         0x1000u * static_cast<uint32_t>(s.channel % 10);
   for (int w = 0; w < kCodeWords; ++w) model_.read(base + 4u * static_cast<uint32_t>(w), words[w]);
-  code_ = code_samples(words, s.period_ms);
+  code_ = code_samples(words, s.period_ms, s.blank);
 
   if (!capture_) {
     result_ = search(snapshot_, code_, op_settings_);

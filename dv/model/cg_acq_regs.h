@@ -14,7 +14,7 @@
 namespace cg::acq {
 
 constexpr uint32_t kRegBase = 0x00500;
-constexpr uint32_t kRegEnd = 0x0056C;
+constexpr uint32_t kRegEnd = 0x00578;
 constexpr uint32_t kIrqAcqDone = 1u << 18;
 
 // Register block of the acquisition engine as the top-level model answers
@@ -81,6 +81,7 @@ class AcqRegs : public BlockHook {
   uint32_t doppler_ = 0;
   uint32_t cfar_ = 0;
   uint32_t scale_ = 0;
+  uint64_t blank_ = 0;
   uint32_t length_ = 0;
   uint64_t capture_start_ = 0;
 

@@ -33,6 +33,7 @@ struct SearchSettings {
   int blocks = 1;     // N
   int32_t doppler_word = 0;
   uint16_t cfar = kCfarReset;
+  uint64_t blank = 0;  // ACQ_BLANK, chips of the code left out
 };
 
 // Placement of block n for start window s: first window and first code block

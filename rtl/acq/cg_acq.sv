@@ -56,6 +56,7 @@ module cg_acq #(
   logic         [               31:0] doppler_q;
   logic         [      CfarWidth-1:0] cfar_q;
   logic         [DecimScaleWidth-1:0] scale_q;
+  logic         [cg_pkg::MaskLen-1:0] blank_q;
   logic         [   QuarterWidth-1:0] length_q;
   logic         [    SampleWidth-1:0] capture_start_q;
 
@@ -290,6 +291,8 @@ module cg_acq #(
             rdata_q <= {
               2'd0, 14'(result_q.peak[offset[5:4]].phase >> 2), result_q.peak[offset[5:4]].phase
             };
+            8'h70: rdata_q <= blank_q[31:0];
+            8'h74: rdata_q <= 32'(blank_q[cg_pkg::MaskLen-1:32]);
             8'h48, 8'h58, 8'h68:
             rdata_q <= {
               22'd0,
@@ -323,6 +326,7 @@ module cg_acq #(
       doppler_q       <= '0;
       cfar_q          <= CfarWidth'(CfarReset);
       scale_q         <= DecimScaleWidth'(128);
+      blank_q         <= '0;
       length_q        <= QuarterWidth'(SnapMax >> 2);
       capture_start_q <= '0;
     end else if (access && write && check_state_q == CheckIdle && reg_req_i.addr[1:0] == 2'b00) begin
@@ -342,6 +346,8 @@ module cg_acq #(
               reg_req_i.wdata[17:2] > 16'(SnapMax >> 2) ? QuarterWidth'(SnapMax >> 2) :
               reg_req_i.wdata[17:2];
         end
+        8'h70:   blank_q[31:0] <= reg_req_i.wdata;
+        8'h74:   blank_q[cg_pkg::MaskLen-1:32] <= reg_req_i.wdata[cg_pkg::MaskLen-33:0];
         8'h1C:   capture_start_q[31:0] <= reg_req_i.wdata;
         8'h20:   capture_start_q[63:32] <= reg_req_i.wdata;
         default: ;
@@ -401,7 +407,8 @@ module cg_acq #(
             per_period: per_period_q,
             span: 5'(span_q),
             doppler: doppler_q,
-            cfar: cfar_q
+            cfar: cfar_q,
+            blank: blank_q
         };
         if (capture_q) begin
           capturing_q   <= 1'b1;

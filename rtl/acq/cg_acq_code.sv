@@ -5,6 +5,7 @@ module cg_acq_code #(
     parameter  type         acq_rsp_t     = cg_pkg::cg_acq_rd_rsp_t,
     localparam int unsigned ChannelWidth  = cg_pkg::ChannelWidth,
     localparam int unsigned BlockWidth    = cg_pkg::MsInCodeWidth,
+    localparam int unsigned MaskLen       = cg_pkg::MaskLen,
     localparam int unsigned EngineWidth   = cg_pkg::EngineWidth,
     localparam int unsigned PositionWidth = cg_acq_pkg::FftLog,
     localparam int unsigned SampleWidth   = cg_acq_pkg::FftInWidth
@@ -14,6 +15,7 @@ module cg_acq_code #(
     input  logic                        start_i,
     input  logic     [ChannelWidth-1:0] channel_i,
     input  logic     [  BlockWidth-1:0] block_i,
+    input  logic     [     MaskLen-1:0] blank_i,
     output logic                        busy_o,
     output acq_req_t                    rd_req_o,
     output logic     [ EngineWidth-1:0] rd_engine_o,
@@ -39,6 +41,7 @@ module cg_acq_code #(
   logic [      SlotWidth-1:0]       slot_q;
   logic [  PositionWidth-1:0]       position_q;
   logic [      ChipWidth-1:0]       chip_q;
+  logic [$clog2(MaskLen)-1:0]       mask_position_q;
   logic [      WordWidth-1:0]       next_word_q;
   logic [      WordWidth-1:0]       last_word_q;
   logic                             fetching_q;
@@ -67,23 +70,25 @@ module cg_acq_code #(
   // Start a block at its first chip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q    <= 1'b0;
-      engine_q    <= '0;
-      slot_q      <= '0;
-      position_q  <= '0;
-      chip_q      <= '0;
-      next_word_q <= '0;
-      last_word_q <= '0;
-      fetching_q  <= 1'b0;
+      active_q        <= 1'b0;
+      engine_q        <= '0;
+      slot_q          <= '0;
+      position_q      <= '0;
+      chip_q          <= '0;
+      mask_position_q <= '0;
+      next_word_q     <= '0;
+      last_word_q     <= '0;
+      fetching_q      <= 1'b0;
     end else if (start_i) begin
-      active_q    <= 1'b1;
-      engine_q    <= channel_engine;
-      slot_q      <= SlotWidth'(channel_i - ChannelWidth'(channel_engine * NumSlots));
-      position_q  <= '0;
-      chip_q      <= ChipWidth'(block_i * ChipsPerMs);
-      next_word_q <= WordWidth'((block_i * ChipsPerMs) >> 5);
-      last_word_q <= WordWidth'((block_i * ChipsPerMs + ChipsPerMs - 1) >> 5);
-      fetching_q  <= 1'b1;
+      active_q        <= 1'b1;
+      engine_q        <= channel_engine;
+      slot_q          <= SlotWidth'(channel_i - ChannelWidth'(channel_engine * NumSlots));
+      position_q      <= '0;
+      chip_q          <= ChipWidth'(block_i * ChipsPerMs);
+      mask_position_q <= '0;
+      next_word_q     <= WordWidth'((block_i * ChipsPerMs) >> 5);
+      last_word_q     <= WordWidth'((block_i * ChipsPerMs + ChipsPerMs - 1) >> 5);
+      fetching_q      <= 1'b1;
     end else begin
       if (issue && rd_rsp_i.ready) begin
         next_word_q <= next_word_q + 1'b1;
@@ -95,6 +100,9 @@ module cg_acq_code #(
         position_q <= position_q + 1'b1;
         if (in_code && position_q[1:0] == 2'd3) begin
           chip_q <= chip_q + 1'b1;
+          mask_position_q <= mask_position_q == ($bits(
+              mask_position_q
+          ))'(MaskLen - 1) ? '0 : mask_position_q + 1'b1;
         end
         if (position_q == PositionWidth'(Points - 1)) begin
           active_q <= 1'b0;
@@ -148,13 +156,15 @@ module cg_acq_code #(
     end
   end
 
-  // Form the BOC(1,1) sample, zero after the 4,092 code samples
+  // Form the BOC(1,1) sample, zero on blanked chips and after the code
+  // A block starts at chip 1,023 b, a multiple of 33, so the mask position
+  // restarts with every block.
   assign in_code = position_q < PositionWidth'(CodeSamples);
   assign code_bit = fifo_q[0][chip_q[4:0]];
   assign sub_negative = position_q[1];
   assign valid_o = active_q && (!in_code || fill_q != '0);
   assign take = valid_o && ready_i;
-  assign sample_o = !in_code ? '0 : (code_bit ^ sub_negative) ? -One : One;
+  assign sample_o = !in_code || blank_i[mask_position_q] ? '0 : (code_bit ^ sub_negative) ? -One : One;
   assign last_o = position_q == PositionWidth'(Points - 1);
   assign busy_o = active_q;
 
@@ -165,6 +175,12 @@ module cg_acq_code #(
   // Never return more words than requested
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_i.valid |-> outstanding_q)
   else $error("cg_acq_code: unexpected read data");
+
+  // Keep the mask position inside the mask
+  assert property (@(posedge clk) disable iff (!rst_n) mask_position_q < ($bits(
+      mask_position_q
+  ))'(MaskLen))
+  else $error("cg_acq_code: mask position out of range");
 
   // Never read past the fetched words
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> fill_q != '0)

@@ -273,6 +273,7 @@ package cg_acq_pkg;
     logic [4:0] span;
     logic [31:0] doppler;
     logic [CfarWidth-1:0] cfar;
+    logic [cg_pkg::MaskLen-1:0] blank;
   } search_cfg_t;
 
   // Search result

@@ -321,6 +321,7 @@ module cg_acq_search #(
       .start_i    (code_start_q),
       .channel_i  (cg_pkg::ChannelWidth'(cfg_q.channel)),
       .block_i    (cg_pkg::MsInCodeWidth'(code_block_q)),
+      .blank_i    (cfg_q.blank),
       .busy_o     (code_busy),
       .rd_req_o   (rd_req_o),
       .rd_engine_o(rd_engine_o),
