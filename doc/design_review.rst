@@ -247,7 +247,15 @@ of the README.
        on 0 of 10 at the reset scale, where the 4-bit snapshot clips. The
        twin without saturation finds 0 of 10, so the fix is partial. The
        whole-search test ``search_review_a2`` gives the same counts on the
-       RTL, bit-exact, and fails with the model test
+       RTL, bit-exact, and fails with the model test. With notch 1 of the
+       front end placed on the CW ahead of the acquisition tap (pole radius
+       250, step shift 12, started on the CW's frequency 10 ms before the
+       capture), the pilot is found on 8 of 10 seeds at the reset scale, as
+       without the CW (model test ``acq_trials_review_a2_notch`` and
+       whole-search test ``search_review_a2_notch``, both in ``make
+       regress``). Excision of spectrum bins in the engine was not built,
+       because at the reset scale the CW has already clipped the 4-bit
+       snapshot before any spectrum is formed
    * - A3
      - The filter's group delay offsets every reported code phase.
      - high

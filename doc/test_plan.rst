@@ -115,9 +115,11 @@ failure there fails the build.
      - ``tb/acq_handoff``
    * - long acquisition cases
      - ``acq_search/search_strong``, ``acq_search/search_review_a1``,
-       ``acq_search/search_review_a2``, ``acq_search/search_epoch_in_span``,
-       ``acq_search/search_l1c_m10``, ``acq_search/search_l1c_n2``,
-       ``model/acq_trials_review_a2``, ``model/acq_trials_l1c_long``
+       ``acq_search/search_review_a2``, ``acq_search/search_review_a2_notch``,
+       ``acq_search/search_epoch_in_span``, ``acq_search/search_l1c_m10``,
+       ``acq_search/search_l1c_n2``, ``model/acq_trials_review_a2``,
+       ``model/acq_trials_review_a2_notch``, ``model/acq_trials_l1c_long``,
+       ``model/acq_margins_l1c_42``, ``model/acq_false_alarm_l1c``
    * - more seeds
      - ``tb/fe_notch_two_cw`` with seeds 2 and 3
 
@@ -2431,7 +2433,8 @@ every case that is not a trial.
      - the detection target, seeds 1 to 10 with ``M`` = 4 and ``N`` = 1,
        each beside the twin on the 4-bit snapshot and on the unquantized
        filter output: found on at least 9 of 10, and every trial found also
-       detected at the reset ``ACQ_CFAR``
+       detected at the reset ``ACQ_CFAR``. The L1C search sets ``ACQ_BLANK``
+       to the TMBOC chips of the pilot
    * - ``model/acq_trials_noise_only``
      - eight Galileo and four L1C searches of noise alone: the share of
        cells above 4, 8, 10, 12, 14 and 16 times the mean cell against
@@ -2444,6 +2447,21 @@ every case that is not a trial.
    * - ``model/acq_trials_review_a2``
      - L1C signal at 42 dB-Hz with a CW at +1 MHz, 10 dB above the noise
        after the decimator, at scales 128 and 64
+   * - ``model/acq_trials_review_a2_notch``
+     - the same CW at scale 128, with the synthesizer's samples passed
+       through the front-end model with notch 1 on (pole radius 250, step
+       shift 12, ``ps`` 8), started on the CW's frequency 409,200 samples
+       before the capture: found on at least 7 of 10, one fewer than the 8
+       that the same seeds give without the CW
+   * - ``model/acq_margins_l1c_42``
+     - the L1C target on seeds 11 to 60, each trial with the costs of six
+       causes in cell SNR (see below), in ``make regress``
+   * - ``model/acq_false_alarm_l1c``
+     - 200 noise-only L1C searches set as the target: the share of
+       searches whose largest cell reaches 15 to 19.625 times the mean, an
+       effective cell count fitted from the mean of the largest cells, and
+       at most 6 false detections at the reset ``ACQ_CFAR``, a count that a
+       rate of 1 % exceeds with a chance under 0.5 %, in ``make regress``
    * - ``model/acq_trials_epoch_in_span``
      - Galileo pilot at 45 dB-Hz with an overlay that flips at every epoch,
        and the epoch placed in each millisecond of the code period
@@ -2517,8 +2535,10 @@ The figures below were measured with ``acq_model_selftest`` from the
      - 50 of 50, every one detected (weakest peak 20.8 times the mean cell)
    * - L1C pilot at 42 dB-Hz, seeds 11 to 60 (``model/acq_rates_l1c_42``)
      - 45 of 50
-     - 50 of 50, of which 47 detected (seeds 33, 53 and 56 have peaks of
-       18.1, 15.1 and 17.1 times the mean cell)
+     - 50 of 50, of which 48 detected with ``ACQ_BLANK`` on the TMBOC chips
+       (seeds 53 and 56 have peaks of 18.6 and 18.2 times the mean cell),
+       and 47 with every chip in the replica (seeds 33, 53 and 56 at 18.1,
+       15.1 and 17.1)
    * - implementation loss against the twin on the same 4-bit snapshot,
        over the trials that both find, seeds 1 to 10
      - none stated
@@ -2546,23 +2566,133 @@ The figures below were measured with ``acq_model_selftest`` from the
      - as the model predicts
      - 0 of 10 at ``ACQ_SCALE`` 128 (the 4-bit snapshot clips), 5 of 10
        at 64, and 0 of 10 for the twin, which does not saturate
+   * - the same CW with notch 1 on it, ``ACQ_SCALE`` 128
+       (``model/acq_trials_review_a2_notch``)
+     - 7 of 10, one fewer than without the CW
+     - 8 of 10, every one detected, the notch within 4.1 kHz of the CW at
+       the end of each run
 
-Both pilots are found on 50 of seeds 11 to 60, so neither needs a smaller
-loss to meet the target, and none of the search's losses was changed. The
-found peaks lie within 0.67 samples and 0.75 bins of the truth. The twin finds the same trials as the
-fixed-point search on seeds 1 to 10 and is within 0.03 dB of it, on the
-4-bit snapshot and on the unquantized filter output, so the snapshot,
-the spectrum exponents and the saturation cost almost nothing. The other
-losses were not measured one by one: the code phase up to half a sample
-from the nearest cell on the narrow BOC(1,1) peak, the Doppler up to
-62.5 Hz from the nearest bin, and the decimator's passband of ±1.8 MHz.
+Both pilots are found on 50 of seeds 11 to 60. The found peaks lie within
+0.67 samples and 0.75 bins of the truth. The twin finds the same trials as
+the fixed-point search on seeds 1 to 10 and is within 0.03 dB of it, on the
+4-bit snapshot and on the unquantized filter output.
+
+``model/acq_margins_l1c_42`` splits the cell SNR of the L1C target into its
+costs, trial by trial. The straddles, the passband and the BOC(6,1) chips
+are measured on a signal-only copy of each trial (the same seed with the
+noise and the data component off and the pilot 40 dB up), each over the
+noise that the filter's own correlation gives to the replica:
+
+* code phase straddle, the best cell at the truth's Doppler against the
+  same cell with the filter output shifted in tenths of a sample,
+* Doppler bin straddle, the best of the searched bins beside the truth
+  against the truth's own Doppler,
+* decimator passband, the filter against a brick-wall low-pass at
+  2.046 MHz (1,001 Blackman-windowed taps),
+* BOC(6,1) chips, the replica with every chip against the replica with
+  the TMBOC chips blanked.
+
+The 4-bit snapshot and the search arithmetic come from the twin beside the
+noisy trial, as the ratios of the twin's peak-to-mean values on the
+unquantized filter output and on the 4-bit snapshot to the search's own.
+
+.. list-table:: Costs in cell SNR, L1C pilot at 42 dB-Hz, seeds 11 to 60, from ``make regress`` (``model/acq_margins_l1c_42``)
+   :header-rows: 1
+
+   * - Cause
+     - Mean (dB)
+     - Largest (dB)
+   * - code phase straddle
+     - 0.67
+     - 1.82
+   * - Doppler bin straddle
+     - 0.31
+     - 0.86
+   * - decimator passband
+     - 0.00
+     - 0.00
+   * - BOC(6,1) chips in the replica
+     - 0.52
+     - 0.53
+   * - 4-bit snapshot
+     - 0.05
+     - 0.28
+   * - spectra exponents, saturation and search arithmetic
+     - 0.00
+     - 0.05
+
+The two straddles are the largest costs, and the search grid sets them.
+Halving the code phase step or the bin spacing doubles the 810 inverse
+transforms of an L1C search, which would add about 16.6 ms to the 17.70 ms
+it takes, against the 2.3 ms that the 20 ms budget leaves, so neither was
+changed. The decimator costs nothing against a brick-wall filter, because
+the signal power that it takes above 1.4 MHz is matched by the noise that it
+takes there. The BOC(6,1) chips of the TMBOC pilot do not pass the
+decimator, so their replica samples only added noise. ``ACQ_BLANK`` now
+leaves them out, which recovers the 0.52 dB (0.56 dB from the chip count
+alone). The
+trials of ``model/acq_margins_l1c_42`` use it, so its 4-bit and search
+figures are those of the blanked search. With ``ACQ_BLANK`` set, 48 of the
+50 pilots found on seeds 11 to 60 are detected at the reset factor. The
+two that are not, seeds 53 and 56, lie 0.47 and 0.42 samples from the
+centre of the reported quarter chip, where the code phase straddle costs
+1.66 and 1.62 dB, and their noise draws are low: the signal-only copies
+predict 28.1 and 28.0 times the mean cell on the grid before blanking, and
+the searches see 18.6 and 18.2.
 
 The largest noise cell of the twelve noise-only searches is 13.6 to 16.0
 times the mean, with averages of 14.5 (Galileo) and 14.8 (L1C) against 14.7
 and 15.6 for as many independent cells. Neighbouring cells are correlated,
-so the false-alarm probability of the specification is an upper bound. The
-reset factor of 19.625 lies 3.6 to 6.0 above those largest noise cells
-and under the peaks of 116 of the 119 pilots found on seeds 1 to 60.
+so the false-alarm probability of the specification is an upper bound.
+
+``model/acq_false_alarm_l1c`` measures the false detection of the L1C
+search set as the target, ``ACQ_BLANK`` included, on 200 noise-only
+searches. The bound turns out to be close. The mean largest cell is 15.60
+times the mean cell, which fits 1.01 times the 3,314,520 cells of the
+search as independent cells, so the correlation of neighbouring cells
+hardly thins them out.
+
+.. list-table:: Noise-only L1C searches, from ``make regress`` (``model/acq_false_alarm_l1c``)
+   :header-rows: 1
+
+   * - Largest cell over the mean cell
+     - Searches of 200
+     - Share
+     - From the law of a cell
+   * - 15
+     - 138
+     - 69.0 %
+     - 63.7 %
+   * - 16
+     - 65
+     - 32.5 %
+     - 31.1 %
+   * - 17
+     - 24
+     - 12.0 %
+     - 12.8 %
+   * - 18
+     - 9
+     - 4.5 %
+     - 4.9 %
+   * - 18.19 (``ACQ_CFAR`` 291)
+     - 7
+     - 3.5 %
+     - 4.1 %
+   * - 19
+     - 2
+     - 1.0 %
+     - 1.8 %
+   * - 19.625 (reset ``ACQ_CFAR`` 314)
+     - 1
+     - 0.5 %
+     - 1.0 %
+
+The reset factor therefore keeps the stated 1 % per L1C search. It lies
+under the peaks of 117 of the 119 pilots found on seeds 1 to 60 with
+``ACQ_BLANK`` set (seeds 1 to 10 and the Galileo trials as before). A
+factor of 291 would detect the two others, seeds 53 and 56, at about 4 %
+false detection per L1C search, and it was not adopted.
 
 Tests of the RTL
 ~~~~~~~~~~~~~~~~

@@ -45,7 +45,8 @@ code memory's acquisition read port of the engine that holds the channel.
        decimator and read by the mixer
    * - ``cg_acq_code``
      - BOC(1,1) code samples of one code block from the code memory's
-       acquisition read port, followed by zeros to 8,192 samples
+       acquisition read port, zero on the chips that ``ACQ_BLANK`` names,
+       followed by zeros to 8,192 samples
    * - ``cg_acq_mix``
      - reads one signal window from the snapshot, mixes it with the rotor
        of its fractional offset and finds the window exponent from its
@@ -599,7 +600,7 @@ time.
    * - ``search_trials_galileo_42``, ``search_trials_l1c_42``
      - seeds 1 to 10 of the detection target (the pilot alone at
        42 dB-Hz, the data at its split), ``M`` = 4, ``N`` = 1, channel
-       ``7 seed mod 40``
+       ``7 seed mod 40``, and for L1C ``ACQ_BLANK`` on the TMBOC chips
      - bit-exact, peak 0 within one sample and one bin of the truth on at
        least 9 of 10, and every trial found also detected at the reset
        ``ACQ_CFAR``
@@ -611,6 +612,11 @@ time.
      - L1C pilot with a CW at +1 MHz, 10 dB above the noise, seeds 1 to 10
        at scales 128 and 64
      - bit-exact, at least 7 of 10 found at scale 64
+   * - ``search_review_a2_notch``
+     - the same CW at scale 128, the tap taken from the front-end model
+       with notch 1 on the CW, as ``model/acq_trials_review_a2_notch`` sets
+       it
+     - bit-exact, at least 7 of 10 found
    * - ``search_review_a4``
      - L1C, ``M`` = 1, ``N`` = 21 and then 20, on a capture long enough
        for both
@@ -666,8 +672,8 @@ time.
 
 ``make test`` runs the suite as ``acq_search``. To stay within its budget
 it leaves ``search_strong``, ``search_review_a1``, ``search_review_a2``,
-``search_epoch_in_span``, ``search_l1c_m10`` and ``search_l1c_n2`` to
-``make regress``.
+``search_review_a2_notch``, ``search_epoch_in_span``, ``search_l1c_m10``
+and ``search_l1c_n2`` to ``make regress``.
 
 The table gives the results on the engine with the preload hook. The tests
 in ``make test`` were run again after the start check was fixed at seven
@@ -678,7 +684,10 @@ affects neither the search nor its result. ``search_trials_galileo_42``,
 target's definition, with the reset ``ACQ_CFAR`` of 314 and the found test
 of the specification, and so were ``search_review_a1`` and
 ``search_strong``, which still pass. The other tests outside ``make test``
-were not run again since those changes. Every result word and every record byte matches the
+were not run again since those changes. After ``ACQ_BLANK`` was added, the
+tests in ``make test`` and ``search_review_a2_notch`` were run again, and
+``search_trials_l1c_42`` now blanks the TMBOC chips. A mask of 0, which
+every other test keeps, leaves the search unchanged. Every result word and every record byte matches the
 model except where the table says otherwise. The long seeded tests were run
 in slices of seeds with ``ACQ_SEARCH_FIRST`` and ``ACQ_SEARCH_SEEDS`` and
 the counts added up.
@@ -696,10 +705,13 @@ the counts added up.
    * - ``search_trials_galileo_42``
      - pass, 10 of 10 found and detected, as in the model
    * - ``search_trials_l1c_42``
-     - pass, 9 of 10 found and detected (seed 1 missed, as in the model)
+     - pass, 9 of 10 found and detected (seed 1 missed, as in the model),
+       run again with ``ACQ_BLANK`` on the TMBOC chips
    * - ``search_review_a2``
      - fails, 0 of 10 found at scale 128 and 5 of 10 at scale 64, as in the
        model, against the 7 the test asks for
+   * - ``search_review_a2_notch``
+     - pass, 8 of 10 found and detected at scale 128, as in the model
    * - ``search_l1c_m10``
      - 9 of 10 found (seed 1 missed, as in the model)
    * - ``search_l1c_n2``
@@ -788,6 +800,10 @@ leave, so the engine top registers the FFT's input and output handshakes.
 
 Engine synthesis
 ~~~~~~~~~~~~~~~~
+
+The figures below predate ``ACQ_BLANK``, which adds its register, the copies
+of the mask in the search settings and a 33-to-1 select in the code
+generator. The engine has not been synthesized again since.
 
 ``make synth-cg_acq`` synthesizes the whole engine hierarchically, as
 ``cg_top`` does, with the macros as black boxes from the fakeram Liberty

@@ -97,6 +97,7 @@ list_suite() {
     model)
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
         acq_trials_noise_only acq_rates_galileo_42 acq_rates_l1c_42 acq_trials_review_a1 acq_trials_review_a2 \
+        acq_trials_review_a2_notch acq_margins_l1c_42 acq_false_alarm_l1c \
         acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest loop_scale_35 loop_scale_45 loop_study_35_1 loop_study_35_2 \
         loop_study_35_3 loop_loss_galileo_removed loop_loss_galileo_slip loop_loss_l1c_removed loop_loss_l1c_slip; do
         echo "model $name"

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "cg_acq_search.h"
+#include "cg_fe_model.h"
 #include "search_bench.h"
 #include "synth.h"
 
@@ -51,11 +52,19 @@ uint64_t bench_seed = 1;
 
 std::unique_ptr<Target> new_target() { return acq_tb::make_target(bench_seed, argc_saved, argv_saved); }
 
+// ADC words, or the front end's acquisition tap when it is filled
 struct Recorded : acq::InputStream {
   std::vector<int8_t> i;
   std::vector<int8_t> q;
+  std::vector<int16_t> tap_i;
+  std::vector<int16_t> tap_q;
   void sample(int64_t n, int32_t &si, int32_t &sq) const override {
     const bool inside = n >= 0 && n < static_cast<int64_t>(i.size());
+    if (!tap_i.empty()) {
+      si = inside ? tap_i[n] : 0;
+      sq = inside ? tap_q[n] : 0;
+      return;
+    }
     si = inside ? acq::kTapScale * i[n] : 0;
     sq = inside ? acq::kTapScale * q[n] : 0;
   }
@@ -76,7 +85,35 @@ struct Scenario {
   double cw_offset = 0.0;
   double cw_amplitude = 0.0;
   uint32_t scale = 128;
+  bool notch = false;  // notch 1 of the front-end model on the CW, settled ahead of the capture
 };
+
+// Notch 1 of the front end as the model's trial with the CW sets it
+constexpr uint32_t kFeStage = 0x20C;
+constexpr uint32_t kFeCommit = 0x210;
+constexpr uint32_t kNotch1Ctrl = 0x280;
+constexpr uint32_t kNotch1Init = 0x284;
+constexpr uint64_t kNotchLead = 409200;
+constexpr uint32_t kNotchCtrl = (250u << 8) | (12u << 16) | (8u << 24);
+
+// Replace the ADC words by the acquisition tap of the front-end model
+void pass_notch(Recorded &input, double cw_offset) {
+  cg::FrontEndModel front_end;
+  const double turn = 2.0 * std::acos(-1.0) * cw_offset / tb::kSampleRate;
+  const uint32_t real = static_cast<uint16_t>(std::lround(16384.0 * std::cos(turn)));
+  const uint32_t imaginary = static_cast<uint16_t>(std::lround(16384.0 * std::sin(turn)));
+  front_end.write(kNotch1Ctrl, kNotchCtrl);
+  front_end.write(kNotch1Init, real | (imaginary << 16));
+  front_end.write(kFeStage, 1u << 8);
+  front_end.write(kFeCommit, 0);
+  input.tap_i.resize(input.i.size());
+  input.tap_q.resize(input.q.size());
+  for (size_t n = 0; n < input.i.size(); ++n) {
+    front_end.step(input.i[n], input.q[n]);
+    input.tap_i[n] = static_cast<int16_t>(front_end.taps().n2_i);
+    input.tap_q[n] = static_cast<int16_t>(front_end.taps().n2_q);
+  }
+}
 
 // Synthesized stream and its truth, drawn exactly as the model's own trials draw them
 struct Signal {
@@ -107,7 +144,7 @@ Signal synthesize(const Scenario &scenario) {
   if (scenario.cw_amplitude > 0.0) synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
 
   Signal signal;
-  signal.start = 3000 + scenario.seed * 17;
+  signal.start = 3000 + scenario.seed * 17 + (scenario.notch ? kNotchLead : 0);
   if (scenario.set_phase) {
     const double length_chips = truth.code_length();
     const double at_start =
@@ -119,6 +156,7 @@ Signal synthesize(const Scenario &scenario) {
   signal.input.i.resize(total);
   signal.input.q.resize(total);
   for (size_t n = 0; n < total; ++n) synth.next(signal.input.i[n], signal.input.q[n]);
+  if (scenario.notch) pass_notch(signal.input, scenario.cw_offset);
   signal.pilot = tb::Synth::pack(truth.pilot_code);
   signal.truth_phase = 4.0 * std::fmod(truth.chips_at(signal.start - 100), truth.code_length());
   signal.truth_bin = (truth.doppler_hz - settings.doppler_word * 4092000.0 / 4294967296.0) / 125.0;
@@ -141,6 +179,8 @@ void program(Target &target, const acq::SearchSettings &s, uint32_t ctrl) {
   CHECK(target.write(acq_tb::kAcqSearch, search_word(s)));
   CHECK(target.write(acq_tb::kAcqDoppler, static_cast<uint32_t>(s.doppler_word)));
   CHECK(target.write(acq_tb::kAcqCfar, s.cfar));
+  CHECK(target.write(acq_tb::kAcqBlankLo, static_cast<uint32_t>(s.blank)));
+  CHECK(target.write(acq_tb::kAcqBlankHi, static_cast<uint32_t>(s.blank >> 32)));
   CHECK(target.write(acq_tb::kAcqCtrl, ctrl));
 }
 
@@ -224,7 +264,7 @@ Outcome run_trial(Target &target, const Scenario &scenario) {
 
   // Model result on the model's own capture of the same stream
   const auto snapshot = acq::capture(signal.input, signal.start, signal.length, scenario.scale);
-  const auto code = acq::code_samples(signal.pilot, settings.period_ms);
+  const auto code = acq::code_samples(signal.pilot, settings.period_ms, settings.blank);
   outcome.expected = acq::search(snapshot, code, settings);
   const auto &result = outcome.expected;
 
@@ -329,10 +369,12 @@ void test_trials_galileo() {
   CHECK(tally.detected == tally.found);
 }
 
+// The L1C search leaves out the BOC(6,1) chips of the TMBOC pilot
 void test_trials_l1c() {
   Scenario scenario;
   scenario.kind = tb::SignalKind::kGpsL1c;
   scenario.settings.period_ms = 10;
+  scenario.settings.blank = tb::kTmbocMask;
   scenario.cn0_of_pilot = true;
   const Tally tally = run_seeds(scenario, "L1C pilot at 42 dB-Hz, M 4, N 1");
   CHECK(tally.found >= 9);
@@ -392,6 +434,18 @@ void test_review_a2() {
     const int found = run_seeds(scenario, "L1C signal at 42 dB-Hz, CW at +1 MHz").found;
     if (scale == 64) CHECK(found >= 7);
   }
+}
+
+// The same CW at the reset scale with notch 1 of the front end on it ahead of the tap
+void test_review_a2_notch() {
+  Scenario scenario;
+  scenario.kind = tb::SignalKind::kGpsL1c;
+  scenario.settings.period_ms = 10;
+  scenario.cw_offset = 1.0e6;
+  scenario.cw_amplitude = 26.0;
+  scenario.notch = true;
+  const int found = run_seeds(scenario, "L1C signal at 42 dB-Hz, CW at +1 MHz, notch 1 on, scale 128").found;
+  CHECK(found >= 7);
 }
 
 // Span 20 is accepted and runs, span 21 is refused and changes nothing
@@ -837,6 +891,7 @@ int main(int argc, char **argv) {
       {"search_trials_l1c_42", test_trials_l1c},
       {"search_review_a1", test_review_a1},
       {"search_review_a2", test_review_a2},
+      {"search_review_a2_notch", test_review_a2_notch},
       {"search_review_a4", test_review_a4},
       {"search_epoch_in_span", test_epoch_in_span},
       {"search_peak_wrap", test_peak_wrap},

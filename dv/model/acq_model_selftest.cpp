@@ -5,6 +5,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <random>
 #include <string>
@@ -13,6 +14,7 @@
 #include "cg_acq_fft.h"
 #include "cg_acq_model.h"
 #include "cg_acq_search.h"
+#include "cg_fe_model.h"
 #include "synth.h"
 
 namespace {
@@ -356,10 +358,18 @@ void test_rotor_and_exponent() {
   CHECK_EQ(acq::fraction_word(-5, 3), 393601u);
 }
 
+// ADC words, or the front end's acquisition tap when it is filled
 struct Recorded : acq::InputStream {
   std::vector<int8_t> i;
   std::vector<int8_t> q;
+  std::vector<int16_t> tap_i;
+  std::vector<int16_t> tap_q;
   void sample(int64_t n, int32_t &si, int32_t &sq) const override {
+    if (!tap_i.empty()) {
+      si = n < static_cast<int64_t>(tap_i.size()) ? tap_i[n] : 0;
+      sq = n < static_cast<int64_t>(tap_q.size()) ? tap_q[n] : 0;
+      return;
+    }
     si = n < static_cast<int64_t>(i.size()) ? acq::kTapScale * i[n] : 0;
     sq = n < static_cast<int64_t>(q.size()) ? acq::kTapScale * q[n] : 0;
   }
@@ -522,6 +532,9 @@ struct Scenario {
   double cw_amplitude = 0.0;
   uint32_t scale = 128;
   bool twin = false;
+  bool notch = false;  // notch 1 of the front end on, started ahead of the capture
+  uint32_t notch_ctrl = 0;
+  uint32_t notch_init = 0;
 };
 
 struct Trial {
@@ -543,8 +556,46 @@ double phase_error(double reported, double truth, int length) {
   return x;
 }
 
-// Synthesize, capture and search one scenario, then the twin on both snapshots
-Trial run_trial(const Scenario &scenario) {
+// Front-end registers of notch 1
+constexpr uint32_t kFeStage = 0x20C;
+constexpr uint32_t kFeCommit = 0x210;
+constexpr uint32_t kNotch1Ctrl = 0x280;
+constexpr uint32_t kNotch1Init = 0x284;
+constexpr uint32_t kNotchModeOn = 1;
+constexpr uint64_t kNotchLead = 409200;  // 10 ms for the notch to settle
+constexpr uint32_t kNotchRadius = 250;
+constexpr uint32_t kNotchStep = 12;
+
+// Replace the ADC words by the acquisition tap of the front-end model with notch 1 on
+void pass_notch(const Scenario &scenario, Recorded &input) {
+  cg::FrontEndModel front_end;
+  front_end.write(kNotch1Ctrl, scenario.notch_ctrl);
+  front_end.write(kNotch1Init, scenario.notch_init);
+  front_end.write(kFeStage, kNotchModeOn << 8);
+  front_end.write(kFeCommit, 0);
+  input.tap_i.resize(input.i.size());
+  input.tap_q.resize(input.q.size());
+  for (size_t n = 0; n < input.i.size(); ++n) {
+    front_end.step(input.i[n], input.q[n]);
+    input.tap_i[n] = static_cast<int16_t>(front_end.taps().n2_i);
+    input.tap_q[n] = static_cast<int16_t>(front_end.taps().n2_q);
+  }
+  const cg::NotchState &state = front_end.notch(0);
+  std::printf("    notch 1 at %.0f Hz\n", cg::notch_frequency(state.zsr(), state.zsi()));
+}
+
+// Tap samples of one scenario and the satellite that made them
+struct Input {
+  Recorded samples;
+  tb::Satellite truth;
+  uint64_t start = 0;
+  int length = 0;
+};
+
+// Synthesize the tap of one scenario. A signal-only input drops the noise and
+// the data component and raises the pilot by 40 dB, so that the 8-bit ADC
+// words keep its shape.
+Input synthesize(const Scenario &scenario, bool signal_only = false) {
   const auto &settings = scenario.settings;
   const int period = settings.period_ms;
   const bool l1c = scenario.kind == tb::SignalKind::kGpsL1c;
@@ -563,22 +614,44 @@ Trial run_trial(const Scenario &scenario) {
   if (scenario.cw_amplitude > 0.0)
     synth.add_interferer({scenario.cw_offset, scenario.cw_amplitude, 0.3});
 
-  const uint64_t start = 3000 + scenario.seed * 17;
+  const uint64_t start = 3000 + scenario.seed * 17 + (scenario.notch ? kNotchLead : 0);
   if (scenario.set_phase) {
     const double length_chips = truth.code_length();
     const double at_start =
         scenario.phase_samples / 4.0 - truth.code_rate() * (start - 100) / tb::kSampleRate;
     truth.code_phase_chips = std::fmod(at_start + 1000.0 * length_chips, length_chips);
   }
+  if (signal_only) {
+    synth.set_noise_sigma(100.0 * synth.noise_sigma());
+    synth.set_noise_enabled(false);
+    truth.data_enabled = false;
+  }
   const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
-  Recorded input;
+  Input made;
+  Recorded &input = made.samples;
   const size_t total = start + 10 * static_cast<size_t>(length) + 1;
   input.i.resize(total);
   input.q.resize(total);
   for (size_t n = 0; n < total; ++n) synth.next(input.i[n], input.q[n]);
+  if (scenario.notch) pass_notch(scenario, input);
+  made.truth = truth;
+  made.start = start;
+  made.length = length;
+  return made;
+}
+
+// Synthesize, capture and search one scenario, then the twin on both snapshots
+Trial run_trial(const Scenario &scenario) {
+  const auto &settings = scenario.settings;
+  const int period = settings.period_ms;
+  const Input made = synthesize(scenario);
+  const Recorded &input = made.samples;
+  const tb::Satellite &truth = made.truth;
+  const uint64_t start = made.start;
+  const int length = made.length;
 
   const auto snapshot = acq::capture(input, start, length, scenario.scale);
-  const auto code = acq::code_samples(tb::Synth::pack(truth.pilot_code), period);
+  const auto code = acq::code_samples(tb::Synth::pack(truth.pilot_code), period, settings.blank);
   Trial trial;
   trial.result = acq::search(snapshot, code, settings);
   const auto &result = trial.result;
@@ -673,11 +746,13 @@ Tally run_seeds(Scenario scenario, const char *label, int first = 1, int last = 
 }
 
 // The target names the pilot alone at 42 dB-Hz, with the data at its split
+// The L1C search leaves out the BOC(6,1) chips of the TMBOC pilot.
 Scenario pilot_target(tb::SignalKind kind) {
   Scenario scenario;
   scenario.kind = kind;
   scenario.cn0_of_pilot = true;
   scenario.settings.period_ms = kind == tb::SignalKind::kGpsL1c ? 10 : 4;
+  scenario.settings.blank = kind == tb::SignalKind::kGpsL1c ? tb::kTmbocMask : 0;
   return scenario;
 }
 
@@ -708,6 +783,187 @@ void test_rates_l1c() {
   const Tally tally =
       run_seeds(pilot_target(tb::SignalKind::kGpsL1c), "L1C pilot at 42 dB-Hz, M 4, N 1", 11, 60);
   CHECK(tally.found >= 45);
+}
+
+// Margins of the L1C target trials
+// Every cost is a ratio of the cell SNR with and without one cause. The
+// straddles, the filter and the BOC(6,1) chips come from a signal-only input
+// and the noise correlation of the filter. The 4-bit snapshot and the
+// search arithmetic come from the twin beside the noisy trial.
+constexpr int kMarginCauses = 6;
+const char *const kMarginNames[kMarginCauses] = {
+    "code phase straddle", "Doppler bin straddle", "decimator passband",
+    "BOC(6,1) chips in the replica", "4-bit snapshot", "spectra and search arithmetic"};
+
+struct Margins {
+  std::array<double, kMarginCauses> cost_db{};
+  double ideal_ratio = 0.0;  // peak over mean with none of the first four
+  double grid_ratio = 0.0;   // peak over mean expected on the search grid
+};
+
+// Filter output of a signal-only input at fractional snapshot positions
+class Filtered {
+ public:
+  Filtered(const Recorded &input, const std::vector<int32_t> &taps, uint64_t start, int delay)
+      : input_(input), taps_(taps), start_(start), delay_(delay) {}
+
+  std::complex<double> at(int64_t j, int shift) const {
+    const int64_t n = static_cast<int64_t>(start_) + 10 * j + shift + delay_ - acq::kDecimDelay;
+    double i = 0.0;
+    double q = 0.0;
+    for (size_t t = 0; t < taps_.size(); ++t) {
+      const int64_t k = n - static_cast<int64_t>(t);
+      if (k < 0 || k >= static_cast<int64_t>(input_.i.size())) continue;
+      i += taps_[t] * static_cast<double>(input_.i[k]);
+      q += taps_[t] * static_cast<double>(input_.q[k]);
+    }
+    return {i, q};
+  }
+
+  // Noise of a correlation with the replica, for white noise of unit power per rail
+  double noise(const std::vector<double> &replica) const {
+    std::vector<double> r;
+    for (size_t m = 0; 10 * m < taps_.size(); ++m) {
+      double sum = 0.0;
+      for (size_t t = 0; t + 10 * m < taps_.size(); ++t)
+        sum += static_cast<double>(taps_[t]) * taps_[t + 10 * m];
+      r.push_back(sum);
+    }
+    double total = 0.0;
+    const int length = static_cast<int>(replica.size());
+    for (int i = 0; i < length; ++i) {
+      if (replica[i] == 0.0) continue;
+      for (int m = -static_cast<int>(r.size()) + 1; m < static_cast<int>(r.size()); ++m)
+        if (i + m >= 0 && i + m < length) total += replica[i] * replica[i + m] * r[std::abs(m)];
+    }
+    return 2.0 * total;
+  }
+
+ private:
+  const Recorded &input_;
+  const std::vector<int32_t> &taps_;
+  uint64_t start_;
+  int delay_;
+};
+
+// Brick-wall low-pass at 2.046 MHz, 1,001 Blackman-windowed taps
+const std::vector<int32_t> &brick_wall() {
+  static const std::vector<int32_t> taps = [] {
+    std::vector<int32_t> values(1001);
+    const double a = 4.092 / 40.92;
+    for (int t = 0; t < 1001; ++t) {
+      const double u = a * (t - 500);
+      const double sinc = t == 500 ? 1.0 : std::sin(kPi * u) / (kPi * u);
+      const double x = 2.0 * kPi * t / 1000.0;
+      const double window = 0.42 - 0.5 * std::cos(x) + 0.08 * std::cos(2.0 * x);
+      values[t] = static_cast<int32_t>(std::lround(65536.0 * a * sinc * window));
+    }
+    return values;
+  }();
+  return taps;
+}
+
+// Largest power of the coherent sum of one block near the truth, over whole
+// lags next to the truth and the given shifts and frequencies
+double block_power(const Filtered &filtered, const std::vector<double> &replica, double start_sample,
+                   const std::vector<int> &shifts, const std::vector<double> &frequencies) {
+  const int64_t first = static_cast<int64_t>(std::floor(start_sample)) - 1;
+  double best = 0.0;
+  for (int shift : shifts) {
+    std::vector<std::complex<double>> y(replica.size() + 3);
+    for (size_t n = 0; n < y.size(); ++n) y[n] = filtered.at(first + static_cast<int64_t>(n), shift);
+    for (double hz : frequencies) {
+      for (int lag = 0; lag < 4; ++lag) {
+        std::complex<double> sum = 0.0;
+        for (size_t i = 0; i < replica.size(); ++i) {
+          if (replica[i] == 0.0) continue;
+          const double time = static_cast<double>(first + lag + static_cast<int64_t>(i)) + shift / 10.0;
+          sum += y[lag + i] * replica[i] * std::polar(1.0, -2.0 * kPi * hz * time / 4.092e6);
+        }
+        best = std::max(best, std::norm(sum));
+      }
+    }
+  }
+  return best;
+}
+
+Margins margins_of(const Scenario &scenario, const Trial &trial) {
+  Margins margins;
+  const Input made = synthesize(scenario, true);
+  const auto &settings = scenario.settings;
+  const int code_samples = acq::kSamplesPerMs * settings.period_ms;
+  const int block = acq::kSamplesPerMs * settings.coherent;
+  const auto code = acq::code_samples(tb::Synth::pack(made.truth.pilot_code), settings.period_ms);
+  std::vector<double> replica(code.begin(), code.begin() + block);
+  std::vector<double> blanked = replica;
+  for (int t = 0; t < block; ++t)
+    if ((made.truth.mask >> ((t >> 2) % 33)) & 1) blanked[t] = 0.0;
+
+  // Place code sample 0 and list the searched frequencies beside the truth
+  const double start_sample = std::fmod(code_samples - trial.truth_phase + code_samples, code_samples);
+  const double doppler = made.truth.doppler_hz;
+  std::vector<double> searched;
+  for (int b = static_cast<int>(std::floor(trial.truth_bin)) - 1; b <= std::ceil(trial.truth_bin) + 1; ++b) {
+    const int offset = ((b % 4) + 4) % 4;
+    searched.push_back(125.0 * offset + 4092000.0 / 8192.0 * ((b - offset) / 4));
+  }
+  std::vector<int> every_shift;
+  for (int shift = -5; shift < 5; ++shift) every_shift.push_back(shift);
+
+  // Signal power on the grid and with each cause removed
+  const std::vector<int32_t> decim(acq::decim_coefficients().begin(), acq::decim_coefficients().end());
+  const Filtered filtered(made.samples, decim, made.start, acq::kDecimDelay);
+  const Filtered ideal(made.samples, brick_wall(), made.start, 500);
+  const double noise = filtered.noise(replica);
+  const double grid = block_power(filtered, replica, start_sample, {0}, searched) / noise;
+  const double exact_doppler = block_power(filtered, replica, start_sample, {0}, {doppler}) / noise;
+  const double aligned = block_power(filtered, replica, start_sample, every_shift, {doppler}) / noise;
+  const double wide = block_power(ideal, replica, start_sample, every_shift, {doppler}) / ideal.noise(replica);
+  const double blanked_power =
+      block_power(filtered, blanked, start_sample, every_shift, {doppler}) / filtered.noise(blanked);
+
+  margins.cost_db[0] = 10.0 * std::log10(aligned / exact_doppler);
+  margins.cost_db[1] = 10.0 * std::log10(exact_doppler / grid);
+  margins.cost_db[2] = 10.0 * std::log10(wide / aligned);
+  margins.cost_db[3] = 10.0 * std::log10(blanked_power / aligned);
+  margins.cost_db[4] = trial.loss_total - trial.loss_search;
+  margins.cost_db[5] = trial.loss_search;
+
+  // Scale the signal-only powers to the noise of the trial, 20 ADC LSB per rail
+  const double unit = 1.0 / (100.0 * 100.0 * 20.0 * 20.0);
+  margins.grid_ratio = 1.0 + grid * unit;
+  margins.ideal_ratio = 1.0 + blanked_power * unit * std::pow(10.0, margins.cost_db[2] / 10.0);
+  return margins;
+}
+
+void test_margins_l1c(int first, int last) {
+  std::array<double, kMarginCauses> total{};
+  std::array<double, kMarginCauses> worst{};
+  int seeds = 0;
+  int found = 0;
+  int detected = 0;
+  for (int seed = first; seed <= last; ++seed) {
+    Scenario scenario = pilot_target(tb::SignalKind::kGpsL1c);
+    scenario.seed = seed;
+    scenario.twin = true;
+    const Trial trial = run_trial(scenario);
+    const Margins margins = margins_of(scenario, trial);
+    ++seeds;
+    found += trial.found;
+    detected += trial.found && trial.result.peaks[0].detected;
+    std::printf("    margins: expected peak/mean %.1f on the grid, %.1f without the first four causes;",
+                margins.grid_ratio, margins.ideal_ratio);
+    for (int c = 0; c < kMarginCauses; ++c) {
+      std::printf(" %.2f", margins.cost_db[c]);
+      total[c] += margins.cost_db[c];
+      worst[c] = std::max(worst[c], margins.cost_db[c]);
+    }
+    std::printf(" dB%s\n", trial.found && !trial.result.peaks[0].detected ? ", found and not detected" : "");
+  }
+  std::printf("  L1C pilot at 42 dB-Hz, seeds %d to %d: found %d, found and detected %d\n", first, last,
+              found, detected);
+  for (int c = 0; c < kMarginCauses; ++c)
+    std::printf("  %-30s mean %5.2f dB, largest %5.2f dB\n", kMarginNames[c], total[c] / seeds, worst[c]);
 }
 
 // Noise-only searches against the exponential law of a cell over the mean
@@ -777,6 +1033,74 @@ void test_noise_only() {
   }
 }
 
+// Largest cell of noise-only L1C searches set as the target, against the threshold
+// Neighbouring cells are correlated, so the searches are fitted with an
+// effective cell count from the mean of their largest cell (Gumbel law).
+void test_false_alarm_l1c(int first, int last) {
+  const double thresholds[] = {15.0, 16.0, 17.0, 18.0, 18.1875, 19.0, acq::kCfarReset / 16.0};
+  constexpr int kThresholds = 7;
+  const double cells = static_cast<double>(acq::kBins) * acq::kSamplesPerMs * 10;
+  std::array<int, kThresholds> crossed{};
+  double sum = 0.0;
+  int searches = 0;
+  int detections = 0;
+  for (int seed = first; seed <= last; ++seed) {
+    // Capture noise alone and search it with the blanked replica
+    tb::Synth synth(9000 + seed);
+    const int sat = synth.add_satellite(tb::SignalKind::kGpsL1c, 10, 1800);
+    synth.sat(sat).enabled = false;
+    acq::SearchSettings settings;
+    settings.period_ms = 10;
+    settings.blank = tb::kTmbocMask;
+    const uint64_t start = 3000;
+    const int length = static_cast<int>((acq::samples_needed(settings) + 3) / 4 * 4);
+    Recorded input;
+    const size_t total = start + 10 * static_cast<size_t>(length) + 1;
+    input.i.resize(total);
+    input.q.resize(total);
+    for (size_t n = 0; n < total; ++n) synth.next(input.i[n], input.q[n]);
+    const auto snapshot = acq::capture(input, start, length, 128);
+    const auto code =
+        acq::code_samples(tb::Synth::pack(synth.sat(sat).pilot_code), 10, settings.blank);
+    const auto result = acq::search(snapshot, code, settings);
+
+    // Count the thresholds that the largest cell reaches
+    const double largest = result.peaks[0].value / result.mean_cell;
+    for (int t = 0; t < kThresholds; ++t) crossed[t] += largest >= thresholds[t];
+    sum += largest;
+    ++searches;
+    detections += result.peaks[0].detected;
+    std::printf("  seed %d: largest cell %.2f times the mean, detected %d\n", seed, largest,
+                result.peaks[0].detected);
+  }
+
+  // Fit the effective cell count and compare the counts with it
+  const double euler = 0.5772156649;
+  const double effective = std::exp(sum / searches - euler);
+  std::printf("  %d searches, mean largest cell %.2f, effective cells %.0f (%.2f of %.0f)\n", searches,
+              sum / searches, effective, effective / cells, cells);
+  for (int t = 0; t < kThresholds; ++t) {
+    const double law = -std::expm1(cells * std::log1p(-std::exp(-thresholds[t])));
+    const double fitted = -std::expm1(effective * std::log1p(-std::exp(-thresholds[t])));
+    std::printf("  t %6.3f: %d of %d searches (%.3f), %.4f per search from every cell, %.4f fitted\n",
+                thresholds[t], crossed[t], searches, static_cast<double>(crossed[t]) / searches, law,
+                fitted);
+  }
+  std::printf("  %d false detections at the reset ACQ_CFAR in %d searches\n", detections, searches);
+
+  // Allow the largest count that a rate of 1 % exceeds with a chance of 0.5 % or more
+  int allowed = 0;
+  double below = 0.0;
+  for (double term = std::pow(0.99, searches); allowed < searches; ++allowed) {
+    below += term;
+    if (1.0 - below < 0.005) break;
+    term *= (searches - allowed) / (allowed + 1.0) * (0.01 / 0.99);
+  }
+  std::printf("  at most %d false detections allowed\n", allowed);
+  CHECK(searches > 0);
+  CHECK(detections <= allowed);
+}
+
 // Strong pilots beside a k boundary and between bins; peaks 1 and 2 must be apart from peak 0
 void test_review_a1() {
   for (double cn0 : {45.0, 48.0}) {
@@ -819,6 +1143,30 @@ void test_review_a2() {
   }
 }
 
+// The same CW at the reset scale with notch 1 of the front end placed on it
+// ahead of the acquisition tap
+// The pole radius of 250 keeps the notch about 300 kHz wide, because it sits
+// on the BOC(1,1) lobe (0.8 dB of the pilot's SNR against 1.9 dB at the reset
+// radius). The step shift of 12 holds the zero within a few kHz of a CW that
+// is only as strong as the wideband noise.
+void test_review_a2_notch() {
+  Scenario scenario;
+  scenario.kind = tb::SignalKind::kGpsL1c;
+  scenario.settings.period_ms = 10;
+  scenario.cw_offset = 1.0e6;
+  scenario.cw_amplitude = 26.0;
+  scenario.notch = true;
+  scenario.notch_ctrl = (kNotchRadius << 8) | (kNotchStep << 16) | (8u << 24);
+
+  // Start the zero on the CW, as software that has found it would
+  const double turn = 2.0 * kPi * scenario.cw_offset / 40.92e6;
+  const uint32_t real = static_cast<uint16_t>(std::lround(16384.0 * std::cos(turn)));
+  const uint32_t imaginary = static_cast<uint16_t>(std::lround(16384.0 * std::sin(turn)));
+  scenario.notch_init = real | (imaginary << 16);
+  const Tally tally = run_seeds(scenario, "L1C signal at 42 dB-Hz, CW at +1 MHz, notch 1 on, scale 128");
+  CHECK(tally.found >= 7);
+}
+
 // An overlay that flips at every code epoch, with the epoch placed in every millisecond
 void test_epoch_in_span() {
   for (int ms = 0; ms < 4; ++ms) {
@@ -856,6 +1204,15 @@ struct Case {
 
 int main(int argc, char **argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
+  // Take an optional slice of seeds for the margins study and the noise-only searches
+  const bool noise_only = argc > 1 && std::string(argv[1]) == "false_alarm_l1c";
+  int slice_first = noise_only ? 1 : 11;
+  int slice_last = noise_only ? 200 : 60;
+  if (argc > 3) {
+    slice_first = std::atoi(argv[2]);
+    slice_last = std::atoi(argv[3]);
+  }
   const Case cases[] = {
       {"twiddle_table", test_twiddle_table},
       {"fft_impulse_at_zero", test_impulse_at_zero},
@@ -879,17 +1236,21 @@ int main(int argc, char **argv) {
       {"trials_l1c_42", test_trials_l1c},
       {"trials_review_a1", test_review_a1},
       {"trials_review_a2", test_review_a2},
+      {"trials_review_a2_notch", test_review_a2_notch},
       {"trials_epoch_in_span", test_epoch_in_span},
       {"trials_l1c_long", test_l1c_long},
       {"trials_noise_only", test_noise_only},
       {"rates_galileo_42", test_rates_galileo},
       {"rates_l1c_42", test_rates_l1c},
+      {"margins_l1c_42", [&] { test_margins_l1c(slice_first, slice_last); }},
+      {"false_alarm_l1c", [&] { test_false_alarm_l1c(slice_first, slice_last); }},
   };
   int passed = 0;
   int failed = 0;
   for (const auto &c : cases) {
     const std::string name = c.name;
-    const bool trial = name.rfind("trials_", 0) == 0 || name.rfind("rates_", 0) == 0;
+    const bool trial = name.rfind("trials_", 0) == 0 || name.rfind("rates_", 0) == 0 ||
+                       name.rfind("margins_", 0) == 0 || name.rfind("false_alarm_", 0) == 0;
     if (argc > 1 && std::string(argv[1]) == "units" ? trial : argc > 1 && argv[1] != name) continue;
     std::printf("%s\n", c.name);
     case_failures = 0;

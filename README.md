@@ -117,7 +117,8 @@ These work now and are covered by the tests in `doc/test_plan.rst`:
   room (`tb/integrity_dump_burst`, and `rec_tb` for the buffer alone).
 - Acquisition engine (`cg_acq`, registers at 0x00500): a 201-tap
   decimating filter to 4.092 Msps, a snapshot of up to 32 ms, code samples
-  from the code memory, one 8,192-point radix-2² single-path delay-feedback
+  from the code memory with the chips of a 33-bit mask left out (the BOC(6,1)
+  chips of the L1C pilot), one 8,192-point radix-2² single-path delay-feedback
   FFT for every forward and inverse transform, mixing by four fractional
   offsets, coherent sums up to the code period, non-coherent blocks, a
   candidate list with the exclusion of finding A1, a CFAR test and three
@@ -225,11 +226,14 @@ lower priority beside the tests, which explains their wall time.
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
-| Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
-| Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 47 | `make regress` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`) |
+| Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
+| Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 48 (47 with every L1C chip in the replica) | `make regress` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`) |
+| Costs in cell SNR on the L1C target, seeds 11 to 60, from a signal-only input, the filter's noise correlation and the twin, mean and largest | code phase straddle 0.67 and 1.82 dB, Doppler bin straddle 0.31 and 0.86 dB, decimator passband 0.00 dB against a brick-wall filter at 2.046 MHz, BOC(6,1) chips in the replica 0.52 dB (removed by `ACQ_BLANK`), 4-bit snapshot 0.05 and 0.28 dB, spectra and search arithmetic 0.00 and 0.05 dB | `make regress` (`model/acq_margins_l1c_42`) |
 | Acquisition false detection at the reset `ACQ_CFAR` (314, 19.625 times the mean cell) | 1.0 % per L1C search and 0.4 % per Galileo search from the exponential law of a noise cell; noise-only cells above 4 to 12 times the mean at 1.00 to 1.07 times that law, no false detection in 12 searches | `make test` (`model/acq_trials_noise_only`) |
+| Acquisition false detection measured on 200 noise-only L1C searches with `ACQ_BLANK` on the TMBOC chips | 1 search of 200 detected at the reset factor (0.5 %, 1.0 % from the law); largest cell at least 18.19 times the mean in 7 (3.5 %, law 4.1 %) and at least 17 in 24 (12.0 %, law 12.8 %); the mean largest cell of 15.60 fits 1.01 times the search's 3,314,520 cells | `make regress` (`model/acq_false_alarm_l1c`) |
 | Acquisition search of a held snapshot on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seed 1, `ACQ_START` response to `ACQ_DONE` | Galileo 3,072,779 core cycles (7.51 ms), L1C 7,242,826 (17.70 ms), target 20 ms; result words bit-exact with the model | `make test` (`acq_top_tb/galileo`, `acq_top_tb/l1c`) |
-| Acquisition whole-search trials on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seeds 1 to 10 | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected, every result word bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
+| Acquisition whole-search trials on the RTL, pilot alone at 42 dB-Hz, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected, every result word bit-exact with the model | `make test` (`acq_search/search_trials_galileo_42`, `acq_search/search_trials_l1c_42`) |
+| Acquisition with a CW at +1 MHz 10 dB above the noise after the decimator, L1C signal at 42 dB-Hz, seeds 1 to 10, reset `ACQ_SCALE` | found on 0 of 10 without a notch (8 of 10 without the CW); with notch 1 of the front end on the CW (pole radius 250, step shift 12) found on 8 of 10, every one found detected, notch within 4.1 kHz of the CW, the same on the RTL with every result word bit-exact | `make regress` (`model/acq_trials_review_a2`, `model/acq_trials_review_a2_notch`, `acq_search/search_review_a2_notch`) |
 | Top-level trial from the ADC port, Galileo pilot at 45 dB-Hz | search 3,056,450 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 0.00 samples (from the centre of the reported quarter chip) and +0.52 bins from the truth, lock 104 ms after the handoff with every dump bit-exact | `make regress` (`tb/acq_handoff`) |
 | Top-level trial from the ADC port, L1C pilot alone at 42 dB-Hz | search 7,234,688 core cycles from the last snapshot sample, registers and ring 0 record bit-exact, peak 0 +0.30 samples and -0.36 bins from the truth and detected, lock 100 ms after the handoff with every dump bit-exact, 70.0 M core cycles | `make regress` (`tb/acq_handoff_l1c`) |
 | Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 23,900 core cycles per processor second on `loops_accuracy_levels` (48.5 M core cycles, 40 channels and their twins), 22,000 and 25,700 on `open_loop_all40` (1,351,913 core cycles), against 14,300 to 20,100 for the same build without profile feedback, at a load average of 20 to 30 on 8 cores | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build VARIANT=fast` |
@@ -254,21 +258,28 @@ Acquisition:
   and `acq_top_tb/gap_edges` places gaps at both edges of the filter
   windows but reads only the snapshot's own flag, not `ACQ_STATUS` or the
   record. No test resets the ADC domain between an accepted start and
-  sample `S - 200`, which must not flag. The gap flag has not been through
-  `make synth-cg_acq`, so the engine's synthesis figures in the results
-  table come from the design without it.
+  sample `S - 200`, which must not flag. The gap flag and `ACQ_BLANK`
+  have not been through `make synth-cg_acq`, so the engine's synthesis
+  figures in the results table come from the design without them.
 - The detection target names the pilot alone at 42 dB-Hz, with the data at
   its split, while the review, epoch and long acquisition trials set the
   whole signal to their C/N0. The L1C top-level trial
   (`tb/acq_handoff_l1c`, 70.0 M core cycles) belongs to the regress tier and
   is left out of `make test`, and `tb/acq_handoff` takes about 21 minutes of
   a 15-minute budget.
-- At the reset `ACQ_CFAR` of 314, 3 of the 50 L1C pilots found on seeds 11
-  to 60 are not detected (peaks of 15.1 to 18.1 times the mean cell against
-  19.625, `model/acq_rates_l1c_42`). A threshold low enough for all three
-  (15.1) would give a false detection in more than half of the L1C
-  searches. The L1C miss of the target trials (seed 1) is noise, and the
-  twin misses it too.
+- At the reset `ACQ_CFAR` of 314, 2 of the 50 L1C pilots found on seeds 11
+  to 60 are not detected, even with `ACQ_BLANK` on the TMBOC chips (seeds
+  53 and 56, peaks of 18.6 and 18.2 times the mean cell against 19.625,
+  `model/acq_rates_l1c_42`). Both lie about half a sample off the code
+  phase grid, where the straddle on the narrow BOC(1,1) peak costs 1.6 dB
+  (`model/acq_margins_l1c_42`). The code phase and Doppler bin straddles
+  are the largest costs, 0.67 and 0.31 dB on average, and they are not
+  reduced, because halving either grid doubles the 810 inverse transforms
+  of an L1C search and takes it past the 20 ms budget. A factor of 291
+  (18.19) would detect both, but 7 of 200 noise-only L1C searches reach
+  it (3.5 %, against 4.1 % from the law of a cell,
+  `model/acq_false_alarm_l1c`), so the reset factor was kept. The L1C miss
+  of the target trials (seed 1) is noise, and the twin misses it too.
 - `tb/records_acq` polls `ACQ_STATUS` and `IRQ_STATUS` through each search
   and compares them with the model's acquisition block, with an
   acquisition record that holds a measurement and an event record behind
@@ -281,10 +292,22 @@ Acquisition:
   wires are added.
 - Every planted bug in the acquisition top that a test kills is caught by a
   hang or an assertion, never by a wrong result word.
-- An in-band CW 10 dB above the noise leaves the L1C signal at 42 dB-Hz
-  found on 5 of 10 trials (`model/acq_trials_review_a2`). The reported code
-  phase is the quarter chip that holds the true phase, and its centre is
-  the estimate.
+- An in-band CW 10 dB above the noise after the decimator leaves the L1C
+  signal at 42 dB-Hz found on 0 of 10 trials at the reset `ACQ_SCALE`,
+  where it clips the 4-bit snapshot, and on 5 of 10 at scale 64
+  (`model/acq_trials_review_a2`, `acq_search/search_review_a2`, both
+  listed failures). You must place a front-end notch on such a CW. With
+  notch 1 on it (pole radius 250, step shift 12) the signal is found on 8
+  of 10 at the reset scale, as without the CW
+  (`model/acq_trials_review_a2_notch`). With the reset step shift of 8 the
+  zero wandered up to 56 kHz from the CW and the signal was found on 4 of
+  10 in a run of the same test. The notch sits on the BOC(1,1) lobe, and
+  its cost to the pilot, computed from the BOC(1,1) spectrum and not
+  measured, is about 0.8 dB at pole radius 250 and 1.9 dB at the reset
+  230. The test starts the notch on the CW's frequency, and a notch that
+  has to find a CW this weak from far away was not tried. No spectral
+  excision was built in the engine, because at the reset scale the CW has
+  clipped the snapshot before any spectrum exists.
 - Of the whole-search tests outside `make test`, only `search_review_a1`
   and `search_strong` have been run again since the reset `ACQ_CFAR` and
   the target's definition changed. The top-level Galileo trial
