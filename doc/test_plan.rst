@@ -2524,7 +2524,8 @@ The figures below were measured with ``acq_model_selftest`` from the
    * - L1C pilot at 42 dB-Hz, ``M`` = 4, ``N`` = 1, seeds 1 to 10
        (``model/acq_trials_l1c_42``)
      - 9 of 10 within one sample and one bin
-     - 9 of 10 (seed 1 missed), and 9 for the twin, every one detected
+     - 9 of 10 (seed 1 missed), and 9 for the twin, every one detected,
+       with ``ACQ_BLANK`` (weakest found peak 32.7 times the mean cell)
    * - code phase and bin error of the trials found, seeds 1 to 10
      - within one sample and one bin
      - code phase -0.35 to +0.41 samples from the centre of the reported
@@ -2542,10 +2543,10 @@ The figures below were measured with ``acq_model_selftest`` from the
    * - implementation loss against the twin on the same 4-bit snapshot,
        over the trials that both find, seeds 1 to 10
      - none stated
-     - 0.00 dB (Galileo) and -0.01 dB (L1C)
+     - 0.00 dB (Galileo) and 0.01 dB (L1C with ``ACQ_BLANK``)
    * - loss against the twin on the unquantized filter output
      - none stated
-     - 0.03 dB (Galileo) and 0.00 dB (L1C)
+     - 0.03 dB (Galileo) and 0.01 dB (L1C with ``ACQ_BLANK``)
    * - noise-only searches, cells above ``t`` times the mean
        (``model/acq_trials_noise_only``)
      - ``exp(-t)`` of the cells
@@ -2722,7 +2723,8 @@ with the model. The checks below are required of them and of the top level.
      - at most 8,184,000 core cycles (20 ms) from the ``ACQ_START``
        response to ``ACQ_DONE``, printed by the test
    * - the trials of ``acq_trials_review_a1``, ``acq_trials_review_a2``,
-       ``acq_trials_epoch_in_span`` and ``acq_trials_l1c_long``
+       ``acq_trials_review_a2_notch``, ``acq_trials_epoch_in_span`` and
+       ``acq_trials_l1c_long``
      - bit-exact with the model and found as the model finds them
    * - start checks
      - SLVERR and nothing changed for span 21 (L1C, ``M`` = 1,

@@ -725,7 +725,7 @@ the counts added up.
      - pass. Before ``ACQ_CTRL.record`` was taken at the start, a record
        was given for a search whose start had the bit clear.
    * - ``search_time``
-     - pass, 3,064,596 cycles (7.49 ms) for the Galileo pilot and 7,242,830
+     - pass, 3,056,401 cycles (7.47 ms) for the Galileo pilot and 7,242,835
        cycles (17.70 ms) for the L1C pilot
 
 The bench simulates about 210,000 core cycles per processor second on a
