@@ -205,12 +205,14 @@ done
 
 # Start the proofs beside the builds, because they need no testbench
 # The longest proof takes minutes of one core, which would otherwise come
-# after the last build and lengthen the stage.
+# after the last build and lengthen the stage. Every xargs here takes -r,
+# because a table of a few rows may have no proof or no test, and xargs
+# would then run the command once with no row.
 awk -F'\t' '$6 ~ /^(eqy|prove|waived)\//' "$out/rows.tsv" > "$out/proof_rows.tsv"
 while IFS=$'\t' read -r id file line old new test; do
   case $test in waived/*) ;; *) plant_alone "$id" "$file" "$line" "$old" "$new" >&2 ;; esac
   printf '%s\0%s\0%s\0%s\0' "$id" "$test" "$out/$id" ""
-done < "$out/proof_rows.tsv" | xargs -0 -n 4 -P "${PROOF_JOBS:-$jobs}" bash -c 'run_mutant "$@"' _ \
+done < "$out/proof_rows.tsv" | xargs -0 -r -n 4 -P "${PROOF_JOBS:-$jobs}" bash -c 'run_mutant "$@"' _ \
   > "$out/proof_results.txt" &
 proof_pid=$!
 
@@ -247,7 +249,7 @@ build_one() {
 }
 export -f build_one
 export shared_jobs=$(( jobs > 2 ? jobs / 2 : 1 ))
-build_list | xargs -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"'
+build_list | xargs -r -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"'
 echo "mutants: builds done in $(($(date +%s) - build_start)) s"
 if [ -n "${OBJCACHE:-}" ]; then
   ccache --print-stats | awk '
@@ -276,7 +278,7 @@ control_one() {
   fi
 }
 export -f control_one
-xargs -P "$jobs" -L 1 bash -c 'control_one "$0"' < "$out/controls.txt"
+xargs -r -P "$jobs" -L 1 bash -c 'control_one "$0"' < "$out/controls.txt"
 
 # Run every row, each against its own test
 while IFS=$'\t' read -r id file line old new test; do
@@ -295,7 +297,7 @@ while IFS=$'\t' read -r id file line old new test; do
       ;;
   esac
   printf '%s\0%s\0%s\0%s\0' "$id" "$test" "$dir" "$select"
-done < "$out/rows.tsv" | xargs -0 -n 4 -P "$jobs" bash -c 'run_mutant "$@"' _ | tee "$out/results.txt"
+done < "$out/rows.tsv" | xargs -0 -r -n 4 -P "$jobs" bash -c 'run_mutant "$@"' _ | tee "$out/results.txt"
 
 # Collect the proofs
 wait "$proof_pid"

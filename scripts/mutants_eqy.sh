@@ -31,6 +31,8 @@ expand "$dir" "$dir/$filelist" > "$work/gate.f"
 # The copy is read with out-of-range constant indices as warnings. A fault on
 # a generate bound can add a stage that writes one element past an array,
 # which slang refuses by default while Verilator builds it and drops the write.
+# Out-of-range part selects are lowered the same way for faults on a slice
+# bound (M68, M69).
 cat > "$work/proof.eqy" <<CONFIG
 [gold]
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
@@ -43,7 +45,7 @@ prep -top $module
 read_verilog -sv $root/syn/fakeram7_2048x39_blackbox.v
 read_verilog -sv $root/syn/fakeram7_64x256_blackbox.v
 read_verilog -sv $root/syn/fakeram7_256x256_blackbox.v
-read_slang -DSYNTHESIS -Wno-error=index-oob --top $module -f $work/gate.f
+read_slang -DSYNTHESIS -Wno-error=index-oob -Wno-error=range-oob --top $module -f $work/gate.f
 prep -top $module
 
 [strategy sat]

@@ -26,7 +26,7 @@ endpackage
 ASSIGN = re.compile(r"^assign\s+(.+?)\s*=\s*(.+);$")
 IF = re.compile(r"^((?:end\s+else\s+)?if\s*)\((.+)\)(\s*begin)?$")
 IF_STATEMENT = re.compile(r"^((?:end\s+else\s+)?if\s*)\((.+)\)(\s+[\w.\[\]]+\s*<?=\s*[^;]+;)$")
-STATEMENT = re.compile(r"^(default\s*:\s*)?((?:return\s+|[\w.\[\]:+\-' ]+?\s*<?=\s*).+;)$")
+STATEMENT = re.compile(r"^((?:default|\d+'[bdhoBDHO][0-9a-fA-F_]+)\s*:\s*)?((?:return\s+|[\w.\[\]:+\-' ]+?\s*<?=\s*).+;)$")
 
 
 def guard(old, new, select):
