@@ -13,7 +13,10 @@ out="$build/coverage"
 logs="$out/logs"
 runs_file=dv/cover/runs.txt
 test_limit=${COVERAGE_TEST_TIMEOUT:-900}
-suites="tb engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"
+# Take a subset of the suites from SUITES for a partial run
+# The report of a partial run counts every unit of the other suites as
+# missed, so it fails the targets.
+suites=${SUITES:-"tb engine_tb tlp_tb ctrl_tb lock_tb fe_tb acq_tb acq_top_tb acq_search"}
 rm -rf "$out/data" "$logs"
 mkdir -p "$out/data" "$logs"
 source scripts/build_env.sh
@@ -63,7 +66,7 @@ list_suite() {
     lock_tb) "$dir/Vtb_lock" --list | awk '{ print $1 }' ;;
     acq_tb) "$dir/Vtb_acq" --list | awk '{ print $1 }' ;;
     acq_search) "$dir/Vtb_acq_search" --list | awk '{ print $1 }' ;;
-    acq_top_tb) printf '%s\n' refusals reset preload galileo l1c ;;
+    acq_top_tb) printf '%s\n' refusals reset preload blank_regs galileo l1c ;;
     ctrl_tb) echo smoke ;;
     fe_tb) printf '%s\n' notch_lobes notch_same notch_watch notch_alone ;;
   esac

@@ -107,7 +107,7 @@ list_suite() {
       "$build/tlp_tb/Vtb_tlp" --list | awk '{ print "tlp_tb", $1 }' ;;
     engine_tb) "$build/engine_tb/Vtb_engine" --list | awk '{ print "engine_tb", $1 }' ;;
     acq_tb) "$build/acq_tb/Vtb_acq" --list | awk '{ print "acq_tb", $1 }' ;;
-    acq_top_tb) for name in refusals reset preload gap_edges galileo l1c; do echo "acq_top_tb $name"; done ;;
+    acq_top_tb) for name in refusals reset preload gap_edges blank_regs galileo l1c; do echo "acq_top_tb $name"; done ;;
     acq_search) "$build/acq_search/Vtb_acq_search" --list | awk '{ print "acq_search", $1 }' ;;
     tb) "$build/tb/cg_tb" --list | awk '{ print "tb", $1, $2 }' ;;
     ctrl_tb) echo "ctrl_tb smoke" ;;

@@ -40,6 +40,8 @@ constexpr uint32_t kExponent = kBlock + 0x34;
 constexpr uint32_t kNoiseLo = kBlock + 0x38;
 constexpr uint32_t kNoiseHi = kBlock + 0x3C;
 constexpr uint32_t kPeak = kBlock + 0x40;
+constexpr uint32_t kBlankLo = kBlock + 0x70;
+constexpr uint32_t kBlankHi = kBlock + 0x74;
 constexpr int kStrobeCycles = 10;
 constexpr int kGapSlots = 4;
 
@@ -581,6 +583,44 @@ void test_gap_edges(Bench &bench, uint64_t seed) {
   bench.set_gaps({});
 }
 
+
+// Write and read back ACQ_BLANK_LO and ACQ_BLANK_HI, of which only bit 0 of
+// the high word is kept
+void test_blank_regs(Bench &bench, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  bench.reset();
+  std::printf("  mask after reset 0x%x 0x%x\n", bench.read(kBlankHi), bench.read(kBlankLo));
+  check(bench.read(kBlankLo) == 0 && bench.read(kBlankHi) == 0, "mask reset to 0");
+
+  // Track the expected mask beside the writes
+  uint64_t mask = 0;
+  int mismatches = 0;
+  const uint32_t fixed[] = {0xFFFFFFFFu, 0x00000001u, 0x00000000u, 0xFFFFFFFEu, 0x20000051u};
+  for (int trial = 0; trial < 40; ++trial) {
+    const uint32_t data = trial < 5 ? fixed[trial] : static_cast<uint32_t>(rng());
+    const bool high = trial < 5 ? true : (rng() & 1) != 0;
+    const bool refused = bench.write(high ? kBlankHi : kBlankLo, data);
+    if (!refused) {
+      mask = high ? (mask & 0xFFFFFFFFu) | (uint64_t{data & 1u} << 32) : (mask & ~uint64_t{0xFFFFFFFFu}) | data;
+    }
+    const uint32_t lo = bench.read(kBlankLo);
+    const uint32_t hi = bench.read(kBlankHi);
+    const bool same = !refused && lo == static_cast<uint32_t>(mask) && hi == static_cast<uint32_t>(mask >> 32);
+    if (!same && ++mismatches <= 3) {
+      std::printf("    write 0x%08x to %s: read 0x%x 0x%08x, expected 0x%x 0x%08x%s\n", data, high ? "HI" : "LO", hi,
+                  lo, static_cast<uint32_t>(mask >> 32), static_cast<uint32_t>(mask), refused ? ", refused" : "");
+    }
+  }
+  std::printf("  40 writes, %d read back wrong\n", mismatches);
+  check(mismatches == 0, "mask reads back as written");
+
+  // Clear a full mask with a core reset
+  bench.write(kBlankLo, 0xFFFFFFFFu);
+  bench.write(kBlankHi, 1);
+  bench.pulse_reset();
+  check(bench.read(kBlankLo) == 0 && bench.read(kBlankHi) == 0, "mask cleared by a core reset");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -607,6 +647,8 @@ int main(int argc, char **argv) {
       test_reset(bench, argc, argv);
     } else if (name == "gap_edges") {
       test_gap_edges(bench, seed);
+    } else if (name == "blank_regs") {
+      test_blank_regs(bench, seed);
     } else if (name == "galileo" || name == "l1c" || name == "galileo_m1" || name == "l1c_n2" ||
                name == "l1c_m10" || name == "galileo_n2") {
       Scenario scenario;
