@@ -1845,7 +1845,7 @@ budget on a coverage build.
      - every test
      - none
    * - ``acq_top_tb``
-     - ``refusals``, ``preload``
+     - ``refusals``, ``preload``, ``blank_regs``
      - ``reset`` added no point, and ``galileo`` and ``l1c`` are search
        trials of 60 and 130 s on an idle core without coverage
    * - ``acq_search``
@@ -2025,14 +2025,32 @@ compiler cache of the build folder, and 47 of the 331 compiles of the run
 (the Verilator runtime and the model sources that several suites use) came
 from it.
 
+Partial runs
+~~~~~~~~~~~~
+
+You can build and run a subset of the suites with ``SUITES`` (for example
+``make coverage SUITES="acq_tb acq_top_tb"``). The report of such a run
+counts every unit of the other suites as missed and fails its targets, so
+only its per-line results are of use.
+
+The lines of the ``ACQ_BLANK`` mask were checked with that run at ``JOBS=1``.
+Every line and branch of the code generator (``cg_acq_code``, 40 lines and
+24 branches) was hit by the ``acq_tb`` tests, among them both arms of the
+mask position wrap and of the chip zeroing. The write and read lines of
+``ACQ_BLANK_LO`` and ``ACQ_BLANK_HI`` in ``cg_acq`` were hit only by
+``acq_top_tb/blank_regs``, because neither ``refusals`` nor ``preload``
+accesses the mask. The full ``make coverage`` has not been run with
+``blank_regs`` in it.
+
 Planted test bugs
 -----------------
 
-The table ``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, one-line
+The table ``dv/mutants/mutants.tsv`` holds 69 deliberate test bugs, one-line
 faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
-lines), and rows M31 to M64 over the units added later. The front-end
+lines), rows M31 to M64 over the units added later, and rows M65 to M69 were
+taken by hand over the ``ACQ_BLANK`` mask. The front-end
 register lines of M02 and M04 were replaced when the cleaning chain moved the
 registers to ``cg_fe_regs``, so both rows now carry the same fault (an AND of
 the write decode made an OR) on the matching lines of ``cg_fe_regs``, and
@@ -2059,8 +2077,8 @@ no longer in the file is reported as gone and fails the target.
 
 The faults of one testbench share one build. Every fault that sits on an
 assignment, a statement or an ``if`` condition (also one followed by its
-statement on the same line) is planted in one copy of
-the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
+statement on the same line, and a statement after a sized case label such
+as ``8'h74:``) is planted in one copy of the RTL behind its own select (``cg_mutant_pkg::selected``), which is read
 once from the plusarg ``+mutant=N``. A run with ``+mutant=N`` therefore sees
 the original RTL except for fault N, and a run without the plusarg sees the
 original RTL. Before the faults run, every test of a shared copy is run once
@@ -2349,6 +2367,81 @@ M60 widens the argument of the function that maps a bin to its bank row by
 two bits. It survived every test of the engine testbench, and Yosys proves
 ``cg_acq_search`` equivalent with it (``prove/acq_search``), so the callers
 never pass a value that the original argument would cut.
+
+Rows of the blank mask
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M65 to M69 were taken by hand over the ``ACQ_BLANK`` mask rather than
+drawn, because the keyword split of the draw script finds no control line
+in it. Each row carries the first fault of the fixed operator list that its
+line holds, and its class follows the role of the line. The write and read
+of ``ACQ_BLANK_LO`` hold no operator of the list, so they have no row. The
+code rows run on the unit testbench (``acq_tb``), whose ``code_blocks`` test
+compares every code block of four channels with the model's code samples,
+two of them with a mask set (the TMBOC positions and a random mask with bit
+32 set). The register rows run on the engine testbench (``acq_top_tb``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and fault
+     - Test
+     - Outcome
+   * - M65
+     - code generator, chip zeroing ``||`` to ``&&``
+     - ``acq_tb/code_blocks``
+     - killed in 5 s, the 4,100 samples after the code are no longer zero
+   * - M66
+     - code generator, mask position wrap ``==`` to ``!=``
+     - ``acq_tb/code_blocks``
+     - killed in 4 s, masked runs differ from the model (1,488 samples of
+       a block in the random mask run)
+   * - M67
+     - code generator, mask position step ``1'b1`` to ``1'b0``
+     - ``acq_tb/code_blocks``
+     - killed in 3 s, as M66
+   * - M68
+     - ``ACQ_BLANK_HI`` write, slice bound ``-1`` to ``+1``
+     - ``acq_top_tb/blank_regs``
+     - survived, eqy stopped undecided
+   * - M69
+     - ``ACQ_BLANK_HI`` read, slice bound ``-1`` to ``+1``
+     - ``acq_top_tb/blank_regs``
+     - survived, eqy stopped undecided
+
+M68 and M69 widen the slice of ``ACQ_BLANK_HI`` past the 33-bit register.
+They survived ``acq_top_tb/refusals``, which never accesses the mask, and
+then ``acq_top_tb/blank_regs``, which writes and reads both halves. In M68 bit 32
+still takes ``wdata[0]`` and the write to bits 33 and 34 is dropped, so the
+fault looks equivalent. M69 reads bits 33 and 34 into bits 1 and 2 of
+``ACQ_BLANK_HI``. Verilator reads them as 0, while the language leaves them
+unknown, so no Verilator test can kill it. Both were given to
+``scripts/mutants_eqy.sh`` on ``cg_acq``, which now reads out-of-range part
+selects of the faulty copy as warnings. Neither proof got past the partition
+step of eqy, which had run for 14 minutes (M68, with a log of 485 MB) and 7
+minutes (M69) when both were stopped. The two rows are therefore counted as
+survivors, and a proof on a reduced copy of the register block
+(``prove``) has not been written.
+
+The five rows were run with ``scripts/mutants.sh`` on a table of these rows
+alone (``TABLE`` set to it, ``MUTANTS=all``, ``JOBS=2``) at a load average of
+about 15 on 8 cores, in 478 s of wall time with an empty cache for these
+copies. M68 and M69 then had ``acq_top_tb/refusals`` as their test. A second
+run of the five rows as they now stand in the table, with the compiler cache
+holding every copy, took 52 s and gave 3 killed and 2 survived. ``make mutants`` runs only the
+rows marked for CI. ``make mutants MUTANTS=all`` runs every row, and
+``TABLE`` names another table, such as the header and a few rows of this one.
+
+None of the five rows runs in CI. The mutation stage already takes 1,952
+processor seconds of its 1,500 share (see `Run time of the checks`_), and
+these rows would add to it. M65 adds one run of about 5 s on the shared
+``acq_tb`` copy that CI builds for M45 to M47. M66 and M67 sit on continued
+lines that cannot carry a select, so each needs an ``acq_tb`` build of its
+own (201 s and 135 s of wall time with one compile job under that load).
+M68 and M69 run on the shared ``acq_top_tb`` copy that CI already builds,
+and ``blank_regs`` takes under a second, but both survive and would fail the
+target. The whole table with the new rows has not been run.
 
 Run time of the table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2745,7 +2838,8 @@ The engine testbench (``acq_top_tb``) covers the capture from a driven tap,
 the search time, the start checks, a reset during a search, a search of a
 snapshot written through the preload hook with ``ACQ_CTRL.record`` set
 during it (``preload``), the gap flag of a snapshot with gaps placed at
-both edges of its filter windows (``gap_edges``), and single trials at seed 1 (Galileo and L1C with
+both edges of its filter windows (``gap_edges``), the ``ACQ_BLANK`` registers
+(``blank_regs``), and single trials at seed 1 (Galileo and L1C with
 ``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
 ``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
 acquisition record in ring 0 is covered at the top level by
@@ -2754,6 +2848,11 @@ seeds 1 to 10 on the pilot definition and are bit-exact, with 10 of 10
 found for Galileo and 9 of 10 for L1C (seed 1 missed, as in the model).
 ``make test`` runs seed 1 only. The review trials, the silent snapshot and a reset
 during a capture are run by the whole-search tests.
+``blank_regs`` writes 40 words to ``ACQ_BLANK_LO`` and ``ACQ_BLANK_HI`` (five
+fixed words to the high half, then random words to either half) and reads
+both halves back after every write. The expected values follow the register
+rule of the specification in the test itself, in which the high half keeps
+bit 0 alone. The test then checks that a core reset clears the mask.
 Cover points of the unit testbench: windows of one search with different
 exponents, saturated spectrum bins, a saturated coherent sum, a candidate
 list replacing two entries with one cell, equal cell values, and cells that

@@ -144,7 +144,7 @@ make test      # per-landing tier: every unit bench, the model self-tests, every
 make regress   # longer runs: pull-in, full closed loops, handoff trials, long acquisition cases, more seeds
 make coverage  # line, branch and cover-point coverage
 make formal    # SymbiYosys proofs
-make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its fastest killing test
+make mutants   # planted test bugs of dv/mutants/mutants.tsv marked for CI (MUTANTS=all for every row)
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # every unit synthesized alone, stitched into cg_top and timed before placement (outside CI)
 make gate-reset      # stitched netlist leaves reset from X in Icarus (outside CI)
@@ -243,7 +243,7 @@ lower priority beside the tests, which explains their wall time.
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
-| Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
+| Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
 
@@ -292,6 +292,11 @@ Acquisition:
   wires are added.
 - Every planted bug in the acquisition top that a test kills is caught by a
   hang or an assertion, never by a wrong result word.
+- Planted bugs M68 and M69 widen the `ACQ_BLANK_HI` slice past the 33-bit
+  mask register and survive every test. M69 puts bits that do not exist into
+  bits 1 and 2 of the read word, which Verilator reads as 0, so no Verilator
+  test can see it. eqy on `cg_acq` did not get past its partition step, so
+  neither row is proved equivalent, and neither runs in CI.
 - An in-band CW 10 dB above the noise after the decimator leaves the L1C
   signal at 42 dB-Hz found on 0 of 10 trials at the reset `ACQ_SCALE`,
   where it clips the 4-bit snapshot, and on 5 of 10 at scale 64
