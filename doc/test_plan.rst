@@ -2433,9 +2433,11 @@ holding every copy, took 52 s and gave 3 killed and 2 survived. ``make mutants``
 rows marked for CI. ``make mutants MUTANTS=all`` runs every row, and
 ``TABLE`` names another table, such as the header and a few rows of this one.
 
-None of the five rows runs in CI. The mutation stage already takes 1,952
-processor seconds of its 1,500 share (see `Run time of the checks`_), and
-these rows would add to it. M65 adds one run of about 5 s on the shared
+None of the five rows runs in CI. ``.ci/run`` fails only on the total of
+10,000 processor seconds, and the share of each stage is set in the CI
+budget table (see `Run time of the checks`_). The mutation stage already
+takes 1,952 processor seconds of its 1,500 share there, and these rows
+would add to it. M65 adds one run of about 5 s on the shared
 ``acq_tb`` copy that CI builds for M45 to M47. M66 and M67 sit on continued
 lines that cannot carry a select, so each needs an ``acq_tb`` build of its
 own (201 s and 135 s of wall time with one compile job under that load).
