@@ -101,7 +101,14 @@ else ifeq ($(UNIT),cg_dump_arb)
   # 390 um, against 677 um2 of cells.
   export CORE_UTILIZATION ?= 6
   export PLACE_DENSITY ?= 0.60
-else ifneq ($(filter $(UNIT),cg_top cg_code_mem),)
+else ifeq ($(UNIT),cg_code_mem)
+  # Repair hold with a margin
+  # Without one the paths into the SRAM pins met hold by 2.5 ps at WC and failed it by 18.6 ps
+  # at BC after routing.
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.55
+  export HOLD_SLACK_MARGIN ?= 40
+else ifeq ($(UNIT),cg_top)
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.55
 else
