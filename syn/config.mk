@@ -82,11 +82,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
 export MACRO_PLACE_HALO = 2 2
-ifeq ($(UNIT),cg_engine_acc_boc6)
-  # Give the boc6 accumulator part room to route
-  # At 45 % utilization detailed routing still had 4,550 violations after its first pass, and at
-  # 30 % it routed clean in four passes. Cell padding, a lower density and spread pins left about
-  # as many violations after the first pass, so they are not used.
+ifneq ($(filter $(UNIT),cg_engine_acc_pilot cg_engine_acc_boc6),)
+  # Give the accumulator parts room to route
+  # At 45 % utilization the boc6 part still had 4,550 detailed routing violations after the first
+  # pass, and at 30 % both parts routed clean in five passes or fewer. Cell padding, a lower
+  # density and spread pins left about as many violations after the first pass, so they are not
+  # used.
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.50
 else ifeq ($(UNIT),cg_host_if)
