@@ -82,12 +82,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
 export MACRO_PLACE_HALO = 2 2
-ifneq ($(filter $(UNIT),cg_engine_acc_pilot cg_engine_acc_boc6),)
-  # Give the accumulator parts room to route
-  # At 45 % utilization the boc6 part still had 4,550 detailed routing violations after the first
-  # pass, and at 30 % both parts routed clean in five passes or fewer. Cell padding, a lower
-  # density and spread pins left about as many violations after the first pass, so they are not
-  # used.
+CG_SPREAD_PARTS = cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
+  cg_engine_dump_buf cg_engine_meas
+ifneq ($(filter $(UNIT),$(CG_SPREAD_PARTS)),)
+  # Give the engine parts room to route
+  # At 45 % utilization the boc6 accumulator part still had 4,550 detailed routing violations
+  # after the first pass, and at 30 % both accumulator parts routed clean in five passes or
+  # fewer. Cell padding, a lower density and spread pins left about as many violations after the
+  # first pass, so they are not used. The update store keeps the defaults, at which it routed
+  # clean and met timing.
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.50
 else ifeq ($(UNIT),cg_host_if)

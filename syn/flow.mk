@@ -6,7 +6,7 @@ SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
 SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
   cg_tlp cg_rec_writer cg_acq_fft cg_acq
-PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica
+PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica $(ENGINE_PARTS)
 ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
   cg_engine_dump_buf cg_engine_update cg_engine_meas
 PNR_TABLE_UNITS ?= $(sort $(notdir $(patsubst %/logs,%,$(wildcard $(SYN_WORK)/*/logs))))
