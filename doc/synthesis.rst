@@ -71,13 +71,14 @@ the repository (``SYN_WORK``), one subfolder per unit.
        the acquisition FFT and the acquisition engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
-     - the front end, timebase, host interface, code memory, dump arbiter and
-       replica generator
+     - the front end, timebase, host interface, code memory, dump arbiter,
+       replica generator and the parts of ``ENGINE_PARTS``
      - units for ``pnr``
    * - ``ENGINE_PARTS``
      - the two accumulator parts, the pipeline, the registers, the dump
        buffer, the update store and the measurement latches
-     - units for ``synth-engine-parts``
+     - units for ``synth-engine-parts``, and the engine's share of
+       ``PNR_UNITS``
    * - ``TOP_UNITS``
      - every unit that ``cg_top`` instantiates, the engine left out
      - units of the stitched top
@@ -92,14 +93,14 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2400 and 8000000
      - time and memory limits of the ``gate-open-loop`` build
 
-The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
-too large to lay out whole, and it joins the list once it can be built at a
-reduced size. Until then its replica generator is laid out on its own. One
-engine will stand for all four, because they differ only in the first
+The correlator engine is too large to lay out whole, so ``PNR_UNITS`` holds
+its parts and its replica generator, and each of them is laid out alone.
+One engine stands for all four, because they differ only in the first
 channel number that ``EngineIndex`` sets in the engine top and the update
-store.
-Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
-land.
+store, and the update store is laid out with its default of 0. The TLP,
+the lock estimators, the channel controller, the record writer, the
+acquisition engine and the glue of ``cg_top`` and of the engine top are not
+in ``PNR_UNITS``.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:
@@ -111,7 +112,9 @@ stop at global routing:
 
 Keep to one flow job at a time on a shared machine. Synthesis of one engine
 takes about six minutes on one core and of ``cg_top`` about 30 minutes, with a
-peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB.
+peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB, and
+that of an engine part of 26,000 cells about 10 GB, nearly all of it in
+detailed routing. A layout run takes 1 to 2.5 hours on two cores.
 
 Stitched top
 ------------
@@ -316,10 +319,20 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_engine_acc_boc6``
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of the engine parts, the
+       update store left out
      - 30 and 0.50
-     - at 45 % the part was far from routing clean after the first pass
-       of detailed routing
+     - at 45 % the boc6 accumulator part was far from routing clean after
+       the first pass of detailed routing, and at 30 % both accumulator
+       parts routed clean
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_host_if`` and
+       ``cg_dump_arb``
+     - 12 and 0.60, 6 and 0.60
+     - the die is sized by the ports rather than by the cells
+   * - ``HOLD_SLACK_MARGIN`` of ``cg_code_mem``
+     - 40 ps
+     - without a margin the paths into the SRAM pins failed hold at BC
+       after routing
 
 The macros have no RTL. The files ``syn/fakeram7_*_blackbox.v`` give slang
 their ports, and the flow replaces them with the Liberty views.
@@ -778,8 +791,9 @@ micro-program is decoded from constant columns rather than read from a
 table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 4,096-bit limit.
 
-``make pnr`` over ``PNR_UNITS`` has not been run. One engine part has
-been laid out on its own, as described at the end of this document.
+``make pnr`` over the whole of ``PNR_UNITS`` has not passed. The state of
+each unit and part is given in the layout section at the end of this
+document.
 
 Gate-level checks
 -----------------
@@ -1189,13 +1203,169 @@ budget, so its slack depends on the buffering of that register's fanout
 rather than on logic. The dump buffer, the update store and the
 measurement latches were not synthesized alone.
 
-Layout of one part
-~~~~~~~~~~~~~~~~~~
+Layout
+------
 
-The smaller accumulator part, ``cg_engine_acc_boc6``, is the only unit
-laid out so far. It was laid out three times with three flow cores, on a
-machine shared with other jobs. The first run used the default settings,
-and the other two placed the part at 30 % utilization.
+Every unit of ``PNR_UNITS`` is laid out whole, and the engine as its
+parts. A unit passes when ``make pnr-UNIT`` finds every net routed, no
+router DRC violation and no failing setup or hold endpoint at either
+corner. The runs used two flow cores each on a machine shared with other
+jobs, except the boc6 accumulator runs, which had three.
+
+.. list-table:: Layout state
+   :header-rows: 1
+
+   * - Unit or part
+     - State
+     - Runs
+   * - ``cg_timebase``
+     - passed
+     - 1
+   * - ``cg_host_if``
+     - passed on a floorplan sized by its ports
+     - 2
+   * - ``cg_engine_acc_pilot``
+     - passed
+     - 1
+   * - ``cg_engine_update``
+     - passed, and queued to run again from the present checkout
+     - 1
+   * - ``cg_engine_acc_boc6``
+     - passed with the earlier port budgets of 15 % and 85 %, not laid out
+       to the end with the present ones
+     - 3
+   * - ``cg_code_mem``
+     - failed hold at BC, second run with a 40 ps hold margin in progress
+     - 2
+   * - ``cg_dump_arb``
+     - failed, stopped in clock-tree synthesis
+     - 2
+   * - ``cg_frontend``
+     - queued behind ``cg_code_mem``, after a first run that was stopped
+       in detailed placement when the machine was needed
+     - 1
+   * - ``cg_replica``
+     - queued behind ``cg_frontend``
+     - 0
+   * - ``cg_engine_pipe``
+     - in progress
+     - 1
+   * - ``cg_engine_regs``, ``cg_engine_dump_buf``
+     - queued behind ``cg_engine_pipe``
+     - 0
+   * - ``cg_engine_meas``
+     - queued behind ``cg_engine_dump_buf``, after a first run at 45 %
+       that was stopped in global placement
+     - 1
+
+The runs column counts the runs started, including those in progress.
+The table below gives the figures of every run that reached the final
+report. The cells and area are the standard cells of the flow's final
+metrics, tap cells included and fillers left out.
+
+.. list-table:: Layout figures, from ``make pnr-table``
+   :header-rows: 1
+
+   * - Unit or part
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Router DRC
+     - Run time
+     - Measured by
+   * - ``cg_timebase``
+     - 8,457
+     - 1,120.9
+     - 50.6 %
+     - +60.1
+     - +279.8
+     - +20.3
+     - +26.4
+     - 0
+     - 1:34:13
+     - ``make pnr-cg_timebase``
+   * - ``cg_host_if``
+     - 3,600
+     - 348.0
+     - 15.7 %
+     - +879.2
+     - +1,201.7
+     - +14.9
+     - +33.7
+     - 0
+     - 0:54:34
+     - ``make pnr-cg_host_if``
+   * - ``cg_engine_acc_pilot``
+     - 25,766
+     - 3,945.2
+     - 31.2 %
+     - +100.2
+     - +279.1
+     - +55.1
+     - +45.2
+     - 0
+     - 2:29:41
+     - ``make pnr-cg_engine_acc_pilot``
+   * - ``cg_engine_update``
+     - 8,069
+     - 1,184.7
+     - 54.0 %
+     - +875.5
+     - +1,192.8
+     - +38.0
+     - +38.1
+     - 0
+     - 0:26:48
+     - ``make pnr-cg_engine_update``
+   * - ``cg_code_mem``, without a hold margin
+     - 6,847
+     - 435.9
+     - 30.5 %
+     - +815.7
+     - +1,131.2
+     - +2.5
+     - −18.6
+     - 0
+     - 1:09:55
+     - ``make pnr-cg_code_mem``
+
+The run times add up the flow steps from synthesis to the final report.
+The boc6 accumulator part has its own table below.
+
+Engine parts
+~~~~~~~~~~~~
+
+The pilot accumulator part was laid out with ``make
+pnr-cg_engine_acc_pilot CORE_UTILIZATION=30 PLACE_DENSITY=0.50``, the
+settings that ``syn/config.mk`` now gives it, with the present RTL and
+constraints. Detailed routing left 5,207, 414, 177, 2 and 0 violations
+after passes 1 to 5, and it took 92 minutes and peaked at 9.7 GB. The
+worst setup path at both corners is ``saturated_o`` against its 80 %
+output budget, two cells from its flop. At WC the worst hold paths run
+from the accumulator stage inputs (``select_i``, ``add_i``) into the
+accumulators, and at BC they are the feedback paths of the saturation
+flags.
+
+The update store was laid out at the default 45 % utilization and density
+0.60, from an earlier checkout whose engine RTL and constraints are the
+same as today's. Detailed routing needed six passes (1,544 violations
+after the first) and 19 minutes, with a peak of 3.7 GB. Its worst setup
+path runs from ``update_i`` through nine cells into the pending updates,
+against the 40 % input budget. ``syn/config.mk`` keeps the default
+settings for it, so ``make pnr-cg_engine_update`` repeats that run.
+
+The pipeline, registers, dump buffer and measurement parts take the
+settings of the accumulator parts. The dump buffer, the update store and
+the measurement latches have no port budgets of their own, so their ports
+keep the 40 % defaults.
+
+The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out three
+times. The first run used the default settings, and the other two placed
+the part at 30 % utilization.
 
 .. list-table:: Layout runs of ``cg_engine_acc_boc6``
    :header-rows: 1
@@ -1278,85 +1448,40 @@ place.
      - 352
      - 0:57:51
 
-The cells and area are the standard cells of the flow's final metrics, tap
-cells included and fillers left out. ``cg_timing_final.rpt`` counts the
-fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
+``cg_timing_final.rpt`` counts the fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
 runs the worst setup path is ``saturated_o`` against its output budget.
 At WC the worst hold paths run from the accumulator stage inputs
 (``select_i``, ``run_i``, ``add_i``) into the accumulators, and at BC they
-are the feedback paths of the accumulators. The run times add up the flow
-steps from synthesis to the final report. Detailed routing took 84 minutes
+are the feedback paths of the accumulators. Detailed routing took 84 minutes
 of run 2 and peaked at 8.4 GB.
 
-``syn/config.mk`` now gives the part the utilization and density of run 2,
+``syn/config.mk`` gives the part the utilization and density of run 2,
 and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
 been laid out, so the part has no passing layout with the present
 constraints. In run 3, with the present budgets, every input path from the
-pipeline kept at least 106.7 ps of setup slack at WC.
+pipeline kept at least 106.7 ps of setup slack at WC. The pilot part
+passed with that combination.
 
-Layout of the small units
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Small units
+~~~~~~~~~~~
 
-The timebase, host interface, code memory and dump arbiter were laid out
-whole with ``make pnr`` and two flow cores each, beside other jobs. The
-host interface and the dump arbiter have far more ports than their cells
-can border at 45 % utilization, so their first runs stopped at pin
+The host interface and the dump arbiter have far more ports than their
+cells can border at 45 % utilization, so their first runs stopped at pin
 placement (1,382 pins against 1,124 positions, and 4,052 against 1,712).
-``syn/config.mk`` now sizes their floorplans by the ports, at 12 % and 6 %.
+``syn/config.mk`` sizes their floorplans by the ports, at 12 % and 6 %.
 
-.. list-table:: Layout figures of the small units, from ``make pnr-table``
-   :header-rows: 1
+The timebase's worst setup path is ``sample_i`` to
+``meas_release_ack_o`` through seven cells against the two port budgets.
+``cg_code_mem`` was routed with no violation and met setup on its first
+run, but 32 endpoints failed hold at BC by up to 18.6 ps, all of them
+data, address and enable pins of the SRAM macros driven from the host and
+refill registers through one or two cells. The same paths kept 2.5 ps at
+WC, so the hold repair left the BC corner short. ``syn/config.mk`` now
+repairs hold with a 40 ps margin for this unit, and the second run with
+it is in progress.
 
-   * - Unit
-     - Cells
-     - Area (µm²)
-     - Utilization
-     - WC setup (ps)
-     - BC setup (ps)
-     - WC hold (ps)
-     - BC hold (ps)
-     - Router DRC
-     - Run time
-   * - ``cg_timebase``
-     - 8,457
-     - 1,120.9
-     - 50.6 %
-     - +60.1
-     - +279.8
-     - +20.3
-     - +26.4
-     - 0
-     - 1:34:13
-   * - ``cg_host_if``
-     - 3,600
-     - 348.0
-     - 15.7 %
-     - +879.2
-     - +1,201.7
-     - +14.9
-     - +33.7
-     - 0
-     - 0:54:34
-   * - ``cg_code_mem``
-     - 6,847
-     - 435.9
-     - 30.5 %
-     - +815.7
-     - +1,131.2
-     - +2.5
-     - −18.6
-     - 0
-     - 1:09:55
-
-``cg_timebase`` and ``cg_host_if`` pass ``make pnr-UNIT``. The timebase's
-worst setup path is ``sample_i`` to ``meas_release_ack_o`` through seven
-cells against the two port budgets. ``cg_code_mem`` is routed with no
-violation and meets setup, but 32 endpoints fail hold at BC by up to
-18.6 ps, all of them data, address and enable pins of the SRAM macros driven
-from the host and refill registers through one or two cells. The same
-paths keep 2.5 ps at WC, so the hold repair left the BC corner short.
-``cg_dump_arb`` stopped in clock-tree synthesis on its second run: the hold
-repair reached its limit of buffers with the output registers 118 ps
-short. A likely cause, which has not been checked, is that the 5 % minimum
-input delay is counted from the ideal clock edge while the registers see
-the propagated clock. Neither unit has had a further attempt.
+``cg_dump_arb`` stopped in clock-tree synthesis on its second run, because
+the hold repair reached its limit of buffers with the output registers
+118 ps short. A likely cause, which has not been checked, is that the 5 %
+minimum input delay is counted from the ideal clock edge while the
+registers see the propagated clock. It has had no further run.

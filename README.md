@@ -239,6 +239,8 @@ lower priority beside the tests, which explains their wall time.
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
+| Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
+| Layout of `cg_engine_update` at 45 % utilization | 8,069 cells, 1,184.7 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +875.5 ps WC and +1,192.8 ps BC, worst hold slack +38.0 ps WC and +38.1 ps BC, 0:26:48 | `make pnr-cg_engine_update`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
@@ -447,18 +449,24 @@ Replica performance and synthesis:
   spreading, limited to two passes of detailed routing, ended with 352
   router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
   and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
-- `cg_code_mem` is routed with no violation and meets setup, but 32 paths
-  from its host and refill registers into the SRAM macro pins fail hold at
-  BC by up to 18.6 ps (+2.5 ps at WC), after one attempt
-  (`make pnr-cg_code_mem`). `cg_dump_arb` has no layout after two
+- `cg_code_mem` was routed with no violation and met setup on its first
+  run, but 32 paths from its host and refill registers into the SRAM macro
+  pins failed hold at BC by up to 18.6 ps (+2.5 ps at WC)
+  (`make pnr-cg_code_mem`, without a hold margin). Its second run, with a
+  40 ps hold margin, is in progress. `cg_dump_arb` has no layout after two
   attempts: the first stopped at pin placement (4,052 ports), and the
   second, on a floorplan sized by its ports, stopped in clock-tree
   synthesis when the hold repair ran out of buffers with its output
   registers 118 ps short.
-- Not run: the layout of `cg_frontend`, `cg_replica` and the engine parts
-  other than `cg_engine_acc_boc6`, so `make pnr` as a whole has not
-  passed. Of `PNR_UNITS`, `cg_timebase` and `cg_host_if` pass (see
-  doc/synthesis.rst, "Layout of the small units").
+- `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
+  `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
+  layouts of `cg_code_mem` (second run, with a 40 ps hold margin) and
+  `cg_engine_pipe` are in progress, and those of `cg_frontend`,
+  `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
+  `cg_engine_meas` are queued behind them with no result yet (see
+  doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
+  controller, record writer, acquisition engine and the glue of `cg_top`
+  and of the engine top are not in `PNR_UNITS` and have no layout.
 - Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`).
   Verilator parsed the netlist and the ASAP7 cell models and then ran out
   of its 8 GB limit 86 seconds into elaboration, so no model was built.
