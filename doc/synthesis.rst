@@ -1235,20 +1235,21 @@ jobs, except the boc6 accumulator runs, which had three.
        to the end with the present ones
      - 3
    * - ``cg_code_mem``
-     - failed hold at BC, second run with a 40 ps hold margin in progress
+     - failed, hold at BC on the first run, stopped in clock-tree synthesis
+       on the second
      - 2
    * - ``cg_dump_arb``
      - failed, stopped in clock-tree synthesis
      - 2
    * - ``cg_frontend``
-     - queued behind ``cg_code_mem``, after a first run that was stopped
-       in detailed placement when the machine was needed
-     - 1
+     - in progress, after a first run that was stopped in detailed
+       placement when the machine was needed
+     - 2
    * - ``cg_replica``
      - queued behind ``cg_frontend``
      - 0
    * - ``cg_engine_pipe``
-     - in progress
+     - in progress beside ``cg_frontend``
      - 1
    * - ``cg_engine_regs``, ``cg_engine_dump_buf``
      - queued behind ``cg_engine_pipe``
@@ -1321,7 +1322,7 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:26:48
      - ``make pnr-cg_engine_update``
-   * - ``cg_code_mem``, without a hold margin
+   * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
      - 435.9
      - 30.5 %
@@ -1476,9 +1477,18 @@ The timebase's worst setup path is ``sample_i`` to
 run, but 32 endpoints failed hold at BC by up to 18.6 ps, all of them
 data, address and enable pins of the SRAM macros driven from the host and
 refill registers through one or two cells. The same paths kept 2.5 ps at
-WC, so the hold repair left the BC corner short. ``syn/config.mk`` now
-repairs hold with a 40 ps margin for this unit, and the second run with
-it is in progress.
+WC, so the hold repair left the BC corner short.
+
+The second run repaired hold with a 40 ps margin (``HOLD_SLACK_MARGIN``,
+which ``syn/config.mk`` still sets for this unit) and stopped in
+clock-tree synthesis. Before repair, 189 endpoints were within the margin,
+the worst the removal check of ``alive_q`` at −238.1 ps, the same start as
+in the first run. The repair inserted 1,135 hold buffers, reached the
+resizer's buffer limit with the worst hold slack at −38.6 ps (TNS
+−493.7 ps, on the host and refill registers) and ended the flow. The first
+run had reached +0.2 ps with 936 buffers. The margin spends the buffer
+limit on paths that already meet hold, so a further run needs either a
+smaller margin or hold repair after routing rather than before it.
 
 ``cg_dump_arb`` stopped in clock-tree synthesis on its second run, because
 the hold repair reached its limit of buffers with the output registers

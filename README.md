@@ -449,20 +449,23 @@ Replica performance and synthesis:
   spreading, limited to two passes of detailed routing, ended with 352
   router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
   and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
-- `cg_code_mem` was routed with no violation and met setup on its first
-  run, but 32 paths from its host and refill registers into the SRAM macro
-  pins failed hold at BC by up to 18.6 ps (+2.5 ps at WC)
-  (`make pnr-cg_code_mem`, without a hold margin). Its second run, with a
-  40 ps hold margin, is in progress. `cg_dump_arb` has no layout after two
+- `cg_code_mem` has no passing layout after two attempts. The first, without
+  a hold margin, was routed with no violation and met setup, but 32 paths
+  from its host and refill registers into the SRAM macro pins failed hold
+  at BC by up to 18.6 ps (+2.5 ps at WC), with 6,847 cells, 435.9 um2 and a
+  worst setup slack of +815.7 ps (WC) and +1,131.2 ps (BC)
+  (`make pnr-cg_code_mem`, `make pnr-table`). The second, with the 40 ps
+  hold margin that `syn/config.mk` now sets, stopped in clock-tree
+  synthesis when the hold repair reached its buffer limit (1,135 buffers)
+  with hold still failing by 38.6 ps. `cg_dump_arb` has no layout after two
   attempts: the first stopped at pin placement (4,052 ports), and the
   second, on a floorplan sized by its ports, stopped in clock-tree
   synthesis when the hold repair ran out of buffers with its output
   registers 118 ps short.
 - `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
   `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
-  layouts of `cg_code_mem` (second run, with a 40 ps hold margin) and
-  `cg_engine_pipe` are in progress, and those of `cg_frontend`,
-  `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
+  layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
+  of `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
   `cg_engine_meas` are queued behind them with no result yet (see
   doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
   controller, record writer, acquisition engine and the glue of `cg_top`
