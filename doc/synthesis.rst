@@ -1131,9 +1131,17 @@ port budgets.
      - shadow, command and update rows, their flags, ``claim_ok_i``
      - input at 35 %
    * - ``cg_engine_pipe``
-     - ``read_select_o``, the accumulator stage, ``ctrl_o``,
-       ``active_set_o``
+     - ``read_select_o``, the accumulator stage
      - output 80 %
+   * - ``cg_engine_pipe``
+     - ``ctrl_o``, ``active_set_o``
+     - output 60 %
+   * - ``cg_engine_pipe``
+     - ``meta_valid_o``, ``flag_set_o``, ``commit_clear_o``
+     - output 25 %
+   * - ``cg_engine_pipe``
+     - ``meta_o``, ``claim_valid_o``, ``update_clear_o``
+     - output 15 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - accumulator stage from the pipeline
      - input at 20 %
@@ -1144,12 +1152,23 @@ port budgets.
      - ``saturated_o``
      - output 80 %
    * - ``cg_engine_regs``
-     - ``ctrl_i``, ``active_set_i``, ``update_pending_i``,
-       ``last_index_i``
+     - ``update_pending_i``, ``last_index_i``
      - input at 20 %
+   * - ``cg_engine_regs``
+     - ``ctrl_i``, ``active_set_i``
+     - input at 40 %
+   * - ``cg_engine_regs``
+     - ``flag_set_i``, ``commit_clear_i``
+     - input at 75 %
    * - ``cg_engine_regs``
      - ``shadow_set_o``, ``committed_o``, ``cmd_o``
      - output 80 %
+   * - ``cg_engine_dump_buf``
+     - ``meta_i``, ``claim_valid_i``
+     - input at 85 %
+   * - ``cg_engine_dump_buf``
+     - ``meta_valid_i``
+     - input at 75 %
 
 A port driven from a register is given 20 % of the period for the
 clock-to-output delay and the wire, and a port behind a select in the
@@ -1158,7 +1177,21 @@ layout runs, in which the clock insertion delay of the launching flops
 counted against it once clocks were propagated. An output budget is the
 share of the period left to the receiving part. ``update_clear_o`` of the
 pipeline only enables the pending-update flags of the dump path part, so
-that part is left 15 %. The SDC stops with an error when a listed port
+that part is left 15 %.
+
+The pipeline's outputs to the registers and the dump buffer had the
+default budgets, or 80 % for ``ctrl_o`` and ``active_set_o``, until its
+first layout run. After clock-tree synthesis they failed setup by up to
+198.6 ps, because the pipeline's clock tree alone took 358 ps and the
+dump record fields (``meta_o``) come out of the record step logic. The
+registers only select ``ctrl_o`` and ``active_set_o`` for host reads, the
+dump buffer only stores ``meta_o`` in a row and sets a flag with
+``claim_valid_o``, and the flags and clears set or clear single flops, so
+those receivers now take 15 % to 40 % of the period and the pipeline the
+rest. The receiving part's input budget always matches the sender's
+output budget.
+
+The SDC stops with an error when a listed port
 pattern matches no port of the part. The per-part budgets change only the
 maximum delays, and every port keeps the minimum delay of the defaults
 above.
@@ -1249,7 +1282,8 @@ jobs, except the boc6 accumulator runs, which had three.
      - queued behind ``cg_frontend``
      - 0
    * - ``cg_engine_pipe``
-     - in progress beside ``cg_frontend``
+     - in progress with the earlier port budgets, failing setup at its
+       output ports since clock-tree synthesis
      - 1
    * - ``cg_engine_regs``, ``cg_engine_dump_buf``
      - queued behind ``cg_engine_pipe``
@@ -1358,6 +1392,23 @@ after the first) and 19 minutes, with a peak of 3.7 GB. Its worst setup
 path runs from ``update_i`` through nine cells into the pending updates,
 against the 40 % input budget. ``syn/config.mk`` keeps the default
 settings for it, so ``make pnr-cg_engine_update`` repeats that run.
+
+The first run of the pipeline part used the port budgets from before its
+outputs to the registers and the dump buffer got their own. After
+clock-tree synthesis (7,376 sinks, 358 ps from the clock port to a flop)
+the resizer left 2,604 endpoints failing setup at WC by up to 193.5 ps,
+every one of them an output port. Hold was repaired with 6,549 buffers.
+The worst groups are the dump record fields (``meta_o``, 47 ports, up to
+198.6 ps, 22 cells of overlay index logic behind the 40 % default), the
+slot controls (``ctrl_o``, 980 ports, 120.6 ps) and the active settings
+(``active_set_o``, 1,420 ports, 73.8 ps) against the 80 % budget, and the
+accumulator stage (``acc_add_o``, ``acc_select_o`` and the other controls,
+up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
+figures come from the resizer and a timing check of the clock-tree
+database with placement parasitics. The present budgets relieve every
+group except the accumulator stage and ``read_select_o``, whose 80 % the
+accumulator parts already passed with, so those registered outputs still
+lose the pipeline's clock insertion delay. The run goes on to routing.
 
 The pipeline, registers, dump buffer and measurement parts take the
 settings of the accumulator parts. The dump buffer, the update store and

@@ -150,13 +150,17 @@ if {$has_adc_clock} {
 # The sender keeps 20 % rather than 15 % because the insertion delay of its launching flops counts
 # against the output budget once clocks are propagated. Only the maximum delays change here, and
 # every port keeps the minimum delay set above. Ports not named here keep the defaults.
+# The registers and the dump buffer only select, store or flag what the pipeline sends them, so
+# the pipeline keeps more of the period on those ports. Its clock tree took 358 ps in layout, which
+# a 20 % share could not cover. Every share here is matched by the arrival at the receiving part.
 set part_budgets {
   cg_engine_pipe {
     {input {^(shadow_set_i|cmd_i|update_i|committed_i|saturated_i|update_pending_i)$} 0.35}
     {input {^(claim_ok_i)$} 0.35}
     {output {^(read_select_o|acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.80}
-    {output {^(ctrl_o|active_set_o)$} 0.80}
-    {output {^(update_clear_o)$} 0.15}
+    {output {^(ctrl_o|active_set_o)$} 0.60}
+    {output {^(update_clear_o|meta_o|claim_valid_o)$} 0.15}
+    {output {^(meta_valid_o|flag_set_o|commit_clear_o)$} 0.25}
   }
   cg_engine_acc_pilot {
     {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.20}
@@ -169,8 +173,14 @@ set part_budgets {
     {output {^(saturated_o)$} 0.80}
   }
   cg_engine_regs {
-    {input {^(ctrl_i|active_set_i|update_pending_i|last_index_i)$} 0.20}
+    {input {^(update_pending_i|last_index_i)$} 0.20}
+    {input {^(ctrl_i|active_set_i)$} 0.40}
+    {input {^(flag_set_i|commit_clear_i)$} 0.75}
     {output {^(shadow_set_o|committed_o|cmd_o)$} 0.80}
+  }
+  cg_engine_dump_buf {
+    {input {^(meta_i|claim_valid_i)$} 0.85}
+    {input {^(meta_valid_i)$} 0.75}
   }
 }
 
