@@ -466,7 +466,12 @@ Replica performance and synthesis:
   `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
   layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
   of `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
-  `cg_engine_meas` are queued behind them with no result yet (see
+  `cg_engine_meas` are queued behind them with no result yet. The first
+  run of `cg_engine_pipe`, with the earlier port budgets, has failed setup
+  on 2,604 output ports by up to 193.5 ps at WC since clock-tree
+  synthesis. Its accumulator-stage outputs and `read_select_o` (up to
+  61.8 ps) still fail with the present budgets, because the pipeline's
+  clock insertion delay of 358 ps counts against their 20 % share (see
   doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
   controller, record writer, acquisition engine and the glue of `cg_top`
   and of the engine top are not in `PNR_UNITS` and have no layout.
