@@ -469,8 +469,10 @@ Replica performance and synthesis:
   `cg_engine_meas` are queued behind them with no result yet. The first
   run of `cg_engine_pipe`, with the earlier port budgets, has failed setup
   on 2,604 output ports by up to 193.5 ps at WC since clock-tree
-  synthesis. Its accumulator-stage outputs and `read_select_o` (up to
-  61.8 ps) still fail with the present budgets, because the pipeline's
+  synthesis. The present budgets relieve its outputs to the registers and
+  the dump buffer. Its accumulator-stage outputs and `read_select_o` (up
+  to 61.8 ps short) keep the 80 % budget that the accumulator parts passed
+  with, so they can be expected to fail again as long as the pipeline's
   clock insertion delay of 358 ps counts against their 20 % share (see
   doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
   controller, record writer, acquisition engine and the glue of `cg_top`
