@@ -1131,8 +1131,11 @@ port budgets.
      - shadow, command and update rows, their flags, ``claim_ok_i``
      - input at 35 %
    * - ``cg_engine_pipe``
-     - ``read_select_o``, the accumulator stage
-     - output 80 %
+     - the accumulator stage
+     - output 70 %
+   * - ``cg_engine_pipe``
+     - ``read_select_o``
+     - output 65 %
    * - ``cg_engine_pipe``
      - ``ctrl_o``, ``active_set_o``
      - output 60 %
@@ -1144,7 +1147,7 @@ port budgets.
      - output 15 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - accumulator stage from the pipeline
-     - input at 20 %
+     - input at 30 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``read_select_i``
      - input at 35 %
@@ -1179,17 +1182,24 @@ share of the period left to the receiving part. ``update_clear_o`` of the
 pipeline only enables the pending-update flags of the dump path part, so
 that part is left 15 %.
 
-The pipeline's outputs to the registers and the dump buffer had the
-default budgets, or 80 % for ``ctrl_o`` and ``active_set_o``, until its
-first layout run. After clock-tree synthesis they failed setup by up to
-198.6 ps, because the pipeline's clock tree alone took 358 ps and the
-dump record fields (``meta_o``) come out of the record step logic. The
-registers only select ``ctrl_o`` and ``active_set_o`` for host reads, the
-dump buffer only stores ``meta_o`` in a row and sets a flag with
-``claim_valid_o``, and the flags and clears set or clear single flops, so
-those receivers now take 15 % to 40 % of the period and the pipeline the
-rest. The receiving part's input budget always matches the sender's
-output budget.
+The budgets of the pipeline's outputs were changed after its first
+layout run, in which they failed setup after clock-tree synthesis by up
+to 198.6 ps. The pipeline's clock tree alone took 358 ps, which the 20 %
+of a registered output could not cover, and the dump record fields
+(``meta_o``) come out of the record step logic under the 40 % default.
+The pipeline now keeps 30 % for the accumulator stage, because the
+accumulator inputs of the pilot part's layout kept 762 ps of setup slack
+at WC with 20 %. It delivers ``read_select_o`` by 35 %, which is the
+arrival that the accumulator parts already assumed. The registers only
+select ``ctrl_o`` and ``active_set_o`` for host reads, the dump buffer
+only stores ``meta_o`` in a row and sets a flag with ``claim_valid_o``,
+and the flags and clears set or clear single flops, so those receivers
+take 15 % to 40 % of the period and the pipeline the rest. Every
+receiving part's input budget matches the sender's output budget.
+Re-timed with these budgets, the clock-tree database of the pipeline's
+first run has no endpoint below +95.5 ps at WC, and the final layout of
+the pilot part keeps the figures in the layout table, its accumulator
+inputs at +517.8 ps.
 
 The SDC stops with an error when a listed port
 pattern matches no port of the part. The per-part budgets change only the
@@ -1377,7 +1387,9 @@ Engine parts
 The pilot accumulator part was laid out with ``make
 pnr-cg_engine_acc_pilot CORE_UTILIZATION=30 PLACE_DENSITY=0.50``, the
 settings that ``syn/config.mk`` now gives it, with the present RTL and
-constraints. Detailed routing left 5,207, 414, 177, 2 and 0 violations
+the budgets before the accumulator inputs moved from 20 % to 30 %. Its
+final database, re-timed with the present budgets, gives the same worst
+slacks at both corners. Detailed routing left 5,207, 414, 177, 2 and 0 violations
 after passes 1 to 5, and it took 92 minutes and peaked at 9.7 GB. The
 worst setup path at both corners is ``saturated_o`` against its 80 %
 output budget, two cells from its flop. At WC the worst hold paths run
@@ -1405,10 +1417,10 @@ slot controls (``ctrl_o``, 980 ports, 120.6 ps) and the active settings
 accumulator stage (``acc_add_o``, ``acc_select_o`` and the other controls,
 up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
 figures come from the resizer and a timing check of the clock-tree
-database with placement parasitics. The present budgets relieve every
-group except the accumulator stage and ``read_select_o``, whose 80 % the
-accumulator parts already passed with, so those registered outputs still
-lose the pipeline's clock insertion delay. The run goes on to routing.
+database with placement parasitics. The run goes on to routing with the
+earlier budgets. The present budgets, set in answer to it, leave every
+endpoint of that database at +95.5 ps or more, and a second run with them
+is queued behind the last part.
 
 The pipeline, registers, dump buffer and measurement parts take the
 settings of the accumulator parts. The dump buffer, the update store and

@@ -150,25 +150,28 @@ if {$has_adc_clock} {
 # The sender keeps 20 % rather than 15 % because the insertion delay of its launching flops counts
 # against the output budget once clocks are propagated. Only the maximum delays change here, and
 # every port keeps the minimum delay set above. Ports not named here keep the defaults.
-# The registers and the dump buffer only select, store or flag what the pipeline sends them, so
-# the pipeline keeps more of the period on those ports. Its clock tree took 358 ps in layout, which
-# a 20 % share could not cover. Every share here is matched by the arrival at the receiving part.
+# The pipeline's clock tree took 358 ps in layout, which a 20 % share could not cover, so it keeps
+# 30 % for the accumulator stage, whose inputs had over 700 ps to spare in the pilot part. It
+# delivers read_select_o by 35 %, the arrival the accumulator parts already assume. The registers
+# and the dump buffer only select, store or flag what the pipeline sends them, so the pipeline
+# keeps more of the period on those ports. Every share is matched by the arrival at the receiver.
 set part_budgets {
   cg_engine_pipe {
     {input {^(shadow_set_i|cmd_i|update_i|committed_i|saturated_i|update_pending_i)$} 0.35}
     {input {^(claim_ok_i)$} 0.35}
-    {output {^(read_select_o|acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.80}
+    {output {^(acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.70}
+    {output {^(read_select_o)$} 0.65}
     {output {^(ctrl_o|active_set_o)$} 0.60}
     {output {^(update_clear_o|meta_o|claim_valid_o)$} 0.15}
     {output {^(meta_valid_o|flag_set_o|commit_clear_o)$} 0.25}
   }
   cg_engine_acc_pilot {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.20}
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.30}
     {input {^(read_select_i)$} 0.35}
     {output {^(saturated_o)$} 0.80}
   }
   cg_engine_acc_boc6 {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.20}
+    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.30}
     {input {^(read_select_i)$} 0.35}
     {output {^(saturated_o)$} 0.80}
   }
