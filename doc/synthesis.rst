@@ -1196,10 +1196,11 @@ only stores ``meta_o`` in a row and sets a flag with ``claim_valid_o``,
 and the flags and clears set or clear single flops, so those receivers
 take 15 % to 40 % of the period and the pipeline the rest. Every
 receiving part's input budget matches the sender's output budget.
-Re-timed with these budgets, the clock-tree database of the pipeline's
-first run has no endpoint below +95.5 ps at WC, and the final layout of
-the pilot part keeps the figures in the layout table, its accumulator
-inputs at +517.8 ps.
+Re-timed with these budgets in separate OpenSTA runs, outside any make
+target, the clock-tree database of the pipeline's first run has no
+endpoint below +95.5 ps at WC, and the final layout of the pilot part
+keeps the figures in the layout table, its accumulator inputs at
++517.8 ps.
 
 The SDC stops with an error when a listed port
 pattern matches no port of the part. The per-part budgets change only the
@@ -1388,8 +1389,9 @@ The pilot accumulator part was laid out with ``make
 pnr-cg_engine_acc_pilot CORE_UTILIZATION=30 PLACE_DENSITY=0.50``, the
 settings that ``syn/config.mk`` now gives it, with the present RTL and
 the budgets before the accumulator inputs moved from 20 % to 30 %. Its
-final database, re-timed with the present budgets, gives the same worst
-slacks at both corners. Detailed routing left 5,207, 414, 177, 2 and 0 violations
+final database, re-timed with the present budgets in a separate OpenSTA
+run rather than by a make target, gives the same worst slacks at both
+corners. Detailed routing left 5,207, 414, 177, 2 and 0 violations
 after passes 1 to 5, and it took 92 minutes and peaked at 9.7 GB. The
 worst setup path at both corners is ``saturated_o`` against its 80 %
 output budget, two cells from its flop. At WC the worst hold paths run

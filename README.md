@@ -239,7 +239,7 @@ lower priority beside the tests, which explains their wall time.
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
-| Layout of `cg_engine_acc_pilot` at 30 % utilization, re-timed with the present budgets | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
+| Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
 | Layout of `cg_engine_update` at 45 % utilization | 8,069 cells, 1,184.7 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +875.5 ps WC and +1,192.8 ps BC, worst hold slack +38.0 ps WC and +38.1 ps BC, 0:26:48 | `make pnr-cg_engine_update`, `make pnr-table` |
 | Planted test bugs (64), deliberate faults applied to copies of the RTL | 52 killed, 10 proved equivalent, 2 waived | `make mutants` |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -462,6 +462,10 @@ Replica performance and synthesis:
   second, on a floorplan sized by its ports, stopped in clock-tree
   synthesis when the hold repair ran out of buffers with its output
   registers 118 ps short.
+- `cg_engine_acc_pilot` was laid out with its accumulator inputs at 20 %
+  of the period, before they moved to 30 %. Its final database was
+  re-timed with the present budgets by a separate OpenSTA run, not by
+  `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
 - `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
   `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
   layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
