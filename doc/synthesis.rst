@@ -1521,12 +1521,12 @@ At WC the worst hold paths run from the accumulator stage inputs
 are the feedback paths of the accumulators. Detailed routing took 84 minutes
 of run 2 and peaked at 8.4 GB.
 
-``syn/config.mk`` gives the part the utilization and density of run 2,
-and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
-been laid out, so the part has no passing layout with the present
-constraints. In run 3, with the present budgets, every input path from the
-pipeline kept at least 106.7 ps of setup slack at WC. The pilot part
-passed with that combination.
+``syn/config.mk`` gives the part the utilization and density of run 2.
+``syn/constraints.sdc`` has the budgets of run 3, except that the
+accumulator stage inputs now arrive at 30 % rather than 20 %. The part
+has not been laid out with these constraints, so it has no passing layout
+with the present ones. The pilot part passed with the same settings and
+the budgets of run 3.
 
 Small units
 ~~~~~~~~~~~

@@ -439,8 +439,9 @@ Replica performance and synthesis:
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
-- `cg_engine_acc_boc6` has no passing layout with the present register
-  budgets of 20 % and 80 % between engine parts after two attempts. With
+- `cg_engine_acc_boc6` has no passing layout with the present budgets
+  between engine parts after two attempts, and it has not been laid out
+  since its accumulator inputs moved from 20 % to 30 % of the period. With
   the earlier budgets of 15 % and 85 % it passed
   `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
