@@ -446,8 +446,8 @@ Replica performance and synthesis:
   `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
   (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
-  (BC), from `make pnr-table`. A run with the present budgets and more
-  spreading, limited to two passes of detailed routing, ended with 352
+  (BC), from `make pnr-table`. A run with budgets of 20 % and 80 % and
+  more spreading, limited to two passes of detailed routing, ended with 352
   router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
   and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
 - `cg_code_mem` has no passing layout after two attempts. The first, without
