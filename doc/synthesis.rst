@@ -1400,8 +1400,8 @@ accumulators, and at BC they are the feedback paths of the saturation
 flags.
 
 The update store was laid out at the default 45 % utilization and density
-0.60, from an earlier checkout whose engine RTL and constraints are the
-same as today's. Detailed routing needed six passes (1,544 violations
+0.60, from an earlier checkout whose engine RTL is the same as today's
+and whose constraints give this part the same port delays. Detailed routing needed six passes (1,544 violations
 after the first) and 19 minutes, with a peak of 3.7 GB. Its worst setup
 path runs from ``update_i`` through nine cells into the pending updates,
 against the 40 % input budget. ``syn/config.mk`` keeps the default
