@@ -1401,8 +1401,9 @@ flags.
 
 The update store was laid out at the default 45 % utilization and density
 0.60, from an earlier checkout whose engine RTL is the same as today's
-and whose constraints give this part the same port delays. Detailed routing needed six passes (1,544 violations
-after the first) and 19 minutes, with a peak of 3.7 GB. Its worst setup
+and whose constraints give this part the same port delays. Detailed
+routing needed six passes (1,544 violations after the first) and 19
+minutes, with a peak of 3.7 GB. Its worst setup
 path runs from ``update_i`` through nine cells into the pending updates,
 against the 40 % input budget. ``syn/config.mk`` keeps the default
 settings for it, so ``make pnr-cg_engine_update`` repeats that run.
@@ -1425,9 +1426,10 @@ endpoint of that database at +95.5 ps or more, and a second run with them
 is queued behind the last part.
 
 The pipeline, registers, dump buffer and measurement parts take the
-settings of the accumulator parts. The dump buffer, the update store and
-the measurement latches have no port budgets of their own, so their ports
-keep the 40 % defaults.
+settings of the accumulator parts. The update store and the measurement
+latches have no port budgets of their own, and the dump buffer has them
+only on the record fields from the pipeline, so their other ports keep
+the 40 % defaults.
 
 The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out three
 times. The first run used the default settings, and the other two placed
