@@ -1293,9 +1293,9 @@ jobs, except the boc6 accumulator runs, which had three.
      - queued behind ``cg_frontend``
      - 0
    * - ``cg_engine_pipe``
-     - in progress with the earlier port budgets, failing setup at its
-       output ports since clock-tree synthesis
-     - 1
+     - second run in progress with the present port budgets, after a first
+       run that failed setup at its output ports in clock-tree synthesis
+     - 2
    * - ``cg_engine_regs``, ``cg_engine_dump_buf``
      - queued behind ``cg_engine_pipe``
      - 0
@@ -1420,10 +1420,10 @@ slot controls (``ctrl_o``, 980 ports, 120.6 ps) and the active settings
 accumulator stage (``acc_add_o``, ``acc_select_o`` and the other controls,
 up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
 figures come from the resizer and a timing check of the clock-tree
-database with placement parasitics. The run goes on to routing with the
-earlier budgets. The present budgets, set in answer to it, leave every
-endpoint of that database at +95.5 ps or more, and a second run with them
-is queued behind the last part.
+database with placement parasitics. The run was stopped in global
+routing, because routing could not recover that much setup slack. The
+present budgets, set in answer to it, leave every endpoint of that
+database at +95.5 ps or more, and the second run uses them.
 
 The pipeline, registers, dump buffer and measurement parts take the
 settings of the accumulator parts. The update store and the measurement

@@ -472,13 +472,13 @@ Replica performance and synthesis:
   layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
   of `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
   `cg_engine_meas` are queued behind them with no result yet. The first
-  run of `cg_engine_pipe`, with the earlier port budgets, has failed setup
-  on 2,604 output ports by up to 193.5 ps at WC since clock-tree
-  synthesis, because its clock insertion delay of 358 ps did not fit in
+  run of `cg_engine_pipe`, with the earlier port budgets, failed setup
+  on 2,604 output ports by up to 193.5 ps at WC after clock-tree
+  synthesis and was stopped in global routing, because its clock insertion delay of 358 ps did not fit in
   the 20 % of a registered output and the dump record fields had the 40 %
   default. The budgets between the engine parts were rebalanced in answer,
-  which leaves that database at +95.5 ps or more, and a second run with
-  them is queued (see
+  which leaves that database at +95.5 ps or more, and the second run with
+  them is in progress (see
   doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
   controller, record writer, acquisition engine and the glue of `cg_top`
   and of the engine top are not in `PNR_UNITS` and have no layout.
