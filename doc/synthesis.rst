@@ -1421,7 +1421,8 @@ accumulator stage (``acc_add_o``, ``acc_select_o`` and the other controls,
 up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
 figures come from the resizer and a timing check of the clock-tree
 database with placement parasitics. The run was stopped in global
-routing, because routing could not recover that much setup slack. The
+routing to free the machine for a second run, because the failures came
+from the port budgets rather than from placement. The
 present budgets, set in answer to it, leave every endpoint of that
 database at +95.5 ps or more, and the second run uses them.
 
