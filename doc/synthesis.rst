@@ -1424,7 +1424,10 @@ database with placement parasitics. The run was stopped in global
 routing to free the machine for a second run, because the failures came
 from the port budgets rather than from placement. The
 present budgets, set in answer to it, leave every endpoint of that
-database at +95.5 ps or more, and the second run uses them.
+database at +95.5 ps or more, and the second run uses them. In that run
+the resizer found two endpoints failing setup after clock-tree synthesis
+and left the worst at +27.5 ps at WC (``flag_set_o`` against its 25 %
+budget), with hold repaired by 6,491 buffers. It is now in routing.
 
 The pipeline, registers, dump buffer and measurement parts take the
 settings of the accumulator parts. The update store and the measurement

@@ -477,8 +477,9 @@ Replica performance and synthesis:
   synthesis and was stopped in global routing, because its clock insertion delay of 358 ps did not fit in
   the 20 % of a registered output and the dump record fields had the 40 %
   default. The budgets between the engine parts were rebalanced in answer,
-  which leaves that database at +95.5 ps or more, and the second run with
-  them is in progress (see
+  which leaves that database at +95.5 ps or more. The second run with
+  them met setup after clock-tree synthesis (worst +27.5 ps at WC) and is
+  in routing (see
   doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
   controller, record writer, acquisition engine and the glue of `cg_top`
   and of the engine top are not in `PNR_UNITS` and have no layout.
