@@ -71,13 +71,14 @@ the repository (``SYN_WORK``), one subfolder per unit.
        the acquisition FFT and the acquisition engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
-     - the front end, timebase, host interface, code memory, dump arbiter and
-       replica generator
+     - the front end, timebase, host interface, code memory, dump arbiter,
+       replica generator and the parts of ``ENGINE_PARTS``
      - units for ``pnr``
    * - ``ENGINE_PARTS``
      - the two accumulator parts, the pipeline, the registers, the dump
        buffer, the update store and the measurement latches
-     - units for ``synth-engine-parts``
+     - units for ``synth-engine-parts``, and the engine's share of
+       ``PNR_UNITS``
    * - ``TOP_UNITS``
      - every unit that ``cg_top`` instantiates, the engine left out
      - units of the stitched top
@@ -92,14 +93,14 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 2400 and 8000000
      - time and memory limits of the ``gate-open-loop`` build
 
-The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
-too large to lay out whole, and it joins the list once it can be built at a
-reduced size. Until then its replica generator is laid out on its own. One
-engine will stand for all four, because they differ only in the first
+The correlator engine is too large to lay out whole, so ``PNR_UNITS`` holds
+its parts and its replica generator, and each of them is laid out alone.
+One engine stands for all four, because they differ only in the first
 channel number that ``EngineIndex`` sets in the engine top and the update
-store.
-Units that are not written yet join ``SYN_UNITS`` and ``PNR_UNITS`` when they
-land.
+store, and the update store is laid out with its default of 0. The TLP,
+the lock estimators, the channel controller, the record writer, the
+acquisition engine and the glue of ``cg_top`` and of the engine top are not
+in ``PNR_UNITS``.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:
@@ -111,7 +112,9 @@ stop at global routing:
 
 Keep to one flow job at a time on a shared machine. Synthesis of one engine
 takes about six minutes on one core and of ``cg_top`` about 30 minutes, with a
-peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB.
+peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB, and
+that of an engine part of 26,000 cells about 10 GB, nearly all of it in
+detailed routing. A layout run takes 1 to 2.5 hours on two cores.
 
 Stitched top
 ------------
@@ -316,10 +319,20 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 30 and 0.55 with macros, else 45 and 0.60
      - units with macros need channels between them
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_engine_acc_boc6``
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of the engine parts, the
+       update store left out
      - 30 and 0.50
-     - at 45 % the part was far from routing clean after the first pass
-       of detailed routing
+     - at 45 % the boc6 accumulator part was far from routing clean after
+       the first pass of detailed routing, and at 30 % both accumulator
+       parts routed clean
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_host_if`` and
+       ``cg_dump_arb``
+     - 12 and 0.60, 6 and 0.60
+     - the die is sized by the ports rather than by the cells
+   * - ``HOLD_SLACK_MARGIN`` of ``cg_code_mem``
+     - 40 ps
+     - without a margin the paths into the SRAM pins failed hold at BC
+       after routing
 
 The macros have no RTL. The files ``syn/fakeram7_*_blackbox.v`` give slang
 their ports, and the flow replaces them with the Liberty views.
@@ -778,8 +791,9 @@ micro-program is decoded from constant columns rather than read from a
 table, because a 64 × 121-bit table is inferred as a ROM above the flow's
 4,096-bit limit.
 
-``make pnr`` over ``PNR_UNITS`` has not been run. One engine part has
-been laid out on its own, as described at the end of this document.
+``make pnr`` over the whole of ``PNR_UNITS`` has not passed. The state of
+each unit and part is given in the layout section at the end of this
+document.
 
 Gate-level checks
 -----------------
@@ -1117,12 +1131,23 @@ port budgets.
      - shadow, command and update rows, their flags, ``claim_ok_i``
      - input at 35 %
    * - ``cg_engine_pipe``
-     - ``read_select_o``, the accumulator stage, ``ctrl_o``,
-       ``active_set_o``
-     - output 80 %
+     - the accumulator stage
+     - output 70 %
+   * - ``cg_engine_pipe``
+     - ``read_select_o``
+     - output 65 %
+   * - ``cg_engine_pipe``
+     - ``ctrl_o``, ``active_set_o``
+     - output 60 %
+   * - ``cg_engine_pipe``
+     - ``meta_valid_o``, ``flag_set_o``, ``commit_clear_o``
+     - output 25 %
+   * - ``cg_engine_pipe``
+     - ``meta_o``, ``claim_valid_o``, ``update_clear_o``
+     - output 15 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - accumulator stage from the pipeline
-     - input at 20 %
+     - input at 30 %
    * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
      - ``read_select_i``
      - input at 35 %
@@ -1130,12 +1155,23 @@ port budgets.
      - ``saturated_o``
      - output 80 %
    * - ``cg_engine_regs``
-     - ``ctrl_i``, ``active_set_i``, ``update_pending_i``,
-       ``last_index_i``
+     - ``update_pending_i``, ``last_index_i``
      - input at 20 %
+   * - ``cg_engine_regs``
+     - ``ctrl_i``, ``active_set_i``
+     - input at 40 %
+   * - ``cg_engine_regs``
+     - ``flag_set_i``, ``commit_clear_i``
+     - input at 75 %
    * - ``cg_engine_regs``
      - ``shadow_set_o``, ``committed_o``, ``cmd_o``
      - output 80 %
+   * - ``cg_engine_dump_buf``
+     - ``meta_i``, ``claim_valid_i``
+     - input at 85 %
+   * - ``cg_engine_dump_buf``
+     - ``meta_valid_i``
+     - input at 75 %
 
 A port driven from a register is given 20 % of the period for the
 clock-to-output delay and the wire, and a port behind a select in the
@@ -1144,7 +1180,29 @@ layout runs, in which the clock insertion delay of the launching flops
 counted against it once clocks were propagated. An output budget is the
 share of the period left to the receiving part. ``update_clear_o`` of the
 pipeline only enables the pending-update flags of the dump path part, so
-that part is left 15 %. The SDC stops with an error when a listed port
+that part is left 15 %.
+
+The budgets of the pipeline's outputs were changed after its first
+layout run, in which they failed setup after clock-tree synthesis by up
+to 198.6 ps. The pipeline's clock tree alone took 358 ps, which the 20 %
+of a registered output could not cover, and the dump record fields
+(``meta_o``) come out of the record step logic under the 40 % default.
+The pipeline now keeps 30 % for the accumulator stage, because the
+accumulator inputs of the pilot part's layout kept 762 ps of setup slack
+at WC with 20 %. It delivers ``read_select_o`` by 35 %, which is the
+arrival that the accumulator parts already assumed. The registers only
+select ``ctrl_o`` and ``active_set_o`` for host reads, the dump buffer
+only stores ``meta_o`` in a row and sets a flag with ``claim_valid_o``,
+and the flags and clears set or clear single flops, so those receivers
+take 15 % to 40 % of the period and the pipeline the rest. Every
+receiving part's input budget matches the sender's output budget.
+Re-timed with these budgets in separate OpenSTA runs, outside any make
+target, the clock-tree database of the pipeline's first run has no
+endpoint below +95.5 ps at WC, and the final layout of the pilot part
+keeps the figures in the layout table, its accumulator inputs at
++517.8 ps.
+
+The SDC stops with an error when a listed port
 pattern matches no port of the part. The per-part budgets change only the
 maximum delays, and every port keeps the minimum delay of the defaults
 above.
@@ -1189,13 +1247,197 @@ budget, so its slack depends on the buffering of that register's fanout
 rather than on logic. The dump buffer, the update store and the
 measurement latches were not synthesized alone.
 
-Layout of one part
-~~~~~~~~~~~~~~~~~~
+Layout
+------
 
-The smaller accumulator part, ``cg_engine_acc_boc6``, is the only unit
-laid out so far. It was laid out three times with three flow cores, on a
-machine shared with other jobs. The first run used the default settings,
-and the other two placed the part at 30 % utilization.
+Every unit of ``PNR_UNITS`` is laid out whole, and the engine as its
+parts. A unit passes when ``make pnr-UNIT`` finds every net routed, no
+router DRC violation and no failing setup or hold endpoint at either
+corner. The runs used two flow cores each on a machine shared with other
+jobs, except the boc6 accumulator runs, which had three.
+
+.. list-table:: Layout state
+   :header-rows: 1
+
+   * - Unit or part
+     - State
+     - Runs
+   * - ``cg_timebase``
+     - passed
+     - 1
+   * - ``cg_host_if``
+     - passed on a floorplan sized by its ports
+     - 2
+   * - ``cg_engine_acc_pilot``
+     - passed
+     - 1
+   * - ``cg_engine_update``
+     - passed, and queued to run again from the present checkout
+     - 1
+   * - ``cg_engine_acc_boc6``
+     - passed with the earlier port budgets of 15 % and 85 %, not laid out
+       to the end with the present ones
+     - 3
+   * - ``cg_code_mem``
+     - failed, hold at BC on the first run, stopped in clock-tree synthesis
+       on the second
+     - 2
+   * - ``cg_dump_arb``
+     - failed, stopped in clock-tree synthesis
+     - 2
+   * - ``cg_frontend``
+     - in progress, after a first run that was stopped in detailed
+       placement when the machine was needed
+     - 2
+   * - ``cg_replica``
+     - queued behind ``cg_frontend``
+     - 0
+   * - ``cg_engine_pipe``
+     - second run in progress with the present port budgets, after a first
+       run that failed setup at its output ports in clock-tree synthesis
+     - 2
+   * - ``cg_engine_regs``, ``cg_engine_dump_buf``
+     - queued behind ``cg_engine_pipe``
+     - 0
+   * - ``cg_engine_meas``
+     - queued behind ``cg_engine_dump_buf``, after a first run at 45 %
+       that was stopped in global placement
+     - 1
+
+The runs column counts the runs started, including those in progress.
+The table below gives the figures of every run that reached the final
+report. The cells and area are the standard cells of the flow's final
+metrics, tap cells included and fillers left out.
+
+.. list-table:: Layout figures, from ``make pnr-table``
+   :header-rows: 1
+
+   * - Unit or part
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Router DRC
+     - Run time
+     - Measured by
+   * - ``cg_timebase``
+     - 8,457
+     - 1,120.9
+     - 50.6 %
+     - +60.1
+     - +279.8
+     - +20.3
+     - +26.4
+     - 0
+     - 1:34:13
+     - ``make pnr-cg_timebase``
+   * - ``cg_host_if``
+     - 3,600
+     - 348.0
+     - 15.7 %
+     - +879.2
+     - +1,201.7
+     - +14.9
+     - +33.7
+     - 0
+     - 0:54:34
+     - ``make pnr-cg_host_if``
+   * - ``cg_engine_acc_pilot``
+     - 25,766
+     - 3,945.2
+     - 31.2 %
+     - +100.2
+     - +279.1
+     - +55.1
+     - +45.2
+     - 0
+     - 2:29:41
+     - ``make pnr-cg_engine_acc_pilot``
+   * - ``cg_engine_update``
+     - 8,069
+     - 1,184.7
+     - 54.0 %
+     - +875.5
+     - +1,192.8
+     - +38.0
+     - +38.1
+     - 0
+     - 0:26:48
+     - ``make pnr-cg_engine_update``
+   * - ``cg_code_mem``, first run, without a hold margin
+     - 6,847
+     - 435.9
+     - 30.5 %
+     - +815.7
+     - +1,131.2
+     - +2.5
+     - −18.6
+     - 0
+     - 1:09:55
+     - ``make pnr-cg_code_mem``
+
+The run times add up the flow steps from synthesis to the final report.
+The boc6 accumulator part has its own table below.
+
+Engine parts
+~~~~~~~~~~~~
+
+The pilot accumulator part was laid out with ``make
+pnr-cg_engine_acc_pilot CORE_UTILIZATION=30 PLACE_DENSITY=0.50``, the
+settings that ``syn/config.mk`` now gives it, with the present RTL and
+the budgets before the accumulator inputs moved from 20 % to 30 %. Its
+final database, re-timed with the present budgets in a separate OpenSTA
+run rather than by a make target, gives the same worst slacks at both
+corners. Detailed routing left 5,207, 414, 177, 2 and 0 violations
+after passes 1 to 5, and it took 92 minutes and peaked at 9.7 GB. The
+worst setup path at both corners is ``saturated_o`` against its 80 %
+output budget, two cells from its flop. At WC the worst hold paths run
+from the accumulator stage inputs (``select_i``, ``add_i``) into the
+accumulators, and at BC they are the feedback paths of the saturation
+flags.
+
+The update store was laid out at the default 45 % utilization and density
+0.60, from an earlier checkout whose engine RTL is the same as today's
+and whose constraints give this part the same port delays. Detailed
+routing needed six passes (1,544 violations after the first) and 19
+minutes, with a peak of 3.7 GB. Its worst setup
+path runs from ``update_i`` through nine cells into the pending updates,
+against the 40 % input budget. ``syn/config.mk`` keeps the default
+settings for it, so ``make pnr-cg_engine_update`` repeats that run.
+
+The first run of the pipeline part used the port budgets from before its
+outputs to the registers and the dump buffer got their own. After
+clock-tree synthesis (7,376 sinks, 358 ps from the clock port to a flop)
+the resizer left 2,604 endpoints failing setup at WC by up to 193.5 ps,
+every one of them an output port. Hold was repaired with 6,549 buffers.
+The worst groups are the dump record fields (``meta_o``, 47 ports, up to
+198.6 ps, 22 cells of overlay index logic behind the 40 % default), the
+slot controls (``ctrl_o``, 980 ports, 120.6 ps) and the active settings
+(``active_set_o``, 1,420 ports, 73.8 ps) against the 80 % budget, and the
+accumulator stage (``acc_add_o``, ``acc_select_o`` and the other controls,
+up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
+figures come from the resizer and a timing check of the clock-tree
+database with placement parasitics. The run was stopped in global
+routing to free the machine for a second run, because the failures came
+from the port budgets rather than from placement. The
+present budgets, set in answer to it, leave every endpoint of that
+database at +95.5 ps or more, and the second run uses them. In that run
+the resizer found two endpoints failing setup after clock-tree synthesis
+and left the worst at +27.5 ps at WC (``flag_set_o`` against its 25 %
+budget), with hold repaired by 6,491 buffers. It is now in routing.
+
+The pipeline, registers, dump buffer and measurement parts take the
+settings of the accumulator parts. The update store and the measurement
+latches have no port budgets of their own, and the dump buffer has them
+only on the record fields from the pipeline, so their other ports keep
+the 40 % defaults.
+
+The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out three
+times. The first run used the default settings, and the other two placed
+the part at 30 % utilization.
 
 .. list-table:: Layout runs of ``cg_engine_acc_boc6``
    :header-rows: 1
@@ -1278,85 +1520,49 @@ place.
      - 352
      - 0:57:51
 
-The cells and area are the standard cells of the flow's final metrics, tap
-cells included and fillers left out. ``cg_timing_final.rpt`` counts the
-fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
+``cg_timing_final.rpt`` counts the fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
 runs the worst setup path is ``saturated_o`` against its output budget.
 At WC the worst hold paths run from the accumulator stage inputs
 (``select_i``, ``run_i``, ``add_i``) into the accumulators, and at BC they
-are the feedback paths of the accumulators. The run times add up the flow
-steps from synthesis to the final report. Detailed routing took 84 minutes
+are the feedback paths of the accumulators. Detailed routing took 84 minutes
 of run 2 and peaked at 8.4 GB.
 
-``syn/config.mk`` now gives the part the utilization and density of run 2,
-and ``syn/constraints.sdc`` the budgets of run 3. That combination has not
-been laid out, so the part has no passing layout with the present
-constraints. In run 3, with the present budgets, every input path from the
-pipeline kept at least 106.7 ps of setup slack at WC.
+``syn/config.mk`` gives the part the utilization and density of run 2.
+``syn/constraints.sdc`` has the budgets of run 3, except that the
+accumulator stage inputs now arrive at 30 % rather than 20 %. The part
+has not been laid out with these constraints, so it has no passing layout
+with the present ones. The pilot part passed with the same settings and
+the budgets of run 3.
 
-Layout of the small units
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Small units
+~~~~~~~~~~~
 
-The timebase, host interface, code memory and dump arbiter were laid out
-whole with ``make pnr`` and two flow cores each, beside other jobs. The
-host interface and the dump arbiter have far more ports than their cells
-can border at 45 % utilization, so their first runs stopped at pin
+The host interface and the dump arbiter have far more ports than their
+cells can border at 45 % utilization, so their first runs stopped at pin
 placement (1,382 pins against 1,124 positions, and 4,052 against 1,712).
-``syn/config.mk`` now sizes their floorplans by the ports, at 12 % and 6 %.
+``syn/config.mk`` sizes their floorplans by the ports, at 12 % and 6 %.
 
-.. list-table:: Layout figures of the small units, from ``make pnr-table``
-   :header-rows: 1
+The timebase's worst setup path is ``sample_i`` to
+``meas_release_ack_o`` through seven cells against the two port budgets.
+``cg_code_mem`` was routed with no violation and met setup on its first
+run, but 32 endpoints failed hold at BC by up to 18.6 ps, all of them
+data, address and enable pins of the SRAM macros driven from the host and
+refill registers through one or two cells. The same paths kept 2.5 ps at
+WC, so the hold repair left the BC corner short.
 
-   * - Unit
-     - Cells
-     - Area (µm²)
-     - Utilization
-     - WC setup (ps)
-     - BC setup (ps)
-     - WC hold (ps)
-     - BC hold (ps)
-     - Router DRC
-     - Run time
-   * - ``cg_timebase``
-     - 8,457
-     - 1,120.9
-     - 50.6 %
-     - +60.1
-     - +279.8
-     - +20.3
-     - +26.4
-     - 0
-     - 1:34:13
-   * - ``cg_host_if``
-     - 3,600
-     - 348.0
-     - 15.7 %
-     - +879.2
-     - +1,201.7
-     - +14.9
-     - +33.7
-     - 0
-     - 0:54:34
-   * - ``cg_code_mem``
-     - 6,847
-     - 435.9
-     - 30.5 %
-     - +815.7
-     - +1,131.2
-     - +2.5
-     - −18.6
-     - 0
-     - 1:09:55
+The second run repaired hold with a 40 ps margin (``HOLD_SLACK_MARGIN``,
+which ``syn/config.mk`` still sets for this unit) and stopped in
+clock-tree synthesis. Before repair, 189 endpoints were within the margin,
+the worst the removal check of ``alive_q`` at −238.1 ps, the same start as
+in the first run. The repair inserted 1,135 hold buffers, reached the
+resizer's buffer limit with the worst hold slack at −38.6 ps (TNS
+−493.7 ps, on the host and refill registers) and ended the flow. The first
+run had reached +0.2 ps with 936 buffers. The margin spends the buffer
+limit on paths that already meet hold, so a further run needs either a
+smaller margin or hold repair after routing rather than before it.
 
-``cg_timebase`` and ``cg_host_if`` pass ``make pnr-UNIT``. The timebase's
-worst setup path is ``sample_i`` to ``meas_release_ack_o`` through seven
-cells against the two port budgets. ``cg_code_mem`` is routed with no
-violation and meets setup, but 32 endpoints fail hold at BC by up to
-18.6 ps, all of them data, address and enable pins of the SRAM macros driven
-from the host and refill registers through one or two cells. The same
-paths keep 2.5 ps at WC, so the hold repair left the BC corner short.
-``cg_dump_arb`` stopped in clock-tree synthesis on its second run: the hold
-repair reached its limit of buffers with the output registers 118 ps
-short. A likely cause, which has not been checked, is that the 5 % minimum
-input delay is counted from the ideal clock edge while the registers see
-the propagated clock. Neither unit has had a further attempt.
+``cg_dump_arb`` stopped in clock-tree synthesis on its second run, because
+the hold repair reached its limit of buffers with the output registers
+118 ps short. A likely cause, which has not been checked, is that the 5 %
+minimum input delay is counted from the ideal clock edge while the
+registers see the propagated clock. It has had no further run.

@@ -243,6 +243,8 @@ lower priority beside the tests, which explains their wall time.
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
+| Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
+| Layout of `cg_engine_update` at 45 % utilization | 8,069 cells, 1,184.7 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +875.5 ps WC and +1,192.8 ps BC, worst hold slack +38.0 ps WC and +38.1 ps BC, 0:26:48 | `make pnr-cg_engine_update`, `make pnr-table` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
@@ -465,28 +467,50 @@ Replica performance and synthesis:
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
-- `cg_engine_acc_boc6` has no passing layout with the present register
-  budgets of 20 % and 80 % between engine parts after two attempts. With
+- `cg_engine_acc_boc6` has no passing layout with the present budgets
+  between engine parts after two attempts, and it has not been laid out
+  since its accumulator inputs moved from 20 % to 30 % of the period. With
   the earlier budgets of 15 % and 85 % it passed
   `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
   (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
-  (BC), from `make pnr-table`. A run with the present budgets and more
-  spreading, limited to two passes of detailed routing, ended with 352
+  (BC), from `make pnr-table`. A run with budgets of 20 % and 80 % and
+  more spreading, limited to two passes of detailed routing, ended with 352
   router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
   and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
-- `cg_code_mem` is routed with no violation and meets setup, but 32 paths
-  from its host and refill registers into the SRAM macro pins fail hold at
-  BC by up to 18.6 ps (+2.5 ps at WC), after one attempt
-  (`make pnr-cg_code_mem`). `cg_dump_arb` has no layout after two
+- `cg_code_mem` has no passing layout after two attempts. The first, without
+  a hold margin, was routed with no violation and met setup, but 32 paths
+  from its host and refill registers into the SRAM macro pins failed hold
+  at BC by up to 18.6 ps (+2.5 ps at WC), with 6,847 cells, 435.9 um2 and a
+  worst setup slack of +815.7 ps (WC) and +1,131.2 ps (BC)
+  (`make pnr-cg_code_mem`, `make pnr-table`). The second, with the 40 ps
+  hold margin that `syn/config.mk` now sets, stopped in clock-tree
+  synthesis when the hold repair reached its buffer limit (1,135 buffers)
+  with hold still failing by 38.6 ps. `cg_dump_arb` has no layout after two
   attempts: the first stopped at pin placement (4,052 ports), and the
   second, on a floorplan sized by its ports, stopped in clock-tree
   synthesis when the hold repair ran out of buffers with its output
   registers 118 ps short.
-- Not run: the layout of `cg_frontend`, `cg_replica` and the engine parts
-  other than `cg_engine_acc_boc6`, so `make pnr` as a whole has not
-  passed. Of `PNR_UNITS`, `cg_timebase` and `cg_host_if` pass (see
-  doc/synthesis.rst, "Layout of the small units").
+- `cg_engine_acc_pilot` was laid out with its accumulator inputs at 20 %
+  of the period, before they moved to 30 %. Its final database was
+  re-timed with the present budgets by a separate OpenSTA run, not by
+  `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
+- `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
+  `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
+  layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
+  of `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
+  `cg_engine_meas` are queued behind them with no result yet. The first
+  run of `cg_engine_pipe`, with the earlier port budgets, failed setup
+  on 2,604 output ports by up to 193.5 ps at WC after clock-tree
+  synthesis and was stopped in global routing, because its clock insertion delay of 358 ps did not fit in
+  the 20 % of a registered output and the dump record fields had the 40 %
+  default. The budgets between the engine parts were rebalanced in answer,
+  which leaves that database at +95.5 ps or more. The second run with
+  them met setup after clock-tree synthesis (worst +27.5 ps at WC) and is
+  in routing (see
+  doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
+  controller, record writer, acquisition engine and the glue of `cg_top`
+  and of the engine top are not in `PNR_UNITS` and have no layout.
 - Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`).
   Verilator parsed the netlist and the ASAP7 cell models and then ran out
   of its 8 GB limit 86 seconds into elaboration, so no model was built.
