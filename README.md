@@ -375,9 +375,21 @@ Tracking loops:
   16-phase table has the same resonance near +-2,583 Hz, which no test seed
   draws, and there single model runs over 6 seeds of 10 ms came up to
   0.353 dB from the expression for the TMBOC BOC(6,1) row, beyond the
-  0.3 dB target (0.381 dB at -3,875 Hz with 32 phases). A table whose
-  entries have one magnitude, or phase dither ahead of the table, would
-  remove the ripple and has not been built.
+  0.3 dB target (0.381 dB at -3,875 Hz with 32 phases). In a second
+  attempt, also outside the repository, five tables were compared in the
+  model on the 20 ms case and on `model/snr_selftest` with 10 seeds at each
+  of 14 Dopplers across both resonances. Dither of the phase address left
+  the ripple (0.358 dB single runs near 3,875 Hz), an 8-phase table of one
+  magnitude and a 16-phase table with dithered rails lost lock. A 32-phase
+  table of round(24 cos) and round(24 sin), each rail rounded to 3 bits
+  with a 3-bit dither word from a 63-bit generator per engine, met both
+  targets in the model (0.0040 cycle, single runs within 0.119 dB of the
+  expression) and passed the engine bench, `tb/replica_snr_loss` and the
+  dump-comparing top-level tests. It was not kept, because
+  `tb/loops_accuracy_45`, which passes with the 16-phase table, then left
+  channel 5 0.044 cycle RMS from its twin (the other 39 within 0.0009, every
+  result bit-exact with the model), and the cause was not found. So the
+  16-phase table stays, with the two misses above.
 - The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
   PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
   per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
