@@ -402,7 +402,9 @@ of the README.
        combination, the mean reported C/N0 within 2 dB of the set C/N0. The
        35 dB-Hz test passes, and at 45 dB-Hz two Galileo cases read up to
        3.2 dB low, a listed known issue. The lock estimator bench
-       ``lock_tb`` checks the offsets bit for bit with random values
+       ``lock_tb`` checks the offsets bit for bit with random values, and
+       ``tb/cn0_report_short`` reads the reported value through
+       ``LOCK_STATUS`` at 35 dB-Hz for the same six cases
    * - C5
      - "One sample" of acquisition accuracy reads as 0.025 chip elsewhere,
        while a snapshot sample is 0.25 chip. At 0.25 chip the BOC(6,1)
@@ -415,8 +417,10 @@ of the README.
        discriminator on BOC(1,1) taps at 0.25 chip in pull-in was tried
        and not kept (README known issues), so the closed-loop tests hand
        off the present pull-in set from smaller errors.
-     - planned: seeded pull-in trials, 20 per pilot and level, from the
-       four corners of 0.25 chip and 125 Hz. ``tb/acq_handoff`` and
+     - ``tb/pullin_trials_45`` and ``tb/pullin_trials_35`` (``make
+       regress``): 20 trials per pilot and level, the four corners of
+       0.25 chip and 125 Hz for each prompt replica and eight seeded points
+       inside, listed known failures. ``tb/acq_handoff`` and
        ``tb/acq_handoff_l1c`` pull in from the acquisition's own result
    * - C6
      - A PPS edge or an event mark taken during or just before an ADC reset

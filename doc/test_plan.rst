@@ -106,6 +106,9 @@ failure there fails the build.
      - Tests
    * - pull-in at 35 dB-Hz
      - ``tb/loops_accuracy_35``
+   * - pull-in from a search result's accuracy, and the reported C/N0
+     - ``tb/pullin_trials_45``, ``tb/pullin_trials_35``,
+       ``tb/cn0_report_short``
    * - full closed-loop runs
      - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``,
        ``tb/loops_large_doppler``, ``tb/loops_half_cycle``,
@@ -614,6 +617,11 @@ Tests
        35 dB-Hz for 60 ms, then the signal is removed or its carrier phase
        jumps by half a cycle, and every channel must leave lock within
        100 ms of the event
+   * - ``model/pullin_plan_45``, ``model/pullin_plan_35``
+     - ``pullin_plan_selftest LEVEL 1``: the plan of the top-level pull-in
+       trials on the model alone, without the twin, for up to 2,140 ms of
+       signal. Every channel must lock, hold lock for 50 ms and end within
+       0.125 chip and 5 Hz of the truth
    * - ``model/loop_scale_35``, ``model/loop_scale_45``
      - ``loop_model_selftest scale LEVEL 1``: six channels on their own
        satellites for each of Galileo E1 and L1C with the BOC(1,1) prompt,
@@ -664,6 +672,19 @@ Tests
      - as ``loops_accuracy_35``, but the channels pull in at 45 dB-Hz and
        the signal drops to 35 dB-Hz once all 40 are in lock, before the
        twins start
+   * - ``tb/pullin_trials_45``, ``tb/pullin_trials_35``
+     - 40 channels handed off from a search result's accuracy, 20 on four
+       Galileo E1 pilots and 20 on four L1C pilots, each prompt replica at
+       the four corners of 0.25 chip and 125 Hz, with the reset lock
+       settings. Every channel must reach lock, stay 50 ms beside its twin
+       and end on the main peak (see `Pull-in trials`_)
+   * - ``tb/cn0_report_short``
+     - 36 channels, one for each signal and prompt replica on each of
+       twelve satellites, lock at 45 dB-Hz and the signal drops to
+       35 dB-Hz. Three C/N0 values per channel are read from
+       ``LOCK_STATUS`` and must equal the model's, and the mean of each
+       signal and replica must lie within 2 dB of 35 dB-Hz (see
+       `Reported C/N0`_)
    * - ``tb/integrity_dump_burst``
      - 40 channels at half a chip per sample dump on one sample with dump
        records on and random memory timing. Eight bursts into a ring with
@@ -2872,6 +2893,127 @@ channel left lock 24 ms after entering it. Pull-in handed 1.8 Hz of
 frequency error to the 5 Hz track loop, and the phase lock flag cleared as
 the phase error grew (see the unit document of the loop chain). Without a Doppler rate in
 the synthesizer the pull-in range beyond one bin was not measured.
+
+Pull-in trials
+~~~~~~~~~~~~~~
+
+``tb/pullin_trials_45`` and ``tb/pullin_trials_35`` hand 40 channels off on
+one sample, each as the host would from a search result whose code phase
+and carrier are off by up to one snapshot sample (0.25 chip) and one bin
+(125 Hz). Four Galileo E1 and four L1C satellites at the test's level
+carry five channels each, and every channel has its own handoff error and
+prompt replica:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channels (E1, L1C)
+     - Prompt replica
+     - Handoff error
+   * - 0 to 3, 20 to 23
+     - BOC(1,1), dot product
+     - the four corners, +-0.25 chip with +-125 Hz
+   * - 4 to 7, 24 to 27
+     - TM61, BOC(6,1) taps at +-6/64 chip
+     - the four corners
+   * - 8 to 11, 28 to 31
+     - dual combination, dot product, weights and offset of the
+       ``CN0_OFFSET`` table, BOC(6,1) taps at the BOC(1,1) offsets
+     - the four corners
+   * - 12 to 19, 32 to 39
+     - BOC(1,1), TM61 and the combination in turn
+     - seeded points inside the corners
+
+The handoff carries the erroneous code phase, the erroneous carrier
+frequency, a code rate aided from that frequency and carrier phase 0. The
+host is taken to know receiver time, so the handoff gives the period count
+and overlay index, and the controller confirms the overlay (25 bits on E1,
+1,800 on L1C). The lock estimator and controller settings are the reset
+values, which the specification gives for tracking down to 35 dB-Hz, and
+``CN0_OFFSET`` follows its table. The pull-in set is the one given above
+for a handoff after a search, and the track set has a 5 Hz pilot PLL and a
+0.5 Hz DLL on 4 ms dumps (E1) and 10 ms dumps (L1C).
+
+The interface specification states no pull-in time other than the
+controller's own limit of ``PULL_TIMEOUT`` dumps of pull-in and overlay
+sync (reset 2,000), after which it enters reacquisition. A trial therefore
+fails when its channel enters reacquisition or lost before lock, and the
+run allows 2,140 ms of signal after the handoff. The pull-in time is
+counted from the apply sample to the first sample on which the slot is in
+lock with no update pending, where the twin starts. Each channel must then
+stay in lock for 50 ms within 0.002 chip and 0.005 cycle RMS of its twin,
+and it must end within 0.125 chip (half a snapshot sample) and 5 Hz of the
+truth. The interface specification gives no figure for this, and the bound
+only tells a lock on the main peak from a false lock on the BOC(6,1) lobes,
+which the model puts about 0.23 chip out. Every dump, TLP result and update is compared with the model. The
+test prints ``part boc11``, ``part tm61`` and ``part combination`` with the
+errors of each replica.
+
+The specification lets TM61 and the combination run in pull-in, because
+the code discriminator and combine bits of ``tlp_mode`` apply in every
+state, so the trials include them. A TM61 channel handed off 0.25 chip out
+has its BOC(6,1) early and late taps outside their main lobe (review
+finding C5).
+
+On this design neither trial has been run to its end at the top level.
+Channels that do not pull in stay in pull-in until ``PULL_TIMEOUT``, so a
+run lasts about 2,000 ms of signal (about 820 M core cycles), beyond the
+runner's cap of 5,400 s at the 12,000 to 14,000 core cycles per processor
+second measured beside other jobs. To find the outcome, the same trial
+plan was run on the model alone with other noise by the model program
+``pullin_plan_selftest LEVEL SEED`` (``model/pullin_plan_45`` and
+``model/pullin_plan_35`` in ``make regress``), without the twin, for up to
+2,140 ms of signal:
+
+.. list-table:: ``model/pullin_plan_45``, seed 1
+   :header-rows: 1
+
+   * - Channels
+     - Outcome
+     - Pull-in time
+     - Error from the truth 50 ms after lock
+   * - BOC(1,1), E1 and L1C, corners and inside
+     - 14 of 14 in lock
+     - 120 to 220 ms
+     - -0.058 to -0.014 chip, -0.6 to +1.9 Hz
+   * - combination, E1 and L1C, corners and inside
+     - 12 of 12 in lock
+     - 152 to 220 ms
+     - -0.050 to -0.023 chip, -1.3 to +1.9 Hz
+   * - TM61, handed off at -0.25 chip (channels 6, 7, 26 and 27)
+     - reacquisition at ``PULL_TIMEOUT``
+     - none
+     -
+   * - TM61, E1, +0.19 to +0.25 chip (channels 4, 5 and 16)
+     - in lock on a false peak
+     - 600 to 624 ms
+     - -0.247 to -0.227 chip
+   * - TM61, the other seven
+     - in lock
+     - 150 to 424 ms
+     - -0.124 to -0.017 chip
+
+The plan at 35 dB-Hz has not yet been run to its end.
+
+Reported C/N0
+~~~~~~~~~~~~~
+
+``tb/cn0_report_short`` checks the reported C/N0 at the top level. Twelve
+satellites (six E1, six L1C) carry one channel for each prompt replica, 36
+channels in all, with the ``CN0_OFFSET`` of the specification's table
+(110, 96, 76 and 73) and the weights of that table for the combination.
+The lock indicators and ``LOSS_MS`` keep their reset values, and the
+controller locks after the first C/N0 estimate (``PULL_QUAL`` 1,
+``OVL_CONFIRM`` 2, ``OVL_ERRORS`` 0) from an exact handoff. Every channel
+locks at 45 dB-Hz and tracks on dumps of one code period, and the signal
+then drops to a whole-signal 35 dB-Hz. From each of the first three C/N0
+windows that lie wholly at 35 dB-Hz, ``LOCK_STATUS`` is read 1,024 samples
+after the dump that closed the window, and its ``cn0`` must equal the
+model's value for that window. The mean of the read values of each signal
+and replica must lie within 2 dB of 35 dB-Hz, and no channel may leave
+lock. The test prints a part for each signal and replica.
+
+The test has not yet been run to its end.
 
 Formal proofs
 -------------

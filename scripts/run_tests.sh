@@ -75,7 +75,7 @@ echo "test: tier $tier, building with $jobs jobs ($tb_jobs for tb), tests start 
 queue_build tb "$tb_jobs" make -s -f dv/tb/Makefile BUILD="$build/tb" VARIANT=fast BUILD_JOBS="$tb_jobs" pgo
 queue_build model 1 make -s -f dv/model/Makefile.inc CG_MODEL_BUILD="$build/model" "$build/model/model_selftest" \
   "$build/model/loop_model_selftest" "$build/model/snr_model_selftest" "$build/model/acq_model_selftest" \
-  "$build/model/fe_model_selftest"
+  "$build/model/fe_model_selftest" "$build/model/pullin_plan_selftest"
 queue_build engine_tb 1 make -s -f dv/engine_tb/build.mk ENGINE_TB_BUILD="$build/engine_tb" ENGINE_TB_JOBS=1 \
   engine_tb
 queue_build tlp_tb 1 make -s -f dv/tlp_tb/build.mk TLP_TB_BUILD="$build/tlp_tb" TLP_TB_JOBS=1 tlp_tb \
@@ -98,7 +98,8 @@ list_suite() {
       for name in selftest loop_selftest snr_selftest acq_selftest acq_trials_galileo_42 acq_trials_l1c_42 \
         acq_trials_noise_only acq_rates_galileo_42 acq_rates_l1c_42 acq_trials_review_a1 acq_trials_review_a2 \
         acq_trials_epoch_in_span acq_trials_l1c_long fe_selftest loop_scale_35 loop_scale_45 loop_study_35_1 loop_study_35_2 \
-        loop_study_35_3 loop_loss_galileo_removed loop_loss_galileo_slip loop_loss_l1c_removed loop_loss_l1c_slip; do
+        loop_study_35_3 loop_loss_galileo_removed loop_loss_galileo_slip loop_loss_l1c_removed loop_loss_l1c_slip \
+        pullin_plan_45 pullin_plan_35; do
         echo "model $name"
       done ;;
     tlp_tb)
@@ -200,6 +201,8 @@ run_one() {
       elif [ "${name#loop_loss_}" != "$name" ]; then
         local event=${name#loop_loss_}
         timed "$limit" "$build/model/loop_model_selftest" loss "${event%_*}" "${event#*_}" 1 > "$log" 2>&1
+      elif [ "${name#pullin_plan_}" != "$name" ]; then
+        timed "$limit" "$build/model/pullin_plan_selftest" "${name#pullin_plan_}" 1 > "$log" 2>&1
       elif [ "$name" = snr_selftest ]; then
         timed "$limit" "$build/model/snr_model_selftest" > "$log" 2>&1
       elif [ "$name" = acq_selftest ]; then

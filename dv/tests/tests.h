@@ -139,4 +139,9 @@ void test_dump_burst_short(Harness &h);
 void test_acq_handoff(Harness &h);
 void test_acq_handoff_l1c(Harness &h);
 
+// Pull-in from the acquisition's accuracy and the reported C/N0
+void test_pullin_trials_45(Harness &h);
+void test_pullin_trials_35(Harness &h);
+void test_cn0_report_short(Harness &h);
+
 }  // namespace tb

@@ -378,6 +378,18 @@ Tracking loops:
   and it was not kept, because it had not been run with the time-based
   ones. Longer pull-in dumps or a frequency search ahead of the FLL are
   not built.
+- The pull-in trials from the acquisition's accuracy fail on this design
+  (`make regress`, `tb/pullin_trials_45`, `tb/pullin_trials_35`,
+  `model/pullin_plan_45`, `model/pullin_plan_35`). They hand 40 channels
+  off 0.25 chip and 125 Hz from the signal, at the corners and inside, on
+  both pilots with the BOC(1,1) prompt, TM61 and the dual combination, and
+  use the reset lock settings. In the model at 45 dB-Hz every BOC(1,1) and
+  combination channel locks within 220 ms, but the TM61 channels handed off
+  at -0.25 chip never lock and enter reacquisition at `PULL_TIMEOUT`, and
+  three Galileo TM61 channels lock 0.23 to 0.25 chip from the signal after
+  about 600 ms. The top-level runs have not been run to
+  their end, because with a channel left in pull-in a run lasts about
+  2,000 ms of signal, beyond the runner's time limit.
 - A review of the specification of the time-based lock indicators found
   seven faults that are not fixed (doc/design_review.rst, L1 to L7). On
   1 ms pull-in dumps at 35 dB-Hz the PLI averages about 0.47 at zero phase
