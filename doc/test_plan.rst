@@ -2945,9 +2945,9 @@ stay in lock for 50 ms within 0.002 chip and 0.005 cycle RMS of its twin,
 and it must end within 0.125 chip (half a snapshot sample) and 5 Hz of the
 truth. The interface specification gives no figure for this, and the bound
 only tells a lock on the main peak from a false lock on the BOC(6,1) lobes,
-which the model puts about 0.23 chip out. Every dump, TLP result and update is compared with the model. The
-test prints ``part boc11``, ``part tm61`` and ``part combination`` with the
-errors of each replica.
+which the model puts about 0.23 chip out. Every dump, TLP result and
+update is compared with the model. The test prints ``part boc11``, ``part
+tm61`` and ``part combination`` with the errors of each replica.
 
 The specification lets TM61 and the combination run in pull-in, because
 the code discriminator and combine bits of ``tlp_mode`` apply in every
@@ -2993,7 +2993,27 @@ plan was run on the model alone with other noise by the model program
      - 150 to 424 ms
      - -0.124 to -0.017 chip
 
-The plan at 35 dB-Hz has not yet been run to its end.
+The trials judge only the first 50 ms of lock, but the model run went on
+for 2,000 ms and shows that lock does not last. Of the 36 channels that
+locked, 28 left lock again: every Galileo channel 400 to 790 ms after
+entering it (72 to 276 ms for TM61), the L1C TM61 channels after 230 to
+460 ms, and the L1C channels 20, 21, 28, 29 and 37 after 60 to 70 ms.
+Only eight L1C channels with the BOC(1,1) prompt or the combination held
+lock. Channels 20, 21, 28, 29 and 37 had the largest frequency errors of
+those two groups 50 ms after lock (1.1 to 1.9 Hz, against 0.94 Hz or less
+for the eight that held), as in review finding L3. The error from the
+truth of -0.014 to -0.058 chip after 50 ms of lock on every BOC(1,1) and
+combination channel fits the drift of the narrow track DLL after pull-in
+that the README lists under known issues.
+
+At 35 dB-Hz (``model/pullin_plan_35``, seed 1) none of the 40 channels
+left pull-in, and every one entered reacquisition when ``pull_count``
+reached ``PULL_TIMEOUT``, 2,000 ms after the handoff. Pull-in needs
+``PULL_QUAL`` (50) consecutive 1 ms dumps with both lock flags set, and
+review finding L1 expects the PLI of a 1 ms dump at this level to average
+about 0.47 against ``pli_thresh`` 0.5. The run did not log the PLI, so this
+cause has not been measured. The two model runs took 494 and 479 processor
+seconds beside other jobs.
 
 Reported C/N0
 ~~~~~~~~~~~~~

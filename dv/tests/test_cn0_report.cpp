@@ -148,9 +148,16 @@ void test_cn0_report_short(Harness &h) {
   std::vector<PendingRead> reads;
   const uint64_t limit = h.cycle() + 150 * kSamplesPerMs * 10;
   int complete = 0;
+  int read_total = 0;
+  next_report = h.cycle() + 4'000'000;
   while (complete < count) {
     if (h.cycle() > limit) throw TestAbort("timed out waiting for the C/N0 windows");
     h.run_samples(512);
+    if (h.cycle() >= next_report) {
+      h.info("%d of %d C/N0 values read, %.0f core cycles/s", read_total, count * kValuesPerChannel,
+             static_cast<double>(h.cycle()) / std::max(h.wall_seconds(), 1e-3));
+      next_report = h.cycle() + 4'000'000;
+    }
     for (int c = 0; c < count; ++c) {
       Channel &ch = channels[c];
       if (h.model().slot(c).state != cg::kStateLock) ch.left_lock = true;
@@ -180,6 +187,7 @@ void test_cn0_report_short(Harness &h) {
       Case &k = cases[ch.index];
       k.sum += cn0;
       ++k.values;
+      ++read_total;
       if (++ch.values == kValuesPerChannel) ++complete;
     }
   }

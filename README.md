@@ -387,8 +387,11 @@ Tracking loops:
   combination channel locks within 220 ms, but the TM61 channels handed off
   at -0.25 chip never lock and enter reacquisition at `PULL_TIMEOUT`, and
   three Galileo TM61 channels lock 0.23 to 0.25 chip from the signal after
-  about 600 ms. The top-level runs have not been run to
-  their end, because with a channel left in pull-in a run lasts about
+  about 600 ms. Lock also does not last beyond the 50 ms that the trials
+  judge: 28 of the 36 channels that locked left lock again within 790 ms,
+  every Galileo channel among them. At 35 dB-Hz no channel of the model run
+  left pull-in before `PULL_TIMEOUT`. The top-level runs have not been run
+  to their end, because with a channel left in pull-in a run lasts about
   2,000 ms of signal, beyond the runner's time limit.
 - A review of the specification of the time-based lock indicators found
   seven faults that are not fixed (doc/design_review.rst, L1 to L7). On
