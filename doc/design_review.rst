@@ -404,7 +404,7 @@ of the README.
        3.2 dB low, a listed known issue. The lock estimator bench
        ``lock_tb`` checks the offsets bit for bit with random values, and
        ``tb/cn0_report_short`` reads the reported value through
-       ``LOCK_STATUS`` at 35 dB-Hz for the same six cases
+       ``LOCK_STATUS`` at 35 dB-Hz for the same six cases and passes
    * - C5
      - "One sample" of acquisition accuracy reads as 0.025 chip elsewhere,
        while a snapshot sample is 0.25 chip. At 0.25 chip the BOC(6,1)

@@ -2958,8 +2958,9 @@ finding C5).
 On this design neither trial has been run to its end at the top level.
 Channels that do not pull in stay in pull-in until ``PULL_TIMEOUT``, so a
 run lasts about 2,000 ms of signal (about 820 M core cycles), beyond the
-runner's cap of 5,400 s at the 12,000 to 14,000 core cycles per processor
-second measured beside other jobs. To find the outcome, the same trial
+runner's cap of 5,400 s at the 20,400 core cycles per processor second
+that ``tb/cn0_report_short`` measured on the same build beside other jobs
+(about 11 hours). To find the outcome, the same trial
 plan was run on the model alone with other noise by the model program
 ``pullin_plan_selftest LEVEL SEED`` (``model/pullin_plan_45`` and
 ``model/pullin_plan_35`` in ``make regress``), without the twin, for up to
@@ -3033,7 +3034,49 @@ model's value for that window. The mean of the read values of each signal
 and replica must lie within 2 dB of 35 dB-Hz, and no channel may leave
 lock. The test prints a part for each signal and replica.
 
-The test has not yet been run to its end.
+The results below were measured with ``cg_tb cn0_report_short 1`` on the
+profile-fed build, beside other jobs (the final build also prints the
+reads as they go). Every channel was in lock 50.0 ms after the handoff,
+and the 108 values were read over the 80.0 ms after the drop. Each read
+equalled the model's value for its window, and every dump, TLP result and
+update was bit-exact (1,620 of each, worst dump-to-update time 2,457 core
+cycles).
+
+.. list-table:: ``tb/cn0_report_short``, seed 1, set 35 dB-Hz
+   :header-rows: 1
+
+   * - Signal
+     - Prompt replica
+     - ``CN0_OFFSET``
+     - Mean of 18 values
+   * - Galileo E1
+     - BOC(1,1)
+     - 110
+     - 34.78 dB-Hz (-0.22 dB)
+   * - Galileo E1
+     - TM61
+     - 110
+     - 34.44 dB-Hz (-0.56 dB)
+   * - Galileo E1
+     - combination
+     - 96
+     - 34.72 dB-Hz (-0.28 dB)
+   * - GPS L1C
+     - BOC(1,1)
+     - 76
+     - 34.33 dB-Hz (-0.67 dB)
+   * - GPS L1C
+     - TM61
+     - 76
+     - 34.17 dB-Hz (-0.83 dB)
+   * - GPS L1C
+     - combination
+     - 73
+     - 34.56 dB-Hz (-0.44 dB)
+
+The run took 53.4 M core cycles in 2,615 processor seconds, which is
+20,400 core cycles per processor second, and 4,307 s of wall time at a
+load of 13 to 17 on 8 cores. It is therefore in ``make regress``.
 
 Formal proofs
 -------------

@@ -219,6 +219,8 @@ lower priority beside the tests, which explains their wall time.
 | Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
 | Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
 | Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
+| Pull-in from 0.25 chip and 125 Hz, model alone, 40 channels on both pilots and every prompt replica, corners and seeded points, reset lock settings | at 45 dB-Hz 33 of 40 pass, BOC(1,1) and combination channels in lock 120 to 220 ms after the handoff, TM61 fails from 0.25 chip (4 never lock, 3 lock 0.23 to 0.25 chip off); at 35 dB-Hz 0 of 40 leave pull-in within 2,000 ms | `make regress` (`model/pullin_plan_45`, `model/pullin_plan_35`) |
+| Reported whole-signal C/N0 at the top level through `LOCK_STATUS`, 36 channels, six for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination, set 35 dB-Hz | every read equal to the model's value; means from 0.83 to 0.22 dB low (tolerance 2 dB), 53.4 M core cycles at 20,400 core cycles per processor second | `make regress` (`tb/cn0_report_short`) |
 | Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz, with the lock indicators counted in dumps (not run since they moved to a time base) | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make regress` (`tb/loops_accuracy_levels`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
