@@ -3016,6 +3016,18 @@ about 0.47 against ``pli_thresh`` 0.5. The run did not log the PLI, so this
 cause has not been measured. The two model runs took 494 and 479 processor
 seconds beside other jobs.
 
+Both top-level trials were started with ``cg_tb TEST 1`` on the
+profile-fed build and stopped by hand. ``tb/pullin_trials_45`` ran 42.8 M
+core cycles (104 ms after the handoff) in 2,028 processor seconds, 21,100
+core cycles per processor second, from a build that did not yet print the
+trial table. By then channels 13, 14, 32, 33 and 38 had reached overlay
+sync, channel 13 (Galileo TM61, +0.060 chip and +14.3 Hz) had entered lock
+104 ms after the handoff, and the other 35 were in pull-in.
+``tb/pullin_trials_35`` ran 16.1 M core cycles (39 ms) in 735 processor
+seconds with all 40 channels in pull-in. Every dump, TLP result and update
+compared in both runs was bit-exact with the model (3,831 and 1,440 dumps
+at the last progress lines).
+
 Reported C/N0
 ~~~~~~~~~~~~~
 

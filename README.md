@@ -394,7 +394,9 @@ Tracking loops:
   every Galileo channel among them. At 35 dB-Hz no channel of the model run
   left pull-in before `PULL_TIMEOUT`. The top-level runs have not been run
   to their end, because with a channel left in pull-in a run lasts about
-  2,000 ms of signal, beyond the runner's time limit.
+  2,000 ms of signal (about 11 hours), beyond the runner's time limit. They
+  were stopped after 104 ms (45 dB-Hz, one channel in lock) and 39 ms
+  (35 dB-Hz), bit-exact with the model up to then.
 - A review of the specification of the time-based lock indicators found
   seven faults that are not fixed (doc/design_review.rst, L1 to L7). On
   1 ms pull-in dumps at 35 dB-Hz the PLI averages about 0.47 at zero phase
