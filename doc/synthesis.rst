@@ -39,9 +39,17 @@ the repository (``SYN_WORK``), one subfolder per unit.
        unknown state in Icarus
    * - ``make gate-reset-top``
      - the same for the whole stitched netlist
+   * - ``make gate-build``
+     - builds the top-level testbench on the stitched netlist in Verilator,
+       one library per unit
+   * - ``make gate-reset-random``
+     - releases the reset of the whole netlist on that build from several
+       random start states
    * - ``make gate-open-loop``
-     - runs ``open_loop_one`` on the stitched netlist in the top-level
-       testbench
+     - runs ``open_loop_one`` on that build
+   * - ``make gate-build-hier``
+     - the same build in Verilator's hierarchical mode, which runs out of
+       memory here
    * - ``make synth-units``
      - ``synth-UNIT`` for every unit in ``SYN_UNITS``
    * - ``make synth-engine-parts``
@@ -88,9 +96,30 @@ the repository (``SYN_WORK``), one subfolder per unit.
    * - ``ENGINE_INDICES``
      - 0 1 2 3
      - engines of the stitched top
-   * - ``GATE_TIMEOUT``, ``GATE_MEMORY_KB``
-     - 2400 and 8000000
-     - time and memory limits of the ``gate-open-loop`` build
+   * - ``GATE_MEMORY_KB``
+     - 6000000
+     - virtual memory limit of every process of a gate-level build or run
+   * - ``GATE_TIMEOUT``, ``GATE_RUN_TIMEOUT``
+     - 5400 and 14400
+     - time limits in seconds of the gate-level build and of the
+       ``open_loop_one`` run
+   * - ``GATE_JOBS``, ``GATE_NICE``
+     - 2 and 5
+     - parallel jobs and ``nice`` level of the gate-level build
+   * - ``GATE_FREE_GB``, ``GATE_FREE_WAIT``
+     - 8 and 1800
+     - free memory that a gate-level build waits for, and how long
+   * - ``GATE_CXX_OPT``, ``GATE_SPLIT``
+     - ``-O0`` and 20000
+     - compiler optimization and Verilator ``--output-split`` of the
+       gate-level libraries
+   * - ``GATE_SPLIT_UNITS``, ``GATE_SPLIT_CELLS``
+     - ``cg_acq`` and 5000
+     - units split further, and the cell count from which a submodule gets
+       a library of its own
+   * - ``GATE_SEEDS``
+     - 1 2 3 4
+     - seeds of ``gate-reset-random``
 
 The correlator engine is not in ``PNR_UNITS``. At over 200,000 cells it is
 too large to lay out whole, and it joins the list once it can be built at a
@@ -784,41 +813,33 @@ been laid out on its own, as described at the end of this document.
 Gate-level checks
 -----------------
 
-Both checks run on the stitched netlist that ``make synth`` writes, with the
-ASAP7 cell models of the flow (its ``*_RVT_*.v`` files and ``empty.v``) and
-the macro models of ``dv/models``. They are outside CI.
+The gate-level checks run on the stitched netlist that ``make synth``
+writes, with the ASAP7 cell models of the flow (its ``*_RVT_*.v`` files and
+``empty.v``) and the macro models of ``dv/models``. They are outside CI. The
+netlist must come from the sources of your checkout. ``make synth`` only
+rebuilds a unit whose sources are newer than its netlist, so after you
+switch branches you should compare the unit netlists with the history of
+``rtl`` before you trust a gate-level result.
 
-``make gate-reset`` checks each instance of ``cg_top`` alone in Icarus,
-because the whole netlist needs more memory than the machine can give
-Icarus. The instances are the units of ``TOP_UNITS`` and the four engines,
-each engine with its parts. ``scripts/gate_reset_bench.py`` writes a
-testbench for each from the ports of its netlist, in which every flop and
-macro starts unknown. The testbench holds the resets for 40 core cycles
-with the clocks running and every other input at zero, releases them, and
-then checks every core cycle for 400 cycles that the control outputs are
-known. The control outputs are every output of up to 16 bits, which covers
-the valid, ready, event, select and slot outputs, and the handshake bits
-inside the wider struct ports: the valid, ready and error bits at the top
-of each register bus, refill and acquisition read struct, and the
-``awvalid``, ``wvalid``, ``bready``, ``awready``, ``wready``, ``bvalid``,
-``arready`` and ``rvalid`` fields of the AXI ports. The script stops when
-such a port does not have the width it expects. For any other wide output,
-which carries data, the testbench only prints how many of its bits are
-still unknown at the end. The target fails when any control output of any
-instance is ever unknown.
+Reset in Icarus, unit by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-reset-top`` runs the same check on the whole netlist with
-``dv/gate/tb_gate_reset.sv``, which picks the control fields of the host
-and memory ports by their bit positions.
-
-``make gate-open-loop`` builds the top-level testbench (``dv/tb``) on the
-netlist with Verilator and runs ``open_loop_one`` with seed 1, which compares
-every dump with the model. The testbench is built with ``CG_GATE_LEVEL``
-defined. This leaves out the acquisition preload tasks, which a netlist does
-not have, and reads the observation points through the tap macros that
-``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
-splits the wide nets of the top into single bits. The build fails when it
-runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
+``make gate-reset`` checks each instance of ``cg_top`` alone in Icarus. The
+instances are the units of ``TOP_UNITS`` and the four engines, each engine
+with its parts. ``scripts/gate_reset_bench.py`` writes a testbench for each
+from the ports of its netlist, in which every flop and macro starts
+unknown. The testbench holds the resets for 40 core cycles with the clocks
+running and every other input at zero, releases them, and then checks every
+core cycle for 400 cycles that the control outputs are known. The control
+outputs are every output of up to 16 bits, which covers the valid, ready,
+event, select and slot outputs, and the handshake bits inside the wider
+struct ports: the valid, ready and error bits at the top of each register
+bus, refill and acquisition read struct, and the ``awvalid``, ``wvalid``,
+``bready``, ``awready``, ``wready``, ``bvalid``, ``arready`` and ``rvalid``
+fields of the AXI ports. The script stops when such a port does not have
+the width it expects. For any other wide output, which carries data, the
+testbench only prints how many of its bits are still unknown at the end.
+The target fails when any control output of any instance is ever unknown.
 
 .. list-table:: Reset from unknown state, from ``make gate-reset``
    :header-rows: 1
@@ -874,15 +895,94 @@ runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
 
 Every wide output that is still unknown is a payload that goes with a
 known valid signal. The whole target took 19.5 minutes and at most 3.2 GB
-in Icarus, under four minutes for any one instance. The whole netlist was tried with ``make gate-reset-top`` and stopped when
-Icarus had grown to 13.8 GB after 2 minutes 45 seconds of elaboration,
-because the machine's memory is shared with a layout run.
+in Icarus, under four minutes for any one instance. These figures are from
+a stitched netlist whose channel controller, lock estimator, record writer,
+acquisition engine and glue were built from sources older than the present
+ones, and the target has not been run on the rebuilt netlist.
 
-``make gate-open-loop`` has not run. Verilator parsed the netlist and the
-cell models and then ran out of its 8 GB limit 86 seconds into
-elaboration (``std::bad_alloc``), so no model was built. The netlist has
-1,312,861 cell instances, each an instance of a cell model with its own
-gates.
+``make gate-reset-top`` runs the same check on the whole netlist with
+``dv/gate/tb_gate_reset.sv``, which picks the control fields of the host
+and memory ports by their bit positions. Icarus had grown to 13.8 GB after
+2 minutes 45 seconds of elaboration when the run was stopped, so this check
+has no result. The glue logic of ``cg_top`` (reset and event
+synchronizers, dump queue, update routing and interrupt collection) is
+therefore checked from random start states in Verilator instead.
+
+Verilator build
+~~~~~~~~~~~~~~~
+
+``make gate-build`` builds the top-level testbench (``dv/tb``) on the
+netlist. Verilator cannot hold the whole netlist within the 6 GB that a
+build may take here. Its hierarchical mode does not help, because its first
+run parses every module before it hands the blocks to separate runs.
+``make gate-build-hier``, with every unit module as a hierarchical block,
+reached 5.7 GB in that first run after 4 minutes 44 seconds and then failed
+with ``std::bad_alloc``.
+
+The target therefore makes each unit a Verilator library of its own
+(``--lib-create``), built from that unit's netlist alone. The engine parts
+are built once and called by the four engine libraries. The acquisition
+engine would need about 12 GB in one run, so ``scripts/gate_split.py``
+gives every submodule of it with 5,000 cells or more a library of its own
+and renames the escaped module names that Yosys gave them. The testbench is
+then built on the glue netlist of ``cg_top`` and the wrappers of the unit
+libraries. Every library runs under the limits of the build, and a library
+that does not build fails the target.
+
+Each library takes about 7 ms of processor time per cell at ``-O0``, and
+the peak of its Verilator run is about 42 kB per cell. A higher
+optimization level makes the compile slower, so the default is ``-O0``,
+which leaves the model slower to run.
+
+.. list-table:: Gate-level build, from ``make gate-build``
+   :header-rows: 1
+
+   * - Library
+     - Cells
+     - Wall time
+     - Processor time
+     - Largest process
+   * - ``cg_engine_regs``
+     - 32,014
+     - 5 min 58 s
+     - 229 s
+     - 1.29 GB
+
+The table lists the libraries that had been built when this was written.
+The other libraries and the testbench have not been built yet, so the
+whole build has no figures.
+
+Reset from random state in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator has two states, so ``make gate-reset-random`` checks the reset of
+the whole netlist by starting it from several random states instead of from
+unknown ones. ``dv/gate/gate_reset.cpp`` is linked to the model of ``make
+gate-build``. For every seed of ``GATE_SEEDS`` it draws every flop and
+macro word from that seed, holds both resets for 40 core cycles with every
+input low, releases them and records the control outputs of ``tb_top``
+after each of the next 400 core cycles. These are ``agc_gain``,
+``pps_out``, ``irq``, the handshake outputs of both AXI ports and the valid
+and ready signals of the strobe, dump, loop result, lock and update
+streams. ``scripts/gate_reset_compare.py`` then requires that the start
+states differ between seeds and that the control outputs follow the same
+course on every seed.
+
+This check has not run yet, because ``make gate-build`` has not finished.
+
+Open-loop test
+~~~~~~~~~~~~~~
+
+``make gate-open-loop`` runs ``open_loop_one`` with seed 1 on the build of
+``make gate-build``. The harness compares every dump with the model as it
+does on the RTL. The testbench is built with ``CG_GATE_LEVEL`` defined,
+which leaves out the acquisition preload tasks, which a netlist does not
+have, and reads the observation points through the tap macros that
+``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
+splits the wide nets of the top into single bits. The run stops at
+``GATE_RUN_TIMEOUT`` seconds, and the target fails unless the test passes.
+
+This test has not run, because ``make gate-build`` has not finished.
 
 Engine layout plan
 ------------------

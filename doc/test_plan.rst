@@ -3088,14 +3088,37 @@ assertions, so only the bench checks it.
 Gate-level checks
 -----------------
 
-Two checks run on the synthesized netlist of ``make synth``, outside CI,
-and the synthesis document describes them. ``make gate-reset`` releases
-the reset of every unit netlist of ``cg_top`` from unknown state in Icarus
-and requires every control output to be known in each of the 400 cycles
-after it. ``make gate-open-loop`` is meant to run ``open_loop_one`` on the
-whole netlist in the top-level testbench, and it has not run, because
-Verilator ran out of memory while elaborating the netlist. The README lists
-both limits among the known issues.
+The gate-level checks run on the stitched netlist of ``make synth``,
+outside CI, and the synthesis document describes them.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+
+   * - Target
+     - Simulator and scope
+     - Pass condition
+   * - ``make gate-reset``
+     - Icarus, each unit netlist of ``cg_top`` alone, from unknown state
+     - every control output known in each of the 400 core cycles after
+       reset
+   * - ``make gate-reset-random``
+     - Verilator, the whole netlist, from the random start states of
+       ``GATE_SEEDS``
+     - the start states differ between seeds, and the control outputs
+       follow the same course on every seed for 400 core cycles after
+       reset
+   * - ``make gate-open-loop``
+     - Verilator, the whole netlist in the top-level testbench
+     - ``open_loop_one`` with seed 1 passes, every dump bit-exact with the
+       model
+
+The whole netlist does not fit in Icarus here, so its reset is checked
+from random states in Verilator. Both Verilator checks share the build of
+``make gate-build``, in which every unit is a library of its own.
+Only ``make gate-reset`` has a result so far, on a netlist whose
+channel controller, lock estimator, record writer, acquisition engine and
+glue were older than their sources. The README lists the Verilator checks
+among the known issues.
 
 Run time of the checks
 ----------------------

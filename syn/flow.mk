@@ -62,7 +62,8 @@ define syn_timing
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
-.PHONY: synth synth-whole gate-netlist gate-reset gate-reset-top gate-open-loop synth-units synth-engine-parts pnr pnr-table flow-check
+.PHONY: synth synth-whole gate-netlist gate-reset gate-reset-top gate-build gate-build-hier \
+  gate-open-loop gate-reset-random gate-tb-model synth-units synth-engine-parts pnr pnr-table flow-check
 
 flow-check:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -117,11 +118,23 @@ GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcel
 GATE_CELLS = $(GATE_CELL_MODELS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MODELS = $(addprefix $(CG_REPO)/dv/models/,fakeram7_2048x39.sv fakeram7_256x256.sv \
   fakeram7_64x256.sv)
-GATE_TIMEOUT ?= 2400
-GATE_MEMORY_KB ?= 8000000
+GATE_TIMEOUT ?= 5400
+GATE_RUN_TIMEOUT ?= 14400
+GATE_MEMORY_KB ?= 6000000
+GATE_FREE_GB ?= 8
+GATE_FREE_WAIT ?= 1800
+GATE_JOBS ?= 2
+GATE_NICE ?= 5
+GATE_CXX_OPT ?= -O0
+GATE_SPLIT ?= 20000
+GATE_OBJCACHE ?=
+GATE_SEEDS ?= 1 2 3 4
+GATE_TB = $(GATE_DIR)/tb
+GATE_LIMITS = ulimit -v $(GATE_MEMORY_KB) && nice -n $(GATE_NICE)
 
 gate-netlist: flow-check
 	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth"; exit 1; }
+	@test -s $(dir $(GATE_NETLIST))cg_gate_taps.svh || { echo "gate: tap macros are missing"; exit 1; }
 	@test "$(words $(GATE_CELL_MODELS))" = 5 || { echo "gate: ASAP7 cell models not found"; exit 1; }
 
 # Release the reset of each unit netlist from unknown state in Icarus
@@ -156,23 +169,129 @@ gate-reset: gate-netlist
 # Release the reset of the whole netlist in Icarus
 gate-reset-top: gate-netlist
 	mkdir -p $(GATE_DIR)
-	iverilog -g2012 -s tb_gate_reset -o $(GATE_DIR)/reset.vvp $(CG_REPO)/dv/gate/tb_gate_reset.sv \
-	  $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS)
-	vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	$(CG_REPO)/scripts/gate_free_memory.sh $(GATE_FREE_GB) $(GATE_FREE_WAIT)
+	$(GATE_LIMITS) iverilog -g2012 -s tb_gate_reset -o $(GATE_DIR)/reset.vvp \
+	  $(CG_REPO)/dv/gate/tb_gate_reset.sv $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS)
+	$(GATE_LIMITS) vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
 	grep -q '^gate_reset: PASS' $(GATE_DIR)/reset.log
 
-# Run open_loop_one on the netlist in the top-level bench
-# The build is limited in time and memory, and a build that hits either limit fails.
-gate-open-loop: gate-netlist
-	mkdir -p $(GATE_DIR)/tb
-	printf '%s\n' +define+CG_GATE_LEVEL +incdir+$(dir $(GATE_NETLIST)) $(CG_REPO)/rtl/pkg/cg_pkg.sv \
-	  $(CG_REPO)/rtl/acq/cg_acq_pkg.sv \
-	  $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS) > $(GATE_DIR)/tb.f
-	ulimit -v $(GATE_MEMORY_KB) && timeout $(GATE_TIMEOUT) /usr/bin/time -v \
-	  $(MAKE) --no-print-directory -C $(CG_REPO) -f dv/tb/Makefile FILELIST=$(GATE_DIR)/tb.f \
-	  BUILD=$(GATE_DIR)/tb build 2>&1 | tee $(GATE_DIR)/build.log; test $${PIPESTATUS[0]} -eq 0
-	cd $(GATE_DIR)/tb && ./cg_tb open_loop_one 1 | tee $(GATE_DIR)/open_loop_one.log; \
-	  test $${PIPESTATUS[0]} -eq 0
+# Build the top-level testbench on the netlist, one Verilator library per unit
+# Verilator cannot hold the whole netlist in GATE_MEMORY_KB, not even to parse it for its own
+# hierarchical mode, so every unit of cg_top is made a library of its own from its netlist alone,
+# and the bench is built on the glue netlist and the wrappers of those libraries. The engine
+# parts are made once and shared by the four engines. The build stops at GATE_TIMEOUT seconds
+# or GATE_MEMORY_KB of virtual memory in any process, and either limit fails it.
+GATE_LIB = $(GATE_TB)/lib
+GATE_SRC = $(GATE_TB)/src
+GATE_PARTS = $(ENGINE_BLOCKS) $(addprefix cg_engine_update_e,$(ENGINE_INDICES))
+GATE_ENGINES = $(addprefix cg_corr_engine_e,$(ENGINE_INDICES))
+gate_lib = $(GATE_LIB)/$(1)/lib$(1).a
+gate_wrapper = $(GATE_LIB)/$(1)/$(1).sv
+gate_engine_parts = $(ENGINE_BLOCKS) cg_engine_update_$(lastword $(subst _, ,$(1)))
+gate_reverse = $(if $(1),$(call gate_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
+# Split the large units further, one library per submodule of GATE_SPLIT_CELLS cells or more
+# The acquisition engine alone needs about 12 GB in one Verilator run.
+GATE_SPLIT_UNITS ?= cg_acq
+GATE_SPLIT_CELLS ?= 5000
+ifneq ($(filter gate-build gate-open-loop gate-reset-random gate-tb-model $(GATE_TB)/%,$(MAKECMDGOALS)),)
+-include $(foreach unit,$(GATE_SPLIT_UNITS),$(GATE_SRC)/$(unit).mk)
+endif
+$(GATE_SRC)/%.mk: $(GATE_PIECES)/%.v
+	mkdir -p $(GATE_SRC)
+	$(CG_REPO)/scripts/gate_split.py $* $< $(GATE_SPLIT_CELLS) $(GATE_SRC)
+GATE_SUBLIBS = $(foreach unit,$(GATE_SPLIT_UNITS),$(filter-out $(unit),$(gate_split.$(unit))))
+GATE_LIB_UNITS = $(GATE_PARTS) $(GATE_ENGINES) $(TOP_UNITS) $(GATE_SUBLIBS)
+gate_lib_inputs = $(or $(gate_source.$(1)),$(GATE_PIECES)/$(1).v) \
+  $(if $(filter $(GATE_ENGINES),$(1)),$(foreach part,$(call gate_engine_parts,$(1)),$(call gate_wrapper,$(part)))) \
+  $(foreach below,$(gate_below.$(1)),$(call gate_wrapper,$(below)))
+GATE_VFLAGS = --cc --build -j 1 -O3 --x-assign unique --x-initial unique --no-timing -Wno-fatal \
+  -Wno-lint -Wno-style --output-split $(GATE_SPLIT) --output-groups 0 -CFLAGS "$(GATE_CXX_OPT)" \
+  -MAKEFLAGS "OPT_FAST=$(GATE_CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GATE_CXX_OPT)"
+
+define gate_lib_rule
+$(call gate_lib,$(1)): $(call gate_lib_inputs,$(1))
+	@echo "gate-build: verilating $(1)"
+	rm -rf $(GATE_LIB)/$(1)
+	mkdir -p $(GATE_LIB)/$(1)
+	cd $(GATE_LIB)/$(1) && OBJCACHE=$(GATE_OBJCACHE) /usr/bin/time -v -o $(GATE_LIB)/$(1).time \
+	  verilator $(GATE_VFLAGS) --lib-create $(1) --prefix V$(1) --top-module $(1) -Mdir . \
+	  $$^ $(GATE_MODELS) $(GATE_CELLS) > $(GATE_LIB)/$(1).log 2>&1 || \
+	  { tail -n 20 $(GATE_LIB)/$(1).log; echo "gate-build: FAIL, $(1) did not build"; exit 1; }
+	@echo "gate-build: $(1) done"
+
+$(call gate_wrapper,$(1)): $(call gate_lib,$(1)) ;
+
+endef
+$(foreach unit,$(GATE_LIB_UNITS),$(eval $(call gate_lib_rule,$(unit))))
+
+# Link every library ahead of the libraries that it calls
+GATE_TB_FILES = $(GATE_PIECES)/cg_top_glue.v \
+  $(foreach unit,$(TOP_UNITS) $(GATE_ENGINES),$(call gate_wrapper,$(unit))) $(GATE_CELLS) \
+  $(foreach unit,$(GATE_ENGINES) $(GATE_PARTS) $(TOP_UNITS) $(call gate_reverse,$(GATE_SUBLIBS)), \
+    $(call gate_lib,$(unit)))
+
+# Build the testbench model on the libraries
+# The testbench makefile follows its file list but not the libraries or the glue netlist named in
+# it, so the list is touched whenever one of them is newer than the model.
+gate-tb-model: $(foreach unit,$(GATE_LIB_UNITS),$(call gate_lib,$(unit)))
+	printf '%s\n' +define+CG_GATE_LEVEL +incdir+$(dir $(GATE_NETLIST)) \
+	  $(CG_REPO)/rtl/pkg/cg_pkg.sv $(CG_REPO)/rtl/acq/cg_acq_pkg.sv $(GATE_TB_FILES) > $(GATE_TB)/tb.f.new
+	cmp -s $(GATE_TB)/tb.f.new $(GATE_TB)/tb.f || mv $(GATE_TB)/tb.f.new $(GATE_TB)/tb.f
+	for input in $(GATE_PIECES)/cg_top_glue.v $(foreach unit,$(GATE_LIB_UNITS),$(call gate_lib,$(unit))); do \
+	  test $$input -ot $(GATE_TB)/cg_tb 2>/dev/null || touch $(GATE_TB)/tb.f; \
+	done
+	@echo "gate-build: verilating the testbench on the glue netlist"
+	$(MAKE) --no-print-directory -C $(CG_REPO) -f dv/tb/Makefile FILELIST=$(GATE_TB)/tb.f \
+	  BUILD=$(GATE_TB) BUILD_JOBS=$(GATE_JOBS) CXX_OPT=$(GATE_CXX_OPT) SLOW_OPT=-O0 \
+	  OBJCACHE=$(GATE_OBJCACHE) build
+
+gate-build: gate-netlist
+	mkdir -p $(GATE_LIB)
+	$(CG_REPO)/scripts/gate_free_memory.sh $(GATE_FREE_GB) $(GATE_FREE_WAIT)
+	@echo "gate-build: $(words $(GATE_LIB_UNITS)) libraries, $(GATE_JOBS) jobs, $(GATE_MEMORY_KB) kB and $(GATE_TIMEOUT) s at most"
+	set -o pipefail; $(GATE_LIMITS) timeout $(GATE_TIMEOUT) /usr/bin/time -v -o $(GATE_TB)/build.time \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(GATE_JOBS) gate-tb-model \
+	  2>&1 | tee $(GATE_TB)/build.log
+	$(CG_REPO)/scripts/gate_build_figures.sh $(GATE_TB)/build.time $(GATE_LIB)/*.time
+
+# Build the same testbench in Verilator's hierarchical mode, one block per unit module
+# This build fails here, because the first Verilator run parses the whole netlist and needs more
+# than GATE_MEMORY_KB. It is kept to measure that limit.
+gate-build-hier: gate-netlist
+	mkdir -p $(GATE_DIR)/hier
+	$(CG_REPO)/scripts/gate_hier_blocks.py $(GATE_NETLIST) $(GATE_DIR)/hier/blocks.vlt
+	printf '%s\n' +define+CG_GATE_LEVEL +incdir+$(dir $(GATE_NETLIST)) $(GATE_DIR)/hier/blocks.vlt \
+	  $(CG_REPO)/rtl/pkg/cg_pkg.sv $(CG_REPO)/rtl/acq/cg_acq_pkg.sv \
+	  $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS) > $(GATE_DIR)/hier/tb.f
+	$(CG_REPO)/scripts/gate_free_memory.sh $(GATE_FREE_GB) $(GATE_FREE_WAIT)
+	set -o pipefail; $(GATE_LIMITS) timeout $(GATE_TIMEOUT) /usr/bin/time -v -o $(GATE_DIR)/hier/build.time \
+	  $(MAKE) --no-print-directory -C $(CG_REPO) -f dv/tb/Makefile FILELIST=$(GATE_DIR)/hier/tb.f \
+	  BUILD=$(GATE_DIR)/hier BUILD_JOBS=$(GATE_JOBS) VERILATOR="verilator --hierarchical" \
+	  CXX_OPT=$(GATE_CXX_OPT) SLOW_OPT=-O0 build 2>&1 | tee $(GATE_DIR)/hier/build.log
+	$(CG_REPO)/scripts/gate_build_figures.sh $(GATE_DIR)/hier/build.time
+
+# Run open_loop_one on the netlist
+# The harness compares every dump, loop result and record with the model as the RTL tests do.
+gate-open-loop: gate-build
+	@echo "gate-open-loop: open_loop_one seed 1, $(GATE_RUN_TIMEOUT) s at most"
+	cd $(GATE_TB) && set -o pipefail && $(GATE_LIMITS) timeout $(GATE_RUN_TIMEOUT) \
+	  ./cg_tb open_loop_one 1 2>&1 | tee $(GATE_DIR)/open_loop_one.log
+	grep -q '^\[open_loop_one\] PASS' $(GATE_DIR)/open_loop_one.log
+	grep -q '^1 passed, 0 failed$$' $(GATE_DIR)/open_loop_one.log
+
+# Release the reset of the whole netlist from random state on the Verilator build
+# Verilator has two states, so each seed starts every flop and macro word from other values, and
+# the control outputs must follow the same course on every seed.
+gate-reset-random: gate-build
+	$(MAKE) --no-print-directory -C $(GATE_TB)/obj -f Vtb_top.mk -f $(CG_REPO)/dv/gate/gate_reset.mk \
+	  GATE_SOURCE=$(CG_REPO)/dv/gate gate_reset
+	rm -f $(GATE_DIR)/reset_seed_*.log
+	set -o pipefail; for seed in $(GATE_SEEDS); do \
+	  ($(GATE_LIMITS) timeout 1800 $(GATE_TB)/obj/gate_reset $$seed) 2>&1 | \
+	    tee $(GATE_DIR)/reset_seed_$$seed.log || exit 1; \
+	done
+	$(CG_REPO)/scripts/gate_reset_compare.py $(addprefix $(GATE_DIR)/reset_seed_,$(addsuffix .log,$(GATE_SEEDS)))
 
 # Lay out every unit
 # A failing unit does not stop the others, and the target fails at the end.

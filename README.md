@@ -146,8 +146,10 @@ make formal    # SymbiYosys proofs
 make mutants   # planted test bugs of dv/mutants/mutants.tsv, each against its fastest killing test
 make model     # Murphi models of the record rings with Rumur (outside CI)
 make synth     # every unit synthesized alone, stitched into cg_top and timed before placement (outside CI)
-make gate-reset      # stitched netlist leaves reset from X in Icarus (outside CI)
-make gate-open-loop  # open_loop_one on the stitched netlist in Verilator (outside CI)
+make gate-reset         # each unit netlist leaves reset from X in Icarus (outside CI)
+make gate-build         # Verilator build of the stitched netlist, one library per unit (outside CI)
+make gate-reset-random  # whole netlist leaves reset alike from random start states (outside CI)
+make gate-open-loop     # open_loop_one on the stitched netlist in Verilator (outside CI)
 make pnr       # layout of each unit in PNR_UNITS (outside CI)
 make pnr-table # layout figures of the unit build folders
 ```
@@ -235,7 +237,7 @@ lower priority beside the tests, which explains their wall time.
 | Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 23,900 core cycles per processor second on `loops_accuracy_levels` (48.5 M core cycles, 40 channels and their twins), 22,000 and 25,700 on `open_loop_all40` (1,351,913 core cycles), against 14,300 to 20,100 for the same build without profile feedback, at a load average of 20 to 30 on 8 cores | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build VARIANT=fast` |
 | Whole design at 409.2 MHz, WC corner, before placement, every unit synthesized alone and stitched | 1,312,861 cells (206,254 flops), 120 macros, 572,405.2 um2 (388,771.5 um2 in macros); worst setup slack +381.6 ps (channel controller overlay match), worst path between units +807.8 ps (timebase to record writer), no failing endpoint | `make synth` |
 | Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
-| Reset from X in Icarus, each unit netlist of the stitched top alone (ten units and the four engines with their parts) | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
+| Reset from X in Icarus, each unit netlist of an earlier stitched top alone (ten units and the four engines with their parts), five of its builds older than their sources | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
@@ -459,17 +461,19 @@ Replica performance and synthesis:
   other than `cg_engine_acc_boc6`, so `make pnr` as a whole has not
   passed. Of `PNR_UNITS`, `cg_timebase` and `cg_host_if` pass (see
   doc/synthesis.rst, "Layout of the small units").
-- Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`).
-  Verilator parsed the netlist and the ASAP7 cell models and then ran out
-  of its 8 GB limit 86 seconds into elaboration, so no model was built.
-  The netlist has 1.3 million cell instances, and the machine's 23 GB are
-  shared with a layout run.
-- The reset check from X runs on each unit netlist alone (`make
-  gate-reset`), not on the whole netlist, because Icarus passed 13.8 GB
-  while elaborating the whole one (`make gate-reset-top`) and was stopped.
-  The logic of `cg_top` itself (reset and event synchronizers, dump queue,
-  update routing and interrupt collection) is therefore not checked from
-  X.
+- Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`)
+  and the reset of the whole netlist from random start states (`make
+  gate-reset-random`). Both need the Verilator build of `make gate-build`,
+  which makes every unit a library of its own, because Verilator, even in
+  its hierarchical mode (`make gate-build-hier`), needs more than the 6 GB
+  limit to parse the whole netlist. That build has not finished.
+- The reset check from X in Icarus runs on each unit netlist alone (`make
+  gate-reset`), because Icarus passed 13.8 GB while elaborating the whole
+  one (`make gate-reset-top`) and was stopped. Its result is from a
+  netlist whose channel controller, lock estimator, record writer,
+  acquisition engine and glue were older than their sources. The logic of
+  `cg_top` itself (reset and event synchronizers, dump queue, update
+  routing and interrupt collection) has not been checked from X.
 - The whole engine has not been synthesized alone again since the step
   dump moved the dump claim into pipeline stage S1. The pipeline part alone,
   run through the flow steps of `make synth-cg_engine_pipe`, has its worst
