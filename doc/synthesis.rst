@@ -934,7 +934,7 @@ the peak of its Verilator run is about 42 kB per cell. A higher
 optimization level makes the compile slower, so the default is ``-O0``,
 which leaves the model slower to run.
 
-.. list-table:: Gate-level build, from ``make gate-build``
+.. list-table:: Gate-level libraries, from the library rules of ``make gate-build`` at ``-O0``
    :header-rows: 1
 
    * - Library
@@ -947,10 +947,102 @@ which leaves the model slower to run.
      - 5 min 58 s
      - 229 s
      - 1.29 GB
+   * - ``cg_engine_pipe``
+     - 34,333
+     - 7 min 39 s
+     - 238 s
+     - 1.37 GB
+   * - ``cg_engine_acc_pilot``
+     - 24,827
+     - 5 min 6 s
+     - 169 s
+     - 0.65 GB
+   * - ``cg_engine_acc_boc6``
+     - 19,701
+     - 4 min 21 s
+     - 136 s
+     - 0.53 GB
+   * - ``cg_engine_dump_buf``
+     - 15,169
+     - 2 min 55 s
+     - 92 s
+     - 0.43 GB
+   * - ``cg_engine_meas``
+     - 14,405
+     - 3 min 6 s
+     - 93 s
+     - 0.40 GB
+   * - ``cg_replica``
+     - 34,429
+     - 6 min 0 s
+     - 194 s
+     - 0.87 GB
+   * - each ``cg_engine_update_eN``
+     - 5,759 to 6,317
+     - 58 s to 1 min 15 s
+     - 37 to 48 s
+     - 0.30 GB
+   * - each ``cg_corr_engine_eN``, its own cells
+     - 4,522 to 4,530
+     - 1 min 0 s to 1 min 3 s
+     - 38 to 40 s
+     - 0.36 GB
+   * - ``cg_tlp``
+     - 92,154
+     - 14 min 1 s
+     - 529 s
+     - 1.99 GB
+   * - ``cg_lock_est``
+     - 70,500
+     - 10 min 52 s
+     - 451 s
+     - 2.52 GB
+   * - ``cg_chan_ctrl``
+     - 39,285
+     - 5 min 17 s
+     - 204 s
+     - 0.95 GB
+   * - ``cg_frontend``
+     - 32,236
+     - 4 min 59 s
+     - 193 s
+     - 0.95 GB
+   * - ``cg_rec_writer``
+     - 
+     - not built
+     - 
+     - 
+   * - ``cg_timebase``
+     - 6,571
+     - 1 min 13 s
+     - 46 s
+     - 0.30 GB
+   * - ``cg_dump_arb``
+     - 3,814
+     - 1 min 2 s
+     - 40 s
+     - 0.29 GB
+   * - ``cg_host_if``
+     - 2,273
+     - 39 s
+     - 23 s
+     - 0.28 GB
+   * - ``cg_code_mem``
+     - 1,748
+     - 26 s
+     - 16 s
+     - 0.28 GB
+   * - ``cg_acq``, 16 libraries
+     - 270,287
+     - 42 min 14 s in all
+     - 1,662 s
+     - 1.68 GB
 
-The table lists the libraries that had been built when this was written.
-The other libraries and the testbench have not been built yet, so the
-whole build has no figures.
+The libraries were built two at a time beside other jobs on a shared
+machine, so their wall times are longer than on an idle one. The largest
+Verilator run stayed under 2.6 GB, well inside the limit. A library that is
+missing from the table had not been built when this was written, and the
+testbench itself has not been built yet, so the whole build has no figures.
 
 Reset from random state in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
