@@ -921,20 +921,20 @@ with ``std::bad_alloc``.
 
 The target therefore makes each unit a Verilator library of its own
 (``--lib-create``), built from that unit's netlist alone. The engine parts
-are built once and called by the four engine libraries. The acquisition
-engine would need about 12 GB in one run, so ``scripts/gate_split.py``
-gives every submodule of it with 5,000 cells or more a library of its own
+are built once and called by the four engine libraries. At the 20 to
+45 kB per cell that the other libraries took, the 287,000 cells of the
+acquisition engine would need 6 to 13 GB in one run, so
+``scripts/gate_split.py`` gives every submodule of it with 5,000 cells or more a library of its own
 and renames the escaped module names that Yosys gave them. The testbench is
 then built on the glue netlist of ``cg_top`` and the wrappers of the unit
 libraries. Every library runs under the limits of the build, and a library
 that does not build fails the target.
 
-Each library takes about 7 ms of processor time per cell at ``-O0``, and
-the peak of its Verilator run is about 42 kB per cell. A higher
+Each library takes 5 to 8 ms of processor time per cell at ``-O0``. A higher
 optimization level makes the compile slower, so the default is ``-O0``,
 which leaves the model slower to run.
 
-.. list-table:: Gate-level libraries, from the library rules of ``make gate-build`` at ``-O0``
+.. list-table:: Gate-level build at ``-O0``, from ``make gate-build``
    :header-rows: 1
 
    * - Library
@@ -1008,10 +1008,10 @@ which leaves the model slower to run.
      - 193 s
      - 0.95 GB
    * - ``cg_rec_writer``
-     - 
-     - not built
-     - 
-     - 
+     - 16,475
+     - 2 min 26 s
+     - 111 s
+     - 0.50 GB
    * - ``cg_timebase``
      - 6,571
      - 1 min 13 s
@@ -1032,17 +1032,23 @@ which leaves the model slower to run.
      - 26 s
      - 16 s
      - 0.28 GB
-   * - ``cg_acq``, 16 libraries
-     - 270,287
-     - 42 min 14 s in all
-     - 1,662 s
+   * - ``cg_acq``, 17 libraries
+     - 287,093
+     - 44 min 40 s in all
+     - 1,775 s
      - 1.68 GB
+   * - testbench on the ``cg_top`` glue
+     - 17,976
+     - 4 min 51 s
+     - 305 s
+     - 0.73 GB
 
-The libraries were built two at a time beside other jobs on a shared
-machine, so their wall times are longer than on an idle one. The largest
-Verilator run stayed under 2.6 GB, well inside the limit. A library that is
-missing from the table had not been built when this was written, and the
-testbench itself has not been built yet, so the whole build has no figures.
+The 41 libraries hold 768,791 cells and took 4,872 processor seconds, and
+the whole build 5,177. They were built two at a time beside other jobs on a
+shared machine, first by their own rules of ``make gate-build`` and then by
+``make gate-build`` itself for the testbench, so the wall times are longer
+than on an idle machine and do not add up to one run. The largest process
+of any step stayed at 2.52 GB, well inside the limit.
 
 Reset from random state in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1060,7 +1066,28 @@ streams. ``scripts/gate_reset_compare.py`` then requires that the start
 states differ between seeds and that the control outputs follow the same
 course on every seed.
 
-This check has not run yet, because ``make gate-build`` has not finished.
+.. list-table:: Reset from random state, from ``make gate-reset-random``
+   :header-rows: 1
+
+   * - Seed
+     - Control outputs after the last cycle
+     - Course of the control outputs
+   * - 1, 2 and 4
+     - ``0x1548b20``
+     - the same on the three seeds
+   * - 3
+     - ``0x548b20``
+     - differs
+
+Each seed took about a minute. The start states differed on every seed,
+and every seed left reset with the same control word after the first core
+cycle (``0x40020``). Seed 3 ended with ``update_ready`` low where the others
+have it high, so the target fails and the README lists it among the known
+issues. ``update_ready`` is the ready of the loop update stream from the
+engines back to the channel controller, and the cycle at which it first
+differs has not been looked for. If the glue selects that ready by the
+channel field of an update that is not valid, the difference is harmless,
+but this has not been checked.
 
 Open-loop test
 ~~~~~~~~~~~~~~
@@ -1074,7 +1101,14 @@ have, and reads the observation points through the tap macros that
 splits the wide nets of the top into single bits. The run stops at
 ``GATE_RUN_TIMEOUT`` seconds, and the target fails unless the test passes.
 
-This test has not run, because ``make gate-build`` has not finished.
+The test was started on the finished build and fails. From the first
+strobes after reset (core cycle 245) the harness finds no run of ADC
+samples that matches the strobe samples, for example strobe 0 carries
+(0, 0) where ADC sample 8 (16, -31) requantizes to (1, -2), and every
+later strobe differs as well. The run had not finished when this was
+written. The cause has not been looked for. It can lie in the netlist of
+the front end or in the way the library wrappers of Verilator evaluate a
+unit with two clocks, and the RTL run of the same test passes.
 
 Engine layout plan
 ------------------

@@ -3115,10 +3115,12 @@ outside CI, and the synthesis document describes them.
 The whole netlist does not fit in Icarus here, so its reset is checked
 from random states in Verilator. Both Verilator checks share the build of
 ``make gate-build``, in which every unit is a library of its own.
-Only ``make gate-reset`` has a result so far, on a netlist whose
-channel controller, lock estimator, record writer, acquisition engine and
-glue were older than their sources. The README lists the Verilator checks
-among the known issues.
+``make gate-reset`` passed on a netlist whose channel controller, lock
+estimator, record writer, acquisition engine and glue were older than their
+sources. ``make gate-reset-random`` fails on the present netlist, because
+one seed of four ends with ``update_ready`` low. ``make gate-open-loop``
+fails, because the strobe samples after reset do not match the ADC
+samples. The README lists both among the known issues.
 
 Run time of the checks
 ----------------------

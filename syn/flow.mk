@@ -191,7 +191,7 @@ gate_engine_parts = $(ENGINE_BLOCKS) cg_engine_update_$(lastword $(subst _, ,$(1
 gate_reverse = $(if $(1),$(call gate_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
 # Split the large units further, one library per submodule of GATE_SPLIT_CELLS cells or more
-# The acquisition engine alone needs about 12 GB in one Verilator run.
+# The acquisition engine in one Verilator run would take more than GATE_MEMORY_KB.
 GATE_SPLIT_UNITS ?= cg_acq
 GATE_SPLIT_CELLS ?= 5000
 ifneq ($(filter gate-build gate-open-loop gate-reset-random gate-tb-model $(GATE_TB)/%,$(MAKECMDGOALS)),)

@@ -237,6 +237,7 @@ lower priority beside the tests, which explains their wall time.
 | Top-level simulation speed of the bench that `make test` uses (profile-fed, one thread, assertions on) | 23,900 core cycles per processor second on `loops_accuracy_levels` (48.5 M core cycles, 40 channels and their twins), 22,000 and 25,700 on `open_loop_all40` (1,351,913 core cycles), against 14,300 to 20,100 for the same build without profile feedback, at a load average of 20 to 30 on 8 cores | `make -f dv/tb/Makefile pgo VARIANT=fast` and `make -f dv/tb/Makefile build VARIANT=fast` |
 | Whole design at 409.2 MHz, WC corner, before placement, every unit synthesized alone and stitched | 1,312,861 cells (206,254 flops), 120 macros, 572,405.2 um2 (388,771.5 um2 in macros); worst setup slack +381.6 ps (channel controller overlay match), worst path between units +807.8 ps (timebase to record writer), no failing endpoint | `make synth` |
 | Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
+| Verilator build of the stitched netlist, 41 unit libraries and the testbench at `-O0` | 5,177 processor s, largest process 2.52 GB (limit 6 GB) | `make gate-build` |
 | Reset from X in Icarus, each unit netlist of an earlier stitched top alone (ten units and the four engines with their parts), five of its builds older than their sources | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
 | Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
@@ -461,19 +462,33 @@ Replica performance and synthesis:
   other than `cg_engine_acc_boc6`, so `make pnr` as a whole has not
   passed. Of `PNR_UNITS`, `cg_timebase` and `cg_host_if` pass (see
   doc/synthesis.rst, "Layout of the small units").
-- Not run: `open_loop_one` on the stitched netlist (`make gate-open-loop`)
-  and the reset of the whole netlist from random start states (`make
-  gate-reset-random`). Both need the Verilator build of `make gate-build`,
-  which makes every unit a library of its own, because Verilator, even in
-  its hierarchical mode (`make gate-build-hier`), needs more than the 6 GB
-  limit to parse the whole netlist. That build has not finished.
+- `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
+  The Verilator build of `make gate-build` fits the 6 GB limit with every
+  unit a library of its own (Verilator's hierarchical mode, `make
+  gate-build-hier`, passed 5.7 GB while parsing the whole netlist and
+  failed). Stimulus: seed 1 of the test on that build. Expected: the
+  strobe samples after reset match a run of requantized ADC samples, as
+  on the RTL. Seen: no run matches from core cycle 245 on (strobe 0
+  carries (0, 0) where ADC sample 8 requantizes to (1, -2)). The run had
+  not finished, and the cause, in the front-end netlist or in the
+  evaluation of the two-clock front end through its library wrapper, has
+  not been looked for.
+- `make gate-reset-random` fails. From random start states on seeds 1 to
+  4 the whole netlist leaves reset with the same control word, but seed 3
+  ends the 400 core cycles with `update_ready` low where seeds 1, 2 and 4
+  have it high. Stimulus: both resets held 40 core cycles with every input
+  low, then released. Expected: one course of the control outputs on every
+  seed. Seen: two courses. Whether the ready follows the channel field of
+  an update that is not valid, which would make this harmless, has not
+  been checked.
 - The reset check from X in Icarus runs on each unit netlist alone (`make
   gate-reset`), because Icarus passed 13.8 GB while elaborating the whole
   one (`make gate-reset-top`) and was stopped. Its result is from a
   netlist whose channel controller, lock estimator, record writer,
   acquisition engine and glue were older than their sources. The logic of
   `cg_top` itself (reset and event synchronizers, dump queue, update
-  routing and interrupt collection) has not been checked from X.
+  routing and interrupt collection) has been checked only from random
+  start states in Verilator (`make gate-reset-random`, above).
 - The whole engine has not been synthesized alone again since the step
   dump moved the dump claim into pipeline stage S1. The pipeline part alone,
   run through the flow steps of `make synth-cg_engine_pipe`, has its worst
