@@ -39,9 +39,17 @@ the repository (``SYN_WORK``), one subfolder per unit.
        unknown state in Icarus
    * - ``make gate-reset-top``
      - the same for the whole stitched netlist
+   * - ``make gate-build``
+     - builds the top-level testbench on the stitched netlist in Verilator,
+       one library per unit
+   * - ``make gate-reset-random``
+     - releases the reset of the whole netlist on that build from several
+       random start states
    * - ``make gate-open-loop``
-     - runs ``open_loop_one`` on the stitched netlist in the top-level
-       testbench
+     - runs ``open_loop_one`` on that build
+   * - ``make gate-build-hier``
+     - the same build in Verilator's hierarchical mode, which runs out of
+       memory here
    * - ``make synth-units``
      - ``synth-UNIT`` for every unit in ``SYN_UNITS``
    * - ``make synth-engine-parts``
@@ -89,9 +97,30 @@ the repository (``SYN_WORK``), one subfolder per unit.
    * - ``ENGINE_INDICES``
      - 0 1 2 3
      - engines of the stitched top
-   * - ``GATE_TIMEOUT``, ``GATE_MEMORY_KB``
-     - 2400 and 8000000
-     - time and memory limits of the ``gate-open-loop`` build
+   * - ``GATE_MEMORY_KB``
+     - 6000000
+     - virtual memory limit of every process of a gate-level build or run
+   * - ``GATE_TIMEOUT``, ``GATE_RUN_TIMEOUT``
+     - 5400 and 14400
+     - time limits in seconds of the gate-level build and of the
+       ``open_loop_one`` run
+   * - ``GATE_JOBS``, ``GATE_NICE``
+     - 2 and 5
+     - parallel jobs and ``nice`` level of the gate-level build
+   * - ``GATE_FREE_GB``, ``GATE_FREE_WAIT``
+     - 8 and 1800
+     - free memory that a gate-level build waits for, and how long
+   * - ``GATE_CXX_OPT``, ``GATE_SPLIT``
+     - ``-O0`` and 20000
+     - compiler optimization and Verilator ``--output-split`` of the
+       gate-level libraries
+   * - ``GATE_SPLIT_UNITS``, ``GATE_SPLIT_CELLS``
+     - ``cg_acq`` and 5000
+     - units split further, and the cell count from which a submodule gets
+       a library of its own
+   * - ``GATE_SEEDS``
+     - 1 2 3 4
+     - seeds of ``gate-reset-random``
 
 The correlator engine is too large to lay out whole, so ``PNR_UNITS`` holds
 its parts and its replica generator, and each of them is laid out alone.
@@ -798,41 +827,33 @@ document.
 Gate-level checks
 -----------------
 
-Both checks run on the stitched netlist that ``make synth`` writes, with the
-ASAP7 cell models of the flow (its ``*_RVT_*.v`` files and ``empty.v``) and
-the macro models of ``dv/models``. They are outside CI.
+The gate-level checks run on the stitched netlist that ``make synth``
+writes, with the ASAP7 cell models of the flow (its ``*_RVT_*.v`` files and
+``empty.v``) and the macro models of ``dv/models``. They are outside CI. The
+netlist must come from the sources of your checkout. ``make synth`` only
+rebuilds a unit whose sources are newer than its netlist, so after you
+switch branches you should compare the unit netlists with the history of
+``rtl`` before you trust a gate-level result.
 
-``make gate-reset`` checks each instance of ``cg_top`` alone in Icarus,
-because the whole netlist needs more memory than the machine can give
-Icarus. The instances are the units of ``TOP_UNITS`` and the four engines,
-each engine with its parts. ``scripts/gate_reset_bench.py`` writes a
-testbench for each from the ports of its netlist, in which every flop and
-macro starts unknown. The testbench holds the resets for 40 core cycles
-with the clocks running and every other input at zero, releases them, and
-then checks every core cycle for 400 cycles that the control outputs are
-known. The control outputs are every output of up to 16 bits, which covers
-the valid, ready, event, select and slot outputs, and the handshake bits
-inside the wider struct ports: the valid, ready and error bits at the top
-of each register bus, refill and acquisition read struct, and the
-``awvalid``, ``wvalid``, ``bready``, ``awready``, ``wready``, ``bvalid``,
-``arready`` and ``rvalid`` fields of the AXI ports. The script stops when
-such a port does not have the width it expects. For any other wide output,
-which carries data, the testbench only prints how many of its bits are
-still unknown at the end. The target fails when any control output of any
-instance is ever unknown.
+Reset in Icarus, unit by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-reset-top`` runs the same check on the whole netlist with
-``dv/gate/tb_gate_reset.sv``, which picks the control fields of the host
-and memory ports by their bit positions.
-
-``make gate-open-loop`` builds the top-level testbench (``dv/tb``) on the
-netlist with Verilator and runs ``open_loop_one`` with seed 1, which compares
-every dump with the model. The testbench is built with ``CG_GATE_LEVEL``
-defined. This leaves out the acquisition preload tasks, which a netlist does
-not have, and reads the observation points through the tap macros that
-``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
-splits the wide nets of the top into single bits. The build fails when it
-runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
+``make gate-reset`` checks each instance of ``cg_top`` alone in Icarus. The
+instances are the units of ``TOP_UNITS`` and the four engines, each engine
+with its parts. ``scripts/gate_reset_bench.py`` writes a testbench for each
+from the ports of its netlist, in which every flop and macro starts
+unknown. The testbench holds the resets for 40 core cycles with the clocks
+running and every other input at zero, releases them, and then checks every
+core cycle for 400 cycles that the control outputs are known. The control
+outputs are every output of up to 16 bits, which covers the valid, ready,
+event, select and slot outputs, and the handshake bits inside the wider
+struct ports: the valid, ready and error bits at the top of each register
+bus, refill and acquisition read struct, and the ``awvalid``, ``wvalid``,
+``bready``, ``awready``, ``wready``, ``bvalid``, ``arready`` and ``rvalid``
+fields of the AXI ports. The script stops when such a port does not have
+the width it expects. For any other wide output, which carries data, the
+testbench only prints how many of its bits are still unknown at the end.
+The target fails when any control output of any instance is ever unknown.
 
 .. list-table:: Reset from unknown state, from ``make gate-reset``
    :header-rows: 1
@@ -888,15 +909,220 @@ runs past ``GATE_TIMEOUT`` seconds or ``GATE_MEMORY_KB`` of memory.
 
 Every wide output that is still unknown is a payload that goes with a
 known valid signal. The whole target took 19.5 minutes and at most 3.2 GB
-in Icarus, under four minutes for any one instance. The whole netlist was tried with ``make gate-reset-top`` and stopped when
-Icarus had grown to 13.8 GB after 2 minutes 45 seconds of elaboration,
-because the machine's memory is shared with a layout run.
+in Icarus, under four minutes for any one instance. These figures are from
+a stitched netlist whose channel controller, lock estimator, record writer,
+acquisition engine and glue were built from sources older than the present
+ones, and the target has not been run on the rebuilt netlist.
 
-``make gate-open-loop`` has not run. Verilator parsed the netlist and the
-cell models and then ran out of its 8 GB limit 86 seconds into
-elaboration (``std::bad_alloc``), so no model was built. The netlist has
-1,312,861 cell instances, each an instance of a cell model with its own
-gates.
+``make gate-reset-top`` runs the same check on the whole netlist with
+``dv/gate/tb_gate_reset.sv``, which picks the control fields of the host
+and memory ports by their bit positions. Icarus had grown to 13.8 GB after
+2 minutes 45 seconds of elaboration when the run was stopped, so this check
+has no result. The glue logic of ``cg_top`` (reset and event
+synchronizers, dump queue, update routing and interrupt collection) is
+therefore checked from random start states in Verilator instead.
+
+Verilator build
+~~~~~~~~~~~~~~~
+
+``make gate-build`` builds the top-level testbench (``dv/tb``) on the
+netlist. Verilator cannot hold the whole netlist within the 6 GB that a
+build may take here. Its hierarchical mode does not help, because its first
+run parses every module before it hands the blocks to separate runs.
+``make gate-build-hier``, with every unit module as a hierarchical block,
+reached 5.7 GB in that first run after 4 minutes 44 seconds and then failed
+with ``std::bad_alloc``.
+
+The target therefore makes each unit a Verilator library of its own
+(``--lib-create``), built from that unit's netlist alone. The engine parts
+are built once and called by the four engine libraries. At the 20 to
+45 kB per cell that the other libraries took, the 287,000 cells of the
+acquisition engine would need 6 to 13 GB in one run, so
+``scripts/gate_split.py`` gives every submodule of it with 5,000 cells or more a library of its own
+and renames the escaped module names that Yosys gave them. The testbench is
+then built on the glue netlist of ``cg_top`` and the wrappers of the unit
+libraries. Every library runs under the limits of the build, and a library
+that does not build fails the target.
+
+Each library takes 5 to 8 ms of processor time per cell at ``-O0``. A higher
+optimization level makes the compile slower, so the default is ``-O0``,
+which leaves the model slower to run.
+
+.. list-table:: Gate-level build at ``-O0``, from ``make gate-build``
+   :header-rows: 1
+
+   * - Library
+     - Cells
+     - Wall time
+     - Processor time
+     - Largest process
+   * - ``cg_engine_regs``
+     - 32,014
+     - 5 min 58 s
+     - 229 s
+     - 1.29 GB
+   * - ``cg_engine_pipe``
+     - 34,333
+     - 7 min 39 s
+     - 238 s
+     - 1.37 GB
+   * - ``cg_engine_acc_pilot``
+     - 24,827
+     - 5 min 6 s
+     - 169 s
+     - 0.65 GB
+   * - ``cg_engine_acc_boc6``
+     - 19,701
+     - 4 min 21 s
+     - 136 s
+     - 0.53 GB
+   * - ``cg_engine_dump_buf``
+     - 15,169
+     - 2 min 55 s
+     - 92 s
+     - 0.43 GB
+   * - ``cg_engine_meas``
+     - 14,405
+     - 3 min 6 s
+     - 93 s
+     - 0.40 GB
+   * - ``cg_replica``
+     - 34,429
+     - 6 min 0 s
+     - 194 s
+     - 0.87 GB
+   * - each ``cg_engine_update_eN``
+     - 5,759 to 6,317
+     - 58 s to 1 min 15 s
+     - 37 to 48 s
+     - 0.30 GB
+   * - each ``cg_corr_engine_eN``, its own cells
+     - 4,522 to 4,530
+     - 1 min 0 s to 1 min 3 s
+     - 38 to 40 s
+     - 0.36 GB
+   * - ``cg_tlp``
+     - 92,154
+     - 14 min 1 s
+     - 529 s
+     - 1.99 GB
+   * - ``cg_lock_est``
+     - 70,500
+     - 10 min 52 s
+     - 451 s
+     - 2.52 GB
+   * - ``cg_chan_ctrl``
+     - 39,285
+     - 5 min 17 s
+     - 204 s
+     - 0.95 GB
+   * - ``cg_frontend``
+     - 32,236
+     - 4 min 59 s
+     - 193 s
+     - 0.95 GB
+   * - ``cg_rec_writer``
+     - 16,475
+     - 2 min 26 s
+     - 111 s
+     - 0.50 GB
+   * - ``cg_timebase``
+     - 6,571
+     - 1 min 13 s
+     - 46 s
+     - 0.30 GB
+   * - ``cg_dump_arb``
+     - 3,814
+     - 1 min 2 s
+     - 40 s
+     - 0.29 GB
+   * - ``cg_host_if``
+     - 2,273
+     - 39 s
+     - 23 s
+     - 0.28 GB
+   * - ``cg_code_mem``
+     - 1,748
+     - 26 s
+     - 16 s
+     - 0.28 GB
+   * - ``cg_acq``, 17 libraries
+     - 287,093
+     - 44 min 40 s in all
+     - 1,775 s
+     - 1.68 GB
+   * - testbench on the ``cg_top`` glue
+     - 17,976
+     - 4 min 51 s
+     - 305 s
+     - 0.73 GB
+
+The 41 libraries hold 768,791 cells and took 4,872 processor seconds, and
+the whole build 5,177. They were built two at a time beside other jobs on a
+shared machine, first by their own rules of ``make gate-build`` and then by
+``make gate-build`` itself for the testbench, so the wall times are longer
+than on an idle machine and do not add up to one run. The largest process
+of any step stayed at 2.52 GB, well inside the limit.
+
+Reset from random state in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator has two states, so ``make gate-reset-random`` checks the reset of
+the whole netlist by starting it from several random states instead of from
+unknown ones. ``dv/gate/gate_reset.cpp`` is linked to the model of ``make
+gate-build``. For every seed of ``GATE_SEEDS`` it draws every flop and
+macro word from that seed, holds both resets for 40 core cycles with every
+input low, releases them and records the control outputs of ``tb_top``
+after each of the next 400 core cycles. These are ``agc_gain``,
+``pps_out``, ``irq``, the handshake outputs of both AXI ports and the valid
+and ready signals of the strobe, dump, loop result, lock and update
+streams. ``scripts/gate_reset_compare.py`` then requires that the start
+states differ between seeds and that the control outputs follow the same
+course on every seed.
+
+.. list-table:: Reset from random state, from ``make gate-reset-random``
+   :header-rows: 1
+
+   * - Seed
+     - Control outputs after the last cycle
+     - Course of the control outputs
+   * - 1, 2 and 4
+     - ``0x1548b20``
+     - the same on the three seeds
+   * - 3
+     - ``0x548b20``
+     - differs
+
+Each seed took about a minute. The start states differed on every seed,
+and every seed left reset with the same control word after the first core
+cycle (``0x40020``). Seed 3 ended with ``update_ready`` low where the others
+have it high, so the target fails and the README lists it among the known
+issues. ``update_ready`` is the ready of the loop update stream from the
+engines back to the channel controller, and the cycle at which it first
+differs has not been looked for. If the glue selects that ready by the
+channel field of an update that is not valid, the difference is harmless,
+but this has not been checked.
+
+Open-loop test
+~~~~~~~~~~~~~~
+
+``make gate-open-loop`` runs ``open_loop_one`` with seed 1 on the build of
+``make gate-build``. The harness compares every dump with the model as it
+does on the RTL. The testbench is built with ``CG_GATE_LEVEL`` defined,
+which leaves out the acquisition preload tasks, which a netlist does not
+have, and reads the observation points through the tap macros that
+``scripts/synth_stitch.py`` writes beside the netlist, because synthesis
+splits the wide nets of the top into single bits. The run stops at
+``GATE_RUN_TIMEOUT`` seconds, and the target fails unless the test passes.
+
+The test was started on the finished build and fails. From the first
+strobes after reset (core cycle 245) the harness finds no run of ADC
+samples that matches the strobe samples, for example strobe 0 carries
+(0, 0) where ADC sample 8 (16, -31) requantizes to (1, -2), and every
+later strobe differs as well. The run had not finished when this was
+written. The cause has not been looked for. It can lie in the netlist of
+the front end or in the way the library wrappers of Verilator evaluate a
+unit with two clocks, and the RTL run of the same test passes.
 
 Engine layout plan
 ------------------
