@@ -423,8 +423,20 @@ Tracking loops:
   (L1C) at 35 dB-Hz within 400 ms, because on 1 ms dumps the FLL's cross
   product is mostly noise. It ran on the lock indicators counted in dumps,
   and it was not kept, because it had not been run with the time-based
-  ones. Longer pull-in dumps or a frequency search ahead of the FLL are
-  not built.
+  ones. A second revision on top of the time-based indicators added a
+  four-quadrant FLL within a code period and a switch of pull-in from 1 ms
+  to code-period dumps once the code lock flag holds. Its model trials
+  locked 20 of 20 for both pilots at 45 dB-Hz and 9 of 20 (Galileo) and 18
+  of 20 (L1C) at 35 dB-Hz, slowest 352 ms, and `model/loop_selftest` then
+  met its target (0.0030 cycle). It was not kept either, because
+  `model/loop_scale_35`, which passes on this design, failed with it (the
+  L1C TM61 channels read 3.04 dB high against 2 dB), and the handoff trials
+  were not run with its pull-in gains. At 35 dB-Hz its Galileo failures
+  came from three causes: the 1 ms FLL wanders and hands over outside the
+  62.5 Hz range of the 4 ms loop, the code-period set can settle with a
+  static phase offset that holds the PLI near 0.4, and channels enter lock
+  0.05 to 0.1 chip from the code. Longer pull-in dumps or a frequency
+  search ahead of the FLL are not built.
 - The pull-in trials from the acquisition's accuracy fail on this design
   (`make regress`, `tb/pullin_trials_45`, `tb/pullin_trials_35`,
   `model/pullin_plan_45`, `model/pullin_plan_35`). They hand 40 channels
@@ -452,7 +464,25 @@ Tracking loops:
   reacquisition entries. A write of `TRACK_MS` in lock keeps the track set
   of the old period. The lock study's lowest channel mean of 30.0 dB-Hz
   needs rechecking. The TLP result record is not in the interface
-  specification. The accuracy runs that pass use 4 ms track dumps.
+  specification. The accuracy runs that pass use 4 ms track dumps. A
+  revision of the lock rules for L1, L2, L4 and L6 was built outside the
+  repository, bit-exact with its model: pull-in qualifies on the code lock
+  flag and a PLI above a pull-in threshold of its own (0.25), a C/N0 window
+  holds at least five dumps, lock ends when the phase flag stays clear for
+  `LOSS_MS` or on two low C/N0 values in a row, and a reacquisition entry
+  clears the window. With it `model/loop_selftest` (0.0018 cycle),
+  `tb/loops_loss_reacq_short` and `tb/loops_accuracy_35_tracked` (0.00118
+  chip, 0.00310 cycle) passed, and the lock study lost none of 40 channels
+  on seeds 1 to 3 (mean 34.0 dB-Hz, 4.6 % of 1,080 values below 30, lowest
+  26). It was not kept, because the longer windows read every case of
+  `model/loop_scale_35`, which passes on this design, 1.58 to 2.11 dB low
+  (L1C TM61 beyond the 2 dB tolerance) and five of six cases of
+  `model/loop_scale_45` beyond it. Its loss bound for a removed signal is
+  150 ms on 10 ms and 300 ms on 20 ms track dumps, beyond 100 ms. It left
+  L3 open: on 20 ms track dumps a channel left lock 44 to 50 ms after
+  entering it, because the first lock dump, 4 ms with the overlay wipe
+  still off, gives the four-quadrant discriminator 0.438 cycle where the
+  two-quadrant error is about -0.06 cycle.
 - After pull-in the narrow track DLL (0.5 Hz) lets the code drift by about
   0.25 chip per second on Galileo and up to 0.45 chip per second on L1C with
   TM61 in the model, so a channel that tracks for several hundred ms loses
