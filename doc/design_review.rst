@@ -423,8 +423,11 @@ of the README.
        sample and one bin), and pull-in must use BOC(1,1) early and late
        taps wide enough for it. A revision with the early-minus-late power
        discriminator on BOC(1,1) taps at 0.25 chip in pull-in was tried
-       and not kept (README known issues), so the closed-loop tests hand
-       off the present pull-in set from smaller errors.
+       and not kept (README known issues), and so was a second one with a
+       four-quadrant FLL within a code period and pull-in on code-period
+       dumps, which locked 9 of 20 Galileo and 18 of 20 L1C model trials
+       at 35 dB-Hz. The closed-loop tests hand off the present pull-in set
+       from smaller errors.
      - ``tb/pullin_trials_45`` and ``tb/pullin_trials_35`` (``make
        regress``): 20 trials per pilot and level, the four corners of
        0.25 chip and 125 Hz for each prompt replica and eight seeded points
