@@ -2730,8 +2730,9 @@ than ``L`` cycles before its assertion.
 
 Every mark is published in cycle ``c + L + 1``, valid or not. It increments
 the 16-bit mark count of its input, which wraps, and replaces the input's
-stamp and valid bit in the ``EVENTk_*`` registers. It raises ``EVENT_MARK``
-and, with event records enabled, offers an event record to ring 0. Both
+stamp and valid bit in the ``EVENTk_*`` registers. With event records
+enabled it offers an event record to ring 0. The mark raises
+``EVENT_MARK`` one cycle later, in cycle ``c + L + 2``. Both
 inputs can mark on the same cycle, and each is stamped. Marks still held
 when the core is reset are lost, and a held mark is published even if its
 enable bit is cleared in the meantime. You read a stamp with
@@ -3475,15 +3476,16 @@ offset in the second table.
    * - ``0x0C``
      - ``NOTCHn_Z``
      - RO
-     - ``zs``, [15:0] real, [31:16] imaginary
+     - ``zs``, [15:0] real, [31:16] imaginary, reset 0
    * - ``0x10``
      - ``NOTCHn_POWER``
      - RO
-     - band power ``pow``
+     - band power ``pow``, reset 0
    * - ``0x14``
      - ``NOTCHn_STATUS``
      - RO
-     - [0] locked, [1] applied to the stream
+     - [0] locked, [1] set in mode 1, and in mode 2 while [0] is set,
+       which is the decision for the next sample, reset 0
 
 A ``FE_GAIN`` write reaches ``agc_gain`` within eight ``clk_adc`` cycles.
 A write made while the previous value is still crossing is sent after it.

@@ -60,7 +60,11 @@
 #define CG_IRQ_UPDATE_OVERRUN (1u << 4)
 #define CG_IRQ_MEAS_READY (1u << 5)
 #define CG_IRQ_EPOCH_DROP (1u << 6)
-#define CG_IRQ_ALL 0x0000007Fu
+#define CG_IRQ_STATE_CHANGE (1u << 7)
+#define CG_IRQ_CHANNEL_LOST (1u << 8)
+#define CG_IRQ_NOTCH_LOCK (1u << 16)
+#define CG_IRQ_BLANK_RATE (1u << 17)
+#define CG_IRQ_ALL 0x0007FFFFu
 
 /* Timebase and measurement block */
 #define CG_SAMPLE_LO 0x100u
