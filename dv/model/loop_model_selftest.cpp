@@ -36,6 +36,20 @@ void check(bool condition, const char *what) {
   std::printf("FAIL: %s\n", what);
 }
 
+// Print the verdict of one part, which the test runner reads to tell a
+// listed failure of one case from a new failure of another
+void report_part(const char *part, int failures_before) {
+  const int errors = failures - failures_before;
+  std::printf("part %s: %s with %d errors\n", part, errors == 0 ? "PASS" : "FAIL", errors);
+}
+
+// Close the run with the error count that the parts must add up to
+int finish(const std::string &test) {
+  std::printf("[%s] %s: %d errors\n", test.c_str(), failures == 0 ? "PASS" : "FAIL", failures);
+  std::printf("%d passed, %d failed\n", passes, failures);
+  return failures == 0 ? 0 : 1;
+}
+
 uint32_t channel_base(int channel) { return kChannelBase + 0x1000 * (channel / 10) + 0x100 * (channel % 10); }
 uint32_t code_base(int channel) { return kCodeBase + 0x10000 * (channel / 10) + 0x1000 * (channel % 10); }
 
@@ -695,6 +709,7 @@ void loss_study(bool galileo, bool slip, double bound_ms, uint64_t seed) {
 // specification's table
 struct ScaleCase {
   const char *name;
+  const char *part;
   bool galileo;
   tb::PromptReplica replica;
   double sum = 0;
@@ -705,7 +720,7 @@ struct ScaleCase {
 // average the values of the windows that lie wholly at it. The span is short,
 // because the narrow track DLL lets the code drift by about 0.001 chip a
 // dump after pull-in, which lowers the prompt.
-int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
+int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases, std::vector<bool> &locked_at_level) {
   const int per_case = kScaleChannels;
   const int channels = per_case * static_cast<int>(cases.size());
   Run run(seed, tb::common_plan().lock.cn0_ms);
@@ -776,7 +791,13 @@ int scale_run(uint64_t seed, double level, std::vector<ScaleCase> &cases) {
     }
     if (run.n - level_sample >= settle + span) break;
   }
-  check(level_sample != 0, "every channel reaches lock");
+  // Blame a level that was never set on the cases with a channel out of lock
+  locked_at_level.assign(cases.size(), true);
+  if (level_sample == 0) {
+    for (int channel = 0; channel < channels; ++channel) {
+      if (run.model.slot(channel).state != cg::kStateLock) locked_at_level[channel / per_case] = false;
+    }
+  }
   int lost = 0;
   for (int channel = 0; channel < channels; ++channel) {
     if (run.model.slot(channel).state == cg::kStateLock) continue;
@@ -790,12 +811,12 @@ void scale_study(double level, uint64_t seed) {
   std::printf("reported against set C/N0, %d channels for each case, seed %llu\n", kScaleChannels,
               static_cast<unsigned long long>(seed));
   const std::vector<ScaleCase> kinds = {
-      {"Galileo E1, BOC(1,1) prompt", true, tb::PromptReplica::kBoc11},
-      {"Galileo E1, TM61", true, tb::PromptReplica::kTm61},
-      {"Galileo E1, CBOC combination", true, tb::PromptReplica::kCombined},
-      {"GPS L1C, BOC(1,1) prompt", false, tb::PromptReplica::kBoc11},
-      {"GPS L1C, TM61", false, tb::PromptReplica::kTm61},
-      {"GPS L1C, TMBOC combination", false, tb::PromptReplica::kCombined},
+      {"Galileo E1, BOC(1,1) prompt", "galileo_boc11", true, tb::PromptReplica::kBoc11},
+      {"Galileo E1, TM61", "galileo_tm61", true, tb::PromptReplica::kTm61},
+      {"Galileo E1, CBOC combination", "galileo_combination", true, tb::PromptReplica::kCombined},
+      {"GPS L1C, BOC(1,1) prompt", "l1c_boc11", false, tb::PromptReplica::kBoc11},
+      {"GPS L1C, TM61", "l1c_tm61", false, tb::PromptReplica::kTm61},
+      {"GPS L1C, TMBOC combination", "l1c_combination", false, tb::PromptReplica::kCombined},
   };
   for (const ScaleCase &c : kinds) {
     std::printf("  %-30s CN0_OFFSET %3u (%.2f dB)\n", c.name, tb::cn0_offset(c.galileo, c.replica),
@@ -803,13 +824,20 @@ void scale_study(double level, uint64_t seed) {
   }
   {
     std::vector<ScaleCase> cases = kinds;
-    const int lost = scale_run(seed, level, cases);
-    for (const ScaleCase &c : cases) {
+    std::vector<bool> locked_at_level;
+    const int lost = scale_run(seed, level, cases, locked_at_level);
+
+    // Judge each signal and replica as a part of its own
+    for (size_t k = 0; k < cases.size(); ++k) {
+      const ScaleCase &c = cases[k];
+      const int failures_before = failures;
       const double mean = c.values ? c.sum / c.values : 0.0;
       std::printf("  %-30s set %.0f dB-Hz, reported %.2f dB-Hz, mean of %d values (%+.2f dB)\n", c.name, level, mean,
                   c.values, mean - level);
+      check(locked_at_level[k], "every channel of the case in lock when the level is set");
       check(c.values >= 3 * kScaleChannels, "enough C/N0 values in lock");
       check(std::fabs(mean - level) <= kScaleTolerance, "reported C/N0 within the tolerance of the set C/N0");
+      report_part(c.part, failures_before);
     }
     std::printf("  %d channels left lock\n", lost);
   }
@@ -855,8 +883,7 @@ int main(int argc, char **argv) {
   if (argc > 2 && std::string(argv[1]) == "scale") {
     std::setvbuf(stdout, nullptr, _IOLBF, 0);
     scale_study(std::atof(argv[2]), argc > 3 ? std::strtoull(argv[3], nullptr, 0) : 1);
-    std::printf("%d passed, %d failed\n", passes, failures);
-    return failures == 0 ? 0 : 1;
+    return finish(std::string("loop_scale_") + argv[2]);
   }
 
   // Loss of lock: signal (galileo or l1c), event (removed or slip), seed
@@ -885,9 +912,27 @@ int main(int argc, char **argv) {
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const char *only = std::getenv("LOOP_ONLY");
   const int pick = only ? std::atoi(only) : -1;
-  if (pick < 0 || pick == 0) run_to_lock(tb::SignalKind::kGalileoE1, 45, 0.02, 5, seed);
-  if (pick < 0 || pick == 1) run_to_lock(tb::SignalKind::kGpsL1c, 45, -0.02, -5, seed);
-  if (pick < 0 || pick == 2) run_to_lock(tb::SignalKind::kGalileoE1, 35, 0.02, 5, seed);
-  std::printf("%d passed, %d failed\n", passes, failures);
-  return failures == 0 ? 0 : 1;
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  struct LockCase {
+    const char *part;
+    tb::SignalKind kind;
+    double cn0;
+    double code_error;
+    double doppler_error;
+  };
+  const LockCase lock_cases[] = {
+      {"galileo_45", tb::SignalKind::kGalileoE1, 45, 0.02, 5},
+      {"l1c_45", tb::SignalKind::kGpsL1c, 45, -0.02, -5},
+      {"galileo_35", tb::SignalKind::kGalileoE1, 35, 0.02, 5},
+  };
+
+  // Run each case as a part of its own
+  for (int k = 0; k < static_cast<int>(std::size(lock_cases)); ++k) {
+    if (pick >= 0 && pick != k) continue;
+    const LockCase &c = lock_cases[k];
+    const int failures_before = failures;
+    run_to_lock(c.kind, c.cn0, c.code_error, c.doppler_error, seed);
+    report_part(c.part, failures_before);
+  }
+  return finish("loop_selftest");
 }
