@@ -379,8 +379,9 @@ if [ -f "$known_file" ]; then
     fi
     case $name in
       *:*)
-        if grep -q "^PASS ${name%%:*} " "$logs/results.txt" \
-          || grep -q "part ${name#*:}: PASS" "$logs/${name%%:*}.log" 2>/dev/null; then
+        test_name=${name%%:*}
+        if grep -q "^PASS $test_name " "$logs/results.txt" \
+          || grep -q "part ${name#*:}: PASS" "$logs/${test_name/\//.}.log" 2>/dev/null; then
           echo "test: part $name is listed as a known issue but passes"
         fi ;;
     esac
