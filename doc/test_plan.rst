@@ -82,7 +82,10 @@ each level. A known issue can name one part (``suite/test:part`` in
 only when the errors of the failed parts add up to all of the test's
 errors. A failure at 45 dB-Hz, a crash or a failed closing check therefore
 fails ``make test`` while the 35 dB-Hz part is a listed failure, and so
-does a failed assertion of the design in either part.
+does a failed assertion of the design in either part. The closed-loop
+model self-tests ``model/loop_selftest`` and ``model/loop_scale_35`` and
+``_45`` print a part for each case in the same way, and their known issues
+name only the cases that miss.
 
 The short closed-loop tests ``tb/loops_*_short`` reach lock, the half-cycle
 step, the overlay match, the bump-jump step and the loss of lock within
@@ -607,7 +610,10 @@ Tests
      - the model's closed loops (TLP, lock estimators, controller) from a
        handoff to lock on a Galileo and an L1C pilot at 45 dB-Hz and a
        Galileo pilot at 35 dB-Hz, with the twin started in lock beside the
-       model for 50 ms
+       model for 50 ms. Each pilot and level is a part (``galileo_45``,
+       ``l1c_45``, ``galileo_35``), and each part checks that the channel
+       reaches lock, holds it for the 50 ms and stays within 0.002 chip and
+       0.005 cycle RMS of the twin
    * - ``model/loop_study_35_1`` to ``_3``
      - ``loop_model_selftest study 45 35 SEED``: 40 channels on eight
        Galileo satellites with the settings of the accuracy runs pull in at
@@ -630,7 +636,11 @@ Tests
        TM61 and the dual combination, with the ``CN0_OFFSET`` of the
        specification's table, pulled in at 45 dB-Hz and set to the level on
        lock. The mean of the values whose windows lie wholly at the level,
-       over 90 ms, must lie within 2 dB of the set whole-signal C/N0
+       over 90 ms, must lie within 2 dB of the set whole-signal C/N0. Each
+       signal and replica is a part (``galileo_boc11``, ``galileo_tm61``,
+       ``galileo_combination``, ``l1c_boc11``, ``l1c_tm61``,
+       ``l1c_combination``). A part also fails when one of its channels is
+       still out of lock at 400 ms, because the level is then never set
    * - ``tb/loops_galileo_lock``, ``tb/loops_l1c_lock``
      - a Galileo CBOC and an L1C TMBOC pilot from a handoff with the overlay
        index through pull-in and overlay confirmation to lock, every dump,
@@ -779,9 +789,10 @@ Loop results
 ~~~~~~~~~~~~
 
 The figures below were measured with ``cg_tb TEST 1`` from the
-``dv/tb/Makefile`` build and with the ``loop-model-selftest`` target of
-``dv/model/Makefile.inc``, on a machine shared with other jobs (load about
+``dv/tb/Makefile`` build, on a machine shared with other jobs (load about
 25 on 8 cores), so the simulation speeds are far below the idle figures.
+The model's own closed-loop figures are given in `Closed-loop model
+self-tests`_.
 
 .. list-table::
    :header-rows: 1
@@ -830,12 +841,6 @@ The figures below were measured with ``cg_tb TEST 1`` from the
    * - ``tb/loops_overlay_search_short``
      - pass: the search decided rotation 2, lock at sample 1,147,536, 14.75 M
        core cycles in 518 s of processor time (31.1 M for the long run)
-   * - ``loop-model-selftest``, Galileo 45 dB-Hz
-     - 0.0007 chip and 0.0002 cycle RMS from the twin over 50 ms of lock
-   * - ``loop-model-selftest``, L1C 45 dB-Hz
-     - 0.0002 chip and 0.0007 cycle RMS
-   * - ``loop-model-selftest``, Galileo 35 dB-Hz
-     - 0.0008 chip and 0.0054 cycle RMS, above the 0.005 cycle target
 
 A full ``.ci/run`` on a clean checkout, with the long tests on the
 profile-fed build and eight jobs side by side, gave the results below
@@ -964,6 +969,72 @@ pull-in waits for a first 20 ms C/N0 window instead of a 4 ms one.
 ``tb/records_tracking_one`` first failed with the 16 ms PLI, because pull-in
 did not end within its 22 epochs, so the records tracking tests now use a
 4 ms PLI as the short closed-loop tests do, and it then passed.
+
+Closed-loop model self-tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``make test
+TESTS='^model/loop_selftest$'`` and ``make regress
+TESTS='^model/loop_scale_(35|45)$'`` on seed 1 with the time-based lock
+settings. ``model/loop_selftest`` took 15 processor seconds, and
+``model/loop_scale_35`` and ``model/loop_scale_45`` took 42 and 43. In
+``model/loop_selftest`` each pilot is handed off 0.02 chip and 5 Hz off
+(both negative for L1C), and the differences are RMS over 50 ms of lock
+beside the twin (targets 0.002 chip and 0.005 cycle).
+
+.. list-table:: ``model/loop_selftest``
+   :header-rows: 1
+
+   * - Part
+     - Lock
+     - Code from the twin
+     - Carrier from the twin
+     - Result
+   * - ``galileo_45``
+     - at 52.0 ms, held
+     - 0.0001 chip
+     - 0.0009 cycle
+     - pass
+   * - ``l1c_45``
+     - at 70.0 ms, held
+     - 0.0001 chip
+     - 0.0006 cycle
+     - pass
+   * - ``galileo_35``
+     - at 72.0 ms, held
+     - 0.0003 chip
+     - 0.0064 cycle
+     - fail as listed
+
+In both scale runs every channel was in lock at 70.2 ms, when the level was
+set. Each mean below is of 24 values unless noted, against a tolerance of
+2 dB. At 35 dB-Hz channel 30 (L1C, TMBOC combination) left lock, which the
+test prints but does not judge, so ``l1c_combination`` passed.
+
+.. list-table:: Reported whole-signal C/N0 of the model
+   :header-rows: 1
+
+   * - Part
+     - ``model/loop_scale_35``
+     - ``model/loop_scale_45``
+   * - ``galileo_boc11``
+     - 33.38 dB-Hz (-1.62 dB)
+     - 43.04 dB-Hz (-1.96 dB)
+   * - ``galileo_tm61``
+     - 33.42 dB-Hz (-1.58 dB)
+     - 42.04 dB-Hz (-2.96 dB), fails as listed
+   * - ``galileo_combination``
+     - 33.21 dB-Hz (-1.79 dB)
+     - 41.79 dB-Hz (-3.21 dB), fails as listed
+   * - ``l1c_boc11``
+     - 35.33 dB-Hz (+0.33 dB)
+     - 43.58 dB-Hz (-1.42 dB)
+   * - ``l1c_tm61``
+     - 36.04 dB-Hz (+1.04 dB)
+     - 44.21 dB-Hz (-0.79 dB)
+   * - ``l1c_combination``
+     - 34.43 dB-Hz (-0.57 dB, 23 values)
+     - 43.58 dB-Hz (-1.42 dB)
 
 Carrier difference at 35 dB-Hz
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
