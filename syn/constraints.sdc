@@ -143,77 +143,206 @@ if {$has_adc_clock} {
 }
 
 # Budget the ports between engine layout parts
-# A part that is laid out alone meets its neighbours at these ports, and the default 40 % budgets
-# would leave too little for a select on the far side. A port driven straight from a register
-# arrives at 20 % of the period and one behind a slot select at 35 %. An output that leaves a
-# register gives the receiving part 80 %, and one that only enables a flop there gives it 15 %.
-# The sender keeps 20 % rather than 15 % because the insertion delay of its launching flops counts
-# against the output budget once clocks are propagated. Only the maximum delays change here, and
-# every port keeps the minimum delay set above. Ports not named here keep the defaults.
-# The pipeline's clock tree took 358 ps in layout, which a 20 % share could not cover, so it keeps
-# 30 % for the accumulator stage, whose inputs had over 700 ps to spare in the pilot part. It
-# delivers read_select_o by 35 %, the arrival the accumulator parts already assume. The registers
-# and the dump buffer only select, store or flag what the pipeline sends them, so the pipeline
-# keeps more of the period on those ports. Every share is matched by the arrival at the receiver.
-set part_budgets {
-  cg_engine_pipe {
-    {input {^(shadow_set_i|cmd_i|update_i|committed_i|saturated_i|update_pending_i)$} 0.35}
-    {input {^(claim_ok_i)$} 0.35}
-    {output {^(acc_slot_o|acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.70}
-    {output {^(read_select_o)$} 0.65}
-    {output {^(ctrl_o|active_set_o)$} 0.60}
-    {output {^(update_clear_o|meta_o|claim_valid_o)$} 0.15}
-    {output {^(meta_valid_o|flag_set_o|commit_clear_o)$} 0.25}
-  }
-  cg_engine_acc_pilot {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.30}
-    {input {^(read_select_i)$} 0.35}
-    {output {^(saturated_o)$} 0.80}
-  }
-  cg_engine_acc_boc6 {
-    {input {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.30}
-    {input {^(read_select_i)$} 0.35}
-    {output {^(saturated_o)$} 0.80}
-  }
-  cg_engine_regs {
-    {input {^(update_pending_i|last_index_i)$} 0.20}
-    {input {^(ctrl_i|active_set_i)$} 0.40}
-    {input {^(flag_set_i|commit_clear_i)$} 0.75}
-    {output {^(shadow_set_o|committed_o|cmd_o)$} 0.80}
-  }
-  cg_engine_dump_buf {
-    {input {^(meta_i|claim_valid_i)$} 0.85}
-    {input {^(meta_valid_i)$} 0.75}
-  }
+# Each part is laid out alone, so every path from one part to another is split into the
+# sender's arrival, the share of the glue in the engine top, and the share left to the receiver.
+# A row gives one group of connections, and every sender port of the row may reach every
+# receiver port. Arrival and share are fractions of the period, and the three must add up to at
+# most one. cg_corr_engine stands for the ports of the engine, which keep the defaults above as
+# seen by cg_top, and glue for the registers of the engine top.
+# A registered output of the pipeline or the registers is given 30 %, because the pipeline's
+# clock tree took 358 ps in layout. The selects of the host rows, the pending updates and the
+# saturation flags take 10 %, and the other glue cells 3 % to 5 %.
+set engine_parts {
+  cg_engine_pipe cg_engine_regs cg_engine_update cg_engine_dump_buf cg_engine_acc_pilot
+  cg_engine_acc_boc6 cg_engine_meas cg_replica
+}
+set part_connections {
+  {cg_engine_pipe {^read_select_o$} 0.30 0.10
+    cg_engine_pipe {^(shadow_set_i|committed_i|cmd_i|update_i|update_pending_i|saturated_i)$} 0.60}
+  {cg_engine_regs {^(shadow_set_o|committed_o|cmd_o)$} 0.30 0.10
+    cg_engine_pipe {^(shadow_set_i|committed_i|cmd_i)$} 0.60}
+  {cg_engine_update {^(pending_o|valid_o)$} 0.30 0.10
+    cg_engine_pipe {^(update_i|update_pending_i)$} 0.60}
+  {{cg_engine_acc_pilot cg_engine_acc_boc6} {^saturated_o$} 0.20 0.10
+    cg_engine_pipe {^saturated_i$} 0.60}
+  {cg_engine_pipe {^(update_clear_o|update_slot_o)$} 0.80 0.00
+    cg_engine_update {^(clear_i|clear_slot_i)$} 0.20}
+
+  {cg_engine_pipe {^(commit_clear_o|flag_set_o)$} 0.75 0.00
+    cg_engine_regs {^(commit_clear_i|flag_set_i)$} 0.25}
+  {cg_engine_pipe {^(cmd_clear_o|host_slot_o)$} 0.30 0.00
+    cg_engine_regs {^(cmd_clear_i|pipe_slot_i)$} 0.70}
+  {cg_engine_pipe {^(ctrl_o|active_set_o|busy_o)$} 0.40 0.00
+    cg_engine_regs {^(ctrl_i|active_set_i|busy_i)$} 0.60}
+  {cg_engine_pipe {^last_index_o$} 0.30 0.00
+    cg_engine_regs {^last_index_i$} 0.70}
+  {cg_engine_update {^valid_o$} 0.30 0.00
+    cg_engine_regs {^update_pending_i$} 0.70}
+  {cg_engine_update {^(overrun_o|overrun_slot_o)$} 0.30 0.00
+    cg_engine_regs {^(overrun_i|overrun_slot_i)$} 0.70}
+
+  {cg_engine_pipe {^(acc_select_o|acc_run_o|acc_clear_o|acc_keep_o|acc_add_o)$} 0.30 0.00
+    {cg_engine_acc_pilot cg_engine_acc_boc6} {^(select_i|run_i|clear_i|keep_i|add_i)$} 0.70}
+  {cg_engine_pipe {^(acc_valid_o|acc_keep_o|acc_slot_o)$} 0.30 0.05
+    cg_engine_dump_buf {^(push_valid_i|push_slot_i)$} 0.65}
+
+  {cg_engine_pipe {^rep_req_o$} 0.30 0.00
+    cg_replica {^req_i$} 0.60}
+  {cg_replica {^rsp_o$} 0.60 0.00
+    cg_engine_pipe {^rep_rsp_i$} 0.40}
+
+  {cg_engine_pipe {^claim_slot_o$} 0.30 0.00
+    cg_engine_dump_buf {^claim_slot_i$} 0.70}
+  {cg_engine_dump_buf {^claim_ok_o$} 0.51 0.00
+    cg_engine_pipe {^claim_ok_i$} 0.49}
+  {cg_engine_pipe {^claim_valid_o$} 0.75 0.00
+    cg_engine_dump_buf {^claim_valid_i$} 0.25}
+  {cg_engine_pipe {^meta_valid_o$} 0.60 0.00
+    cg_engine_dump_buf {^meta_valid_i$} 0.40}
+  {cg_engine_pipe {^meta_slot_o$} 0.30 0.00
+    cg_engine_dump_buf {^meta_slot_i$} 0.70}
+  {cg_engine_pipe {^meta_o$} 0.80 0.00
+    cg_engine_dump_buf {^meta_i$} 0.20}
+
+  {cg_engine_dump_buf {^head_slot_o$} 0.30 0.05
+    {cg_engine_acc_pilot cg_engine_acc_boc6} {^read_select_i$} 0.65}
+  {cg_engine_dump_buf {^head_slot_o$} 0.30 0.05
+    cg_corr_engine {^dump_o$} 0.40}
+  {cg_engine_dump_buf {^(head_meta_o|head_valid_o)$} 0.60 0.00
+    cg_corr_engine {^(dump_o|dump_valid_o)$} 0.40}
+  {{cg_engine_acc_pilot cg_engine_acc_boc6} {^dump_o$} 0.60 0.00
+    cg_corr_engine {^dump_o$} 0.40}
+  {cg_corr_engine {^dump_ready_i$} 0.40 0.00
+    cg_engine_dump_buf {^pop_i$} 0.60}
+
+  {cg_engine_pipe {^(meas_write_o|meas_bank_o|meas_slot_o|meas_o)$} 0.30 0.00
+    cg_engine_meas {^(write_i|write_bank_i|write_slot_i|write_data_i)$} 0.70}
+  {cg_engine_regs {^meas_slot_o$} 0.47 0.03
+    cg_engine_meas {^read_slot_i$} 0.50}
+  {cg_corr_engine {^(meas_rd_slot_i|meas_rd_valid_i)$} 0.40 0.03
+    cg_engine_meas {^read_slot_i$} 0.50}
+  {cg_corr_engine {^meas_bank_i$} 0.40 0.00
+    cg_engine_meas {^read_bank_i$} 0.50}
+  {cg_engine_meas {^read_data_o$} 0.70 0.00
+    cg_engine_regs {^meas_i$} 0.30}
+  {cg_engine_meas {^read_data_o$} 0.70 0.00
+    glue {^meas_rd_data_q$} 0.30}
+  {glue {^meas_rd_data_q$} 0.30 0.00
+    cg_corr_engine {^meas_rd_data_o$} 0.40}
+
+  {cg_corr_engine {^(reg_req_i|meas_full_i|meas_rd_valid_i)$} 0.40 0.00
+    cg_engine_regs {^(reg_req_i|meas_full_i|meas_port_busy_i)$} 0.60}
+  {cg_engine_regs {^reg_rsp_o$} 0.60 0.00
+    cg_corr_engine {^reg_rsp_o$} 0.40}
+  {cg_corr_engine {^strobe_i$} 0.40 0.00
+    cg_engine_pipe {^strobe_i$} 0.60}
+  {cg_corr_engine {^(update_i|update_valid_i)$} 0.40 0.00
+    cg_engine_update {^(update_i|update_valid_i)$} 0.60}
+  {cg_engine_update {^update_ready_o$} 0.60 0.00
+    cg_corr_engine {^update_ready_o$} 0.40}
+  {cg_engine_update {^overrun_o$} 0.30 0.00
+    cg_corr_engine {^update_overrun_o$} 0.40}
+  {cg_corr_engine {^refill_rsp_i$} 0.40 0.00
+    cg_replica {^refill_rsp_i$} 0.60}
+  {cg_replica {^refill_req_o$} 0.60 0.00
+    cg_corr_engine {^refill_req_o$} 0.40}
+  {cg_engine_pipe {^(dump_overrun_o|late_update_o)$} 0.60 0.00
+    cg_corr_engine {^(dump_overrun_o|late_update_o)$} 0.40}
+  {cg_engine_pipe {^(meta_valid_o|meta_o\[17\])$} 0.60 0.00
+    cg_corr_engine {^coef_use_o$} 0.40}
+  {cg_engine_pipe {^meta_slot_o$} 0.30 0.05
+    cg_corr_engine {^coef_use_o$} 0.40}
+  {cg_engine_pipe {^(ctrl_o|active_set_o)$} 0.40 0.05
+    cg_corr_engine {^coef_hold_o$} 0.40}
+  {cg_corr_engine {^rst_n$} 0.40 0.00
+    {cg_engine_pipe cg_engine_regs cg_engine_update cg_engine_dump_buf cg_engine_acc_pilot
+      cg_engine_acc_boc6 cg_replica} {^rst_n$} 0.60}
 }
 
+# Match a port by its name or by its name without the bit index
+# Bit 17 of meta_o is the coefficient bank of the record, which leaves a register and also
+# forms coef_use_o, so it is named alone. Moving that field in cg_dump_meta_t moves the bit.
 proc cg_budget_ports {ports pattern} {
   set found {}
   foreach port $ports {
-    if {[regexp $pattern [cg_port_base $port]]} {
+    if {[regexp $pattern [cg_port_base $port]] || [regexp $pattern [get_name $port]]} {
       lappend found $port
     }
   }
   return $found
 }
 
+# Check every connection against the period
+foreach connection $part_connections {
+  if {[llength $connection] != 7} {
+    error "constraints: part connection '$connection' does not have seven fields"
+  }
+  lassign $connection senders sender_pattern arrival glue_share receivers receiver_pattern left
+  foreach part [concat $senders $receivers] {
+    if {$part ni $engine_parts && $part ni {cg_corr_engine glue}} {
+      error "constraints: part connection names unknown part $part"
+    }
+  }
+  if {$arrival + $glue_share + $left > 1.0 + 1e-9} {
+    error "constraints: $senders $sender_pattern at $arrival, glue $glue_share and $receivers\
+      $receiver_pattern with $left add up to more than one period"
+  }
+  if {"cg_corr_engine" in $senders && $arrival != $input_max_share} {
+    error "constraints: engine input $sender_pattern must arrive at $input_max_share"
+  }
+  if {"cg_corr_engine" in $receivers && $left != $output_max_share} {
+    error "constraints: engine output $receiver_pattern must leave $output_max_share"
+  }
+}
+
+# Derive the budgets of this part
+# A port in several rows takes the earliest arrival or the smallest share left, and every port
+# but the clock must be in a row.
 set design_name $::env(DESIGN_NAME)
-if {[dict exists $part_budgets $design_name]} {
-  foreach budget [dict get $part_budgets $design_name] {
-    lassign $budget direction pattern share
-    if {$direction eq "input"} {
-      set ports [cg_budget_ports $core_inputs $pattern]
-    } else {
-      set ports [cg_budget_ports $core_outputs $pattern]
+if {$design_name in $engine_parts} {
+  array set arrivals {}
+  array set shares_left {}
+  foreach connection $part_connections {
+    lassign $connection senders sender_pattern arrival glue_share receivers receiver_pattern left
+    if {$design_name in $senders} {
+      set ports [cg_budget_ports $core_outputs $sender_pattern]
+      if {[llength $ports] == 0} {
+        error "constraints: no output port of $design_name matches $sender_pattern"
+      }
+      foreach port $ports {
+        set name [get_name $port]
+        if {![info exists arrivals($name)] || $arrival < $arrivals($name)} {
+          set arrivals($name) $arrival
+        }
+      }
     }
-    if {[llength $ports] == 0} {
-      error "constraints: no $direction port of $design_name matches $pattern"
+    if {$design_name in $receivers} {
+      set ports [cg_budget_ports $core_inputs $receiver_pattern]
+      if {[llength $ports] == 0} {
+        error "constraints: no input port of $design_name matches $receiver_pattern"
+      }
+      foreach port $ports {
+        set name [get_name $port]
+        if {![info exists shares_left($name)] || $left < $shares_left($name)} {
+          set shares_left($name) $left
+        }
+      }
     }
-    if {$direction eq "input"} {
-      set_input_delay -clock clk_core -max [expr {$clk_period * $share}] $ports
-    } else {
-      set_output_delay -clock clk_core -max [expr {$clk_period * $share}] $ports
+  }
+
+  foreach port $core_outputs {
+    set name [get_name $port]
+    if {![info exists arrivals($name)]} {
+      error "constraints: output $name of $design_name has no part connection"
     }
+    set_output_delay -clock clk_core -max [expr {$clk_period * (1.0 - $arrivals($name))}] $port
+  }
+  foreach port $core_inputs {
+    set name [get_name $port]
+    if {![info exists shares_left($name)]} {
+      error "constraints: input $name of $design_name has no part connection"
+    }
+    set_input_delay -clock clk_core -max [expr {$clk_period * (1.0 - $shares_left($name))}] $port
   }
 }
 
@@ -281,8 +410,11 @@ foreach prefix [cg_prefixes u_req_sync] {
 # A two-flop synchronizer samples a level or a toggle that may change at any time, so the path
 # into its first flop is not timed. This covers the event marks from their pins onwards. The
 # FIFO pointer synchronizers keep their bound above.
+# Only a meta_q below an instance is taken, because the dump buffer and the tracking loop
+# processor name their record storage meta_q at their own top level. Inside cg_top those two
+# registers still match.
 set first_flop_pins {}
-foreach pin [cg_cell_pins [cg_cells_matching meta_q {(^|[./])meta_q}] D] {
+foreach pin [cg_cell_pins [cg_cells_matching meta_q {[./]meta_q}] D] {
   if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {
     lappend first_flop_pins $pin
   }
