@@ -82,7 +82,7 @@ for report in "$@"; do
         continue
       fi
       ;;
-    final) checks=("WC setup" "BC setup" "WC hold" "BC hold") ;;
+    final | retime) checks=("WC setup" "BC setup" "WC hold" "BC hold") ;;
     *) fail "$report has unknown stage '${info[stage]}'"; continue ;;
   esac
 
@@ -145,7 +145,7 @@ for report in "$@"; do
   [[ $missing -eq 0 ]] || continue
 
   # Check the routing of a finished unit
-  if [[ "${info[stage]}" == final ]]; then
+  if [[ "${info[stage]}" == final || "${info[stage]}" == retime ]]; then
     if ! has_section "$report" routing; then
       fail "$report has no 'routing' section"
       continue
@@ -215,7 +215,7 @@ for report in "$@"; do
   fi
 
   # Name the paths that wait for a buffered reset
-  if [[ "${info[stage]}" != final ]]; then
+  if [[ "${info[stage]}" != final && "${info[stage]}" != retime ]]; then
     reset_paths=$(section_body "$report" "reset-driven paths" | tail -n +2)
     if [[ -n "$reset_paths" ]]; then
       echo "Paths through reset nets, timed after layout (unbuffered slack ps | start | end):"

@@ -53,7 +53,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CG_REPO)/syn/config.mk NUM_CORES=$(SYN_CORES)
 
 # Run the unit timing script on one stage
-# $(1) is the unit and $(2) the stage, synth or final.
+# $(1) is the unit and $(2) the stage, synth, final or retime.
 define syn_timing
 	rm -f $(SYN_WORK)/$(1)/cg_timing_$(2).rpt
 	cd $(SYN_WORK)/$(1) && CG_TIMING_STAGE=$(2) \
@@ -310,6 +310,13 @@ pnr-%: flow-check
 	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) finish
 	$(call syn_timing,$*,final)
 	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_final.rpt
+
+# Time a finished layout against the present constraints
+retime-%: flow-check
+	@test -s $(SYN_WORK)/$*/results/asap7/$*/base/6_final.odb || \
+	  { echo "retime: $* has no finished layout in $(SYN_WORK)/$*"; exit 1; }
+	$(call syn_timing,$*,retime)
+	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_retime.rpt
 
 # Tabulate the layout figures of every unit with a build folder
 pnr-table:

@@ -17,8 +17,16 @@ if {$stage eq "synth"} {
   load_design 1_stitched.v 1_stitched.sdc
   set ::sta_recovery_removal_checks_enabled 0
   set checks {{WC max}}
-} elseif {$stage eq "final"} {
-  load_design 6_final.odb 6_final.sdc
+} elseif {$stage in {final retime}} {
+  # Time a finished layout against the present constraints
+  # 6_final.sdc keeps the budgets that the layout was made with, so the retime stage copies the
+  # repository's SDC beside the database and reads that instead.
+  if {$stage eq "final"} {
+    load_design 6_final.odb 6_final.sdc
+  } else {
+    file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/cg_retime.sdc
+    load_design 6_final.odb cg_retime.sdc
+  }
   set_propagated_clock [all_clocks]
   if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
     read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -184,7 +192,7 @@ if {$stage eq "stitched"} {
 # Check the routing
 # The router writes one "violation type" entry per violation, and an empty file when it
 # leaves none.
-if {$stage eq "final"} {
+if {$stage in {final retime}} {
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {![file exists $drc_file]} {
     error "unit_timing: $drc_file not found"
@@ -227,7 +235,7 @@ proc pin_or_port {name} {
 # also uses it as data would show the delay of that unbuffered net. Such paths are listed here
 # and timed after layout, once the net is buffered.
 set reset_driven_ends {}
-if {$stage ne "final"} {
+if {$stage ni {final retime}} {
   array set reset_nets {}
   foreach pin_name {RESETN SETN} {
     foreach net [get_nets -quiet -of_objects [get_pins -quiet -hierarchical */$pin_name]] {
