@@ -473,6 +473,11 @@ the wrappers in ``rtl/common``: ``meta_q``, ``chain_q``, ``mem_q``,
 ``data_q``, ``u_wr_ptr_sync``, ``u_rd_ptr_sync`` and ``u_req_sync``. A gray
 pointer is named by its clock instead, because synthesis merges its top bit
 with the equal bit of the binary pointer. Note that renaming any of them changes the constraints.
+A ``meta_q`` is taken only below an instance, because the dump buffer
+(``cg_engine_dump_buf``) and the tracking loop processor (``cg_tlp``) name
+their record storage ``meta_q`` at their own top level. Inside ``cg_top``
+those two registers still match, so the paths into them are not timed in
+the stitched or whole-top runs.
 A FIFO or bus synchronizer with a missing part stops the SDC with an error,
 and a crossing that loses its exception appears in the timing report.
 
@@ -1343,95 +1348,389 @@ faults of the engine were killed or proved equivalent as before.
 
 The cells come from the hierarchical report of one engine, where a part
 is mapped on its own but with the engine's constants. The NCO select alone
-maps to 1,264 cells, as the trial predicted. A part synthesized as its own
-unit (``make synth-UNIT``) gets the budgets below in place of the default
-port budgets.
+maps to 1,264 cells, as the trial predicted.
 
-.. list-table:: Port budgets between engine parts
+Port budgets between engine parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every part is laid out alone and signed off with port delays, so a path
+from one part to another is split three ways: the sender's arrival at its
+port, the share of the glue in the engine top, and the share left to the
+receiver for its own logic and setup. The three must add up to at most
+one period. ``syn/constraints.sdc`` holds the split as a table of
+connections, and a part synthesized or laid out as its own unit (``make
+synth-UNIT``, ``make pnr-UNIT``) takes its input and output delays from
+the rows that name it. An output is given the period minus its arrival,
+and an input is assumed to arrive at the period minus the share left.
+When a port is in several rows, the earliest arrival and the smallest
+share left apply. The engine's own ports keep the default budgets as
+``cg_top`` sees them, so an engine input arrives at 40 % and an engine output
+must arrive by 60 %.
+
+.. list-table:: Connections between engine parts, from ``syn/constraints.sdc``
+   :header-rows: 1
+
+   * - Sender
+     - Arrival (%)
+     - Glue (%)
+     - Receiver
+     - Left (%)
+     - Sum (%)
+   * - pipeline ``read_select_o``
+     - 30
+     - 10
+     - pipeline ``shadow_set_i``, ``committed_i``, ``cmd_i``, ``update_i``, ``update_pending_i``, ``saturated_i``
+     - 60
+     - 100
+   * - registers ``shadow_set_o``, ``committed_o``, ``cmd_o``
+     - 30
+     - 10
+     - pipeline ``shadow_set_i``, ``committed_i``, ``cmd_i``
+     - 60
+     - 100
+   * - update store ``pending_o``, ``valid_o``
+     - 30
+     - 10
+     - pipeline ``update_i``, ``update_pending_i``
+     - 60
+     - 100
+   * - accumulators ``saturated_o``
+     - 20
+     - 10
+     - pipeline ``saturated_i``
+     - 60
+     - 90
+   * - pipeline ``update_clear_o``, ``update_slot_o``
+     - 80
+     - 0
+     - update store ``clear_i``, ``clear_slot_i``
+     - 20
+     - 100
+   * - pipeline ``commit_clear_o``, ``flag_set_o``
+     - 75
+     - 0
+     - registers ``commit_clear_i``, ``flag_set_i``
+     - 25
+     - 100
+   * - pipeline ``cmd_clear_o``, ``host_slot_o``
+     - 30
+     - 0
+     - registers ``cmd_clear_i``, ``pipe_slot_i``
+     - 70
+     - 100
+   * - pipeline ``ctrl_o``, ``active_set_o``, ``busy_o``
+     - 40
+     - 0
+     - registers ``ctrl_i``, ``active_set_i``, ``busy_i``
+     - 60
+     - 100
+   * - pipeline ``last_index_o``
+     - 30
+     - 0
+     - registers ``last_index_i``
+     - 70
+     - 100
+   * - update store ``valid_o``
+     - 30
+     - 0
+     - registers ``update_pending_i``
+     - 70
+     - 100
+   * - update store ``overrun_o``, ``overrun_slot_o``
+     - 30
+     - 0
+     - registers ``overrun_i``, ``overrun_slot_i``
+     - 70
+     - 100
+   * - pipeline ``acc_select_o``, ``acc_run_o``, ``acc_clear_o``, ``acc_keep_o``, ``acc_add_o``
+     - 30
+     - 0
+     - accumulators ``select_i``, ``run_i``, ``clear_i``, ``keep_i``, ``add_i``
+     - 70
+     - 100
+   * - pipeline ``acc_valid_o``, ``acc_keep_o``, ``acc_slot_o``
+     - 30
+     - 5
+     - dump buffer ``push_valid_i``, ``push_slot_i``
+     - 65
+     - 100
+   * - pipeline ``rep_req_o``
+     - 30
+     - 0
+     - replica ``req_i``
+     - 60
+     - 90
+   * - replica ``rsp_o``
+     - 60
+     - 0
+     - pipeline ``rep_rsp_i``
+     - 40
+     - 100
+   * - pipeline ``claim_slot_o``
+     - 30
+     - 0
+     - dump buffer ``claim_slot_i``
+     - 70
+     - 100
+   * - dump buffer ``claim_ok_o``
+     - 51
+     - 0
+     - pipeline ``claim_ok_i``
+     - 49
+     - 100
+   * - pipeline ``claim_valid_o``
+     - 75
+     - 0
+     - dump buffer ``claim_valid_i``
+     - 25
+     - 100
+   * - pipeline ``meta_valid_o``
+     - 60
+     - 0
+     - dump buffer ``meta_valid_i``
+     - 40
+     - 100
+   * - pipeline ``meta_slot_o``
+     - 30
+     - 0
+     - dump buffer ``meta_slot_i``
+     - 70
+     - 100
+   * - pipeline ``meta_o``
+     - 80
+     - 0
+     - dump buffer ``meta_i``
+     - 20
+     - 100
+   * - dump buffer ``head_slot_o``
+     - 30
+     - 5
+     - accumulators ``read_select_i``
+     - 65
+     - 100
+   * - dump buffer ``head_slot_o``
+     - 30
+     - 5
+     - engine port ``dump_o``
+     - 40
+     - 75
+   * - dump buffer ``head_meta_o``, ``head_valid_o``
+     - 60
+     - 0
+     - engine port ``dump_o``, ``dump_valid_o``
+     - 40
+     - 100
+   * - accumulators ``dump_o``
+     - 60
+     - 0
+     - engine port ``dump_o``
+     - 40
+     - 100
+   * - engine port ``dump_ready_i``
+     - 40
+     - 0
+     - dump buffer ``pop_i``
+     - 60
+     - 100
+   * - pipeline ``meas_write_o``, ``meas_bank_o``, ``meas_slot_o``, ``meas_o``
+     - 30
+     - 0
+     - measurements ``write_i``, ``write_bank_i``, ``write_slot_i``, ``write_data_i``
+     - 70
+     - 100
+   * - registers ``meas_slot_o``
+     - 47
+     - 3
+     - measurements ``read_slot_i``
+     - 50
+     - 100
+   * - engine port ``meas_rd_slot_i``, ``meas_rd_valid_i``
+     - 40
+     - 3
+     - measurements ``read_slot_i``
+     - 50
+     - 93
+   * - engine port ``meas_bank_i``
+     - 40
+     - 0
+     - measurements ``read_bank_i``
+     - 50
+     - 90
+   * - measurements ``read_data_o``
+     - 70
+     - 0
+     - registers ``meas_i``
+     - 30
+     - 100
+   * - measurements ``read_data_o``
+     - 70
+     - 0
+     - engine top ``meas_rd_data_q``
+     - 30
+     - 100
+   * - engine top ``meas_rd_data_q``
+     - 30
+     - 0
+     - engine port ``meas_rd_data_o``
+     - 40
+     - 70
+   * - engine port ``reg_req_i``, ``meas_full_i``, ``meas_rd_valid_i``
+     - 40
+     - 0
+     - registers ``reg_req_i``, ``meas_full_i``, ``meas_port_busy_i``
+     - 60
+     - 100
+   * - registers ``reg_rsp_o``
+     - 60
+     - 0
+     - engine port ``reg_rsp_o``
+     - 40
+     - 100
+   * - engine port ``strobe_i``
+     - 40
+     - 0
+     - pipeline ``strobe_i``
+     - 60
+     - 100
+   * - engine port ``update_i``, ``update_valid_i``
+     - 40
+     - 0
+     - update store ``update_i``, ``update_valid_i``
+     - 60
+     - 100
+   * - update store ``update_ready_o``
+     - 60
+     - 0
+     - engine port ``update_ready_o``
+     - 40
+     - 100
+   * - update store ``overrun_o``
+     - 30
+     - 0
+     - engine port ``update_overrun_o``
+     - 40
+     - 70
+   * - engine port ``refill_rsp_i``
+     - 40
+     - 0
+     - replica ``refill_rsp_i``
+     - 60
+     - 100
+   * - replica ``refill_req_o``
+     - 60
+     - 0
+     - engine port ``refill_req_o``
+     - 40
+     - 100
+   * - pipeline ``dump_overrun_o``, ``late_update_o``
+     - 60
+     - 0
+     - engine port ``dump_overrun_o``, ``late_update_o``
+     - 40
+     - 100
+   * - pipeline ``meta_valid_o``, ``meta_o[17]``
+     - 60
+     - 0
+     - engine port ``coef_use_o``
+     - 40
+     - 100
+   * - pipeline ``meta_slot_o``
+     - 30
+     - 5
+     - engine port ``coef_use_o``
+     - 40
+     - 75
+   * - pipeline ``ctrl_o``, ``active_set_o``
+     - 40
+     - 5
+     - engine port ``coef_hold_o``
+     - 40
+     - 85
+   * - engine port ``rst_n``
+     - 40
+     - 0
+     - every part but the measurements, ``rst_n``
+     - 60
+     - 100
+
+Percentages are of the clock period. A row joins every sender port to
+every receiver port in it. The glue share covers the cells of the engine
+top: the three ``cg_engine_pick`` selects and the ``read_committed``,
+``read_saturated`` and ``read_update_pending`` reductions (10 %), the
+decode of ``head_select``, the channel adders of ``dump_o`` and
+``coef_use_o``, the bank decode of ``coef_hold_o`` and the AND of the dump
+push (5 %), and the read-slot multiplexer of the measurement latches
+(3 %). ``meta_o[17]`` is the coefficient bank of the record, which leaves a
+register, and it is named alone because it also forms ``coef_use_o``.
+Note that it moves if ``cg_dump_meta_t`` is reordered.
+
+A registered output of the pipeline or the registers is given 30 %,
+because the pipeline's clock tree took 358 ps in layout, and one that
+passes through logic is given its measured depth with some margin. The
+shares were set from the paths of each part synthesized alone, timed with
+every port delay set to zero in a separate OpenSTA run on the netlist of
+``make synth-UNIT``. The paths that set them are listed below.
+
+.. list-table:: Paths that set the shares, synthesized alone, WC, ideal clock
    :header-rows: 1
 
    * - Part
-     - Ports
-     - Budget
+     - Path
+     - Delay (ps)
+     - Share of the period
    * - ``cg_engine_pipe``
-     - shadow, command and update rows, their flags, ``claim_ok_i``
-     - input at 35 %
+     - ``update_i`` to ``update_clear_o``
+     - 792.7
+     - 32.4 %
    * - ``cg_engine_pipe``
-     - the accumulator stage
-     - output 70 %
+     - clock to ``meta_valid_o``, 22 cells through the step logic
+     - 1,166.1
+     - 47.7 %
    * - ``cg_engine_pipe``
-     - ``read_select_o``
-     - output 65 %
+     - clock to ``meta_o``
+     - 1,268.5
+     - 51.9 %
    * - ``cg_engine_pipe``
-     - ``ctrl_o``, ``active_set_o``
-     - output 60 %
-   * - ``cg_engine_pipe``
-     - ``meta_valid_o``, ``flag_set_o``, ``commit_clear_o``
-     - output 25 %
-   * - ``cg_engine_pipe``
-     - ``meta_o``, ``claim_valid_o``, ``update_clear_o``
-     - output 15 %
-   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
-     - accumulator stage from the pipeline
-     - input at 30 %
-   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
-     - ``read_select_i``
-     - input at 35 %
-   * - ``cg_engine_acc_pilot``, ``cg_engine_acc_boc6``
-     - ``saturated_o``
-     - output 80 %
-   * - ``cg_engine_regs``
-     - ``update_pending_i``, ``last_index_i``
-     - input at 20 %
-   * - ``cg_engine_regs``
-     - ``ctrl_i``, ``active_set_i``
-     - input at 40 %
-   * - ``cg_engine_regs``
-     - ``flag_set_i``, ``commit_clear_i``
-     - input at 75 %
-   * - ``cg_engine_regs``
-     - ``shadow_set_o``, ``committed_o``, ``cmd_o``
-     - output 80 %
+     - clock to ``read_select_o``
+     - 285.3
+     - 11.7 %
+   * - ``cg_engine_update``
+     - ``clear_i`` to the pending flags
+     - 169.7
+     - 6.9 %
    * - ``cg_engine_dump_buf``
-     - ``meta_i``, ``claim_valid_i``
-     - input at 85 %
+     - clock to ``head_slot_o``
+     - 537.9
+     - 22.0 %
    * - ``cg_engine_dump_buf``
-     - ``meta_valid_i``
-     - input at 75 %
+     - ``pop_i`` to ``claim_ok_o``
+     - 151.1
+     - 6.2 %
+   * - ``cg_engine_meas``
+     - ``read_slot_i`` to ``read_data_o``
+     - 342.7
+     - 14.0 %
+   * - ``cg_engine_regs``
+     - ``meas_i`` to the read data register
+     - 444.0
+     - 18.2 %
 
-A port driven from a register is given 20 % of the period for the
-clock-to-output delay and the wire, and a port behind a select in the
-neighbouring part 35 %. The register budget was 15 % until the first
-layout runs, in which the clock insertion delay of the launching flops
-counted against it once clocks were propagated. An output budget is the
-share of the period left to the receiving part. ``update_clear_o`` of the
-pipeline only enables the pending-update flags of the dump path part, so
-that part is left 15 %.
+The clear of a pending loop update is the longest chain. The slot select
+leaves the pipeline by 30 %, the select in the engine top takes 10 %, the
+pipeline decides the take, arm and stop of stage 0 by 80 %, and the
+update store has 20 % to clear the flag. The dump claim runs from
+``dump_ready_i`` at 40 % through the dump buffer's ``claim_ok_o`` by 51 %
+and the pipeline's ``meta_valid_o`` by 60 %, which is when ``coef_use_o``
+must leave the engine. ``meta_valid_o`` also depends on the step logic,
+which takes 47.7 % of the period in synthesis before any clock tree, so
+it is the tightest output of the pipeline in layout.
 
-The budgets of the pipeline's outputs were changed after its first
-layout run, in which they failed setup after clock-tree synthesis by up
-to 198.6 ps. The pipeline's clock tree alone took 358 ps, which the 20 %
-of a registered output could not cover, and the dump record fields
-(``meta_o``) come out of the record step logic under the 40 % default.
-The pipeline now keeps 30 % for the accumulator stage, because the
-accumulator inputs of the pilot part's layout kept 762 ps of setup slack
-at WC with 20 %. It delivers ``read_select_o`` by 35 %, which is the
-arrival that the accumulator parts already assumed. The registers only
-select ``ctrl_o`` and ``active_set_o`` for host reads, the dump buffer
-only stores ``meta_o`` in a row and sets a flag with ``claim_valid_o``,
-and the flags and clears set or clear single flops, so those receivers
-take 15 % to 40 % of the period and the pipeline the rest. Every
-receiving part's input budget matches the sender's output budget.
-Re-timed with these budgets in separate OpenSTA runs, outside any make
-target, the clock-tree database of the pipeline's first run has no
-endpoint below +95.5 ps at WC, and the final layout of the pilot part
-keeps the figures in the layout table, its accumulator inputs at
-+517.8 ps.
-
-The SDC stops with an error when a listed port
-pattern matches no port of the part. The per-part budgets change only the
-maximum delays, and every port keeps the minimum delay of the defaults
-above.
+The SDC checks the table in every unit's flow. It stops with an error
+when a row adds up to more than one period, when a row gives an engine
+port other than the default budget, when a pattern matches no port of the
+part being timed, or when a port of an engine part other than its clock
+is in no row. The per-part budgets change only the maximum delays, and
+every port keeps the minimum delay of the defaults above.
 
 .. list-table:: Engine parts synthesized alone
    :header-rows: 1
@@ -1443,35 +1742,60 @@ above.
      - Worst register path slack (ps)
      - Measured by
    * - ``cg_engine_pipe``
-     - 30,591
-     - 4,776.2
-     - 83.6
-     - 1209.1
+     - 34,333
+     - 5,133.3
+     - 174.0
+     - 1,149.9
      - ``make synth-cg_engine_pipe``
+   * - ``cg_engine_regs``
+     - 32,014
+     - 4,714.7
+     - 115.0
+     - 1,370.9
+     - ``make synth-cg_engine_regs``
+   * - ``cg_engine_update``
+     - 5,759
+     - 996.3
+     - 268.4
+     - 2,001.7
+     - ``make synth-cg_engine_update``
+   * - ``cg_engine_dump_buf``
+     - 15,169
+     - 2,322.5
+     - 117.7
+     - 1,772.8
+     - ``make synth-cg_engine_dump_buf``
+   * - ``cg_engine_meas``
+     - 14,405
+     - 2,184.5
+     - 146.0
+     - 2,296.1
+     - ``make synth-cg_engine_meas``
    * - ``cg_engine_acc_pilot``
      - 24,827
      - 3,803.4
-     - 246.1
-     - 1591.8
+     - 341.9
+     - 1,591.8
      - ``make synth-cg_engine_acc_pilot``
    * - ``cg_engine_acc_boc6``
      - 19,701
      - 3,033.2
-     - 245.0
-     - 1581.2
+     - 315.4
+     - 1,581.2
      - ``make synth-cg_engine_acc_boc6``
-   * - ``cg_engine_regs``
-     - 32,014
-     - 4,714.7
-     - 214.0
-     - 1370.9
-     - ``make synth-cg_engine_regs``
 
-These figures were measured with the earlier budgets of 15 % and 85 %.
-The worst path of each part is a registered output against its 85 %
-budget, so its slack depends on the buffering of that register's fanout
-rather than on logic. The dump buffer, the update store and the
-measurement latches were not synthesized alone.
+Every part meets setup in synthesis with these budgets. The worst path
+of the pipeline is ``claim_ok_i`` to ``meta_valid_o`` and the next is
+``update_i`` to ``update_clear_o`` (+184.9 ps, 18 cells). From its
+registers, ``meta_valid_o`` arrives at 1,166.1 ps in the table of paths
+above, about 300 ps inside its 60 % before any clock tree.
+The worst paths of the other parts are ``reg_req_i`` to ``meas_slot_o``
+in the registers, ``clear_slot_i`` into the overrun flag in the update
+store, ``pop_i`` to ``claim_ok_o`` in the dump buffer, ``read_slot_i`` to
+``read_data_o`` in the measurement latches and ``read_select_i`` to
+``dump_o`` in the accumulator parts. Synthesis times data pins before
+placement with an ideal clock, so the layout adds each part's clock
+insertion delay to its registered outputs.
 
 Layout
 ------
@@ -1498,8 +1822,9 @@ jobs, except the boc6 accumulator runs, which had three.
      - passed
      - 1
    * - ``cg_engine_update``
-     - passed, and queued to run again from the present checkout
-     - 1
+     - passed with the default port budgets, in progress with the
+       connection table
+     - 2
    * - ``cg_engine_acc_boc6``
      - passed with the earlier port budgets of 15 % and 85 %, not laid out
        to the end with the present ones
@@ -1519,16 +1844,18 @@ jobs, except the boc6 accumulator runs, which had three.
      - queued behind ``cg_frontend``
      - 0
    * - ``cg_engine_pipe``
-     - second run in progress with the present port budgets, after a first
-       run that failed setup at its output ports in clock-tree synthesis
+     - queued with the connection table, after a first run that failed
+       setup at its output ports in clock-tree synthesis and a second run
+       with the per-part budgets that preceded the table, whose result is
+       not recorded here
      - 2
-   * - ``cg_engine_regs``, ``cg_engine_dump_buf``
-     - queued behind ``cg_engine_pipe``
+   * - ``cg_engine_dump_buf``, ``cg_engine_regs``
+     - queued with the connection table
      - 0
    * - ``cg_engine_meas``
-     - queued behind ``cg_engine_dump_buf``, after a first run at 45 %
+     - in progress with the connection table, after a first run at 45 %
        that was stopped in global placement
-     - 1
+     - 2
 
 The runs column counts the runs started, including those in progress.
 The table below gives the figures of every run that reached the final
@@ -1627,12 +1954,15 @@ flags.
 
 The update store was laid out at the default 45 % utilization and density
 0.60, from an earlier checkout whose engine RTL is the same as today's
-and whose constraints give this part the same port delays. Detailed
+and whose constraints gave every port of this part the default budgets.
+The connection table now gives ``clear_i`` and ``clear_slot_i`` only 20 %
+of the period, so that layout no longer applies and the part is laid out
+again. Detailed
 routing needed six passes (1,544 violations after the first) and 19
 minutes, with a peak of 3.7 GB. Its worst setup
 path runs from ``update_i`` through nine cells into the pending updates,
 against the 40 % input budget. ``syn/config.mk`` keeps the default
-settings for it, so ``make pnr-cg_engine_update`` repeats that run.
+settings for it.
 
 The first run of the pipeline part used the port budgets from before its
 outputs to the registers and the dump buffer got their own. After
@@ -1648,18 +1978,22 @@ up to 61.8 ps) and ``read_select_o`` (56.4 ps), also against 80 %. These
 figures come from the resizer and a timing check of the clock-tree
 database with placement parasitics. The run was stopped in global
 routing to free the machine for a second run, because the failures came
-from the port budgets rather than from placement. The
-present budgets, set in answer to it, leave every endpoint of that
-database at +95.5 ps or more, and the second run uses them. In that run
-the resizer found two endpoints failing setup after clock-tree synthesis
-and left the worst at +27.5 ps at WC (``flag_set_o`` against its 25 %
-budget), with hold repaired by 6,491 buffers. It is now in routing.
+from the port budgets rather than from placement. A second run, with
+per-part budgets that the connection table has since replaced, left the
+worst setup endpoint at +27.5 ps at WC after clock-tree synthesis
+(``flag_set_o`` against a 25 % budget), with hold repaired by 6,491
+buffers.
 
 The pipeline, registers, dump buffer and measurement parts take the
-settings of the accumulator parts. The update store and the measurement
-latches have no port budgets of their own, and the dump buffer has them
-only on the record fields from the pipeline, so their other ports keep
-the 40 % defaults.
+settings of the accumulator parts, and every part takes its port delays
+from the connection table. The accumulator parts and the replica keep
+the budgets they were laid out with, so their layouts still apply.
+
+A finished layout can be timed against the present constraints with
+``make retime-UNIT``, which reads ``6_final.odb`` with
+``syn/constraints.sdc`` in place of the ``6_final.sdc`` saved with the
+layout, and checks all four corners and the routing as ``make pnr-UNIT``
+does. Its report is ``cg_timing_retime.rpt``.
 
 The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out three
 times. The first run used the default settings, and the other two placed
