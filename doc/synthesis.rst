@@ -1822,8 +1822,7 @@ jobs, except the boc6 accumulator runs, which had three.
      - passed
      - 1
    * - ``cg_engine_update``
-     - passed with the default port budgets, in progress with the
-       connection table
+     - passed with the connection table
      - 2
    * - ``cg_engine_acc_boc6``
      - passed with the earlier port budgets of 15 % and 85 %, not laid out
@@ -1910,15 +1909,15 @@ metrics, tap cells included and fillers left out.
      - 2:29:41
      - ``make pnr-cg_engine_acc_pilot``
    * - ``cg_engine_update``
-     - 8,069
-     - 1,184.7
+     - 8,063
+     - 1,184.2
      - 54.0 %
-     - +875.5
-     - +1,192.8
-     - +38.0
-     - +38.1
+     - +383.5
+     - +455.4
+     - +40.5
+     - +39.0
      - 0
-     - 0:26:48
+     - 0:23:53
      - ``make pnr-cg_engine_update``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
@@ -1953,16 +1952,13 @@ accumulators, and at BC they are the feedback paths of the saturation
 flags.
 
 The update store was laid out at the default 45 % utilization and density
-0.60, from an earlier checkout whose engine RTL is the same as today's
-and whose constraints gave every port of this part the default budgets.
-The connection table now gives ``clear_i`` and ``clear_slot_i`` only 20 %
-of the period, so that layout no longer applies and the part is laid out
-again. Detailed
-routing needed six passes (1,544 violations after the first) and 19
-minutes, with a peak of 3.7 GB. Its worst setup
-path runs from ``update_i`` through nine cells into the pending updates,
-against the 40 % input budget. ``syn/config.mk`` keeps the default
-settings for it.
+0.60 with the connection table, which leaves ``clear_i`` and
+``clear_slot_i`` 20 % of the period. Detailed routing needed four passes
+(1,511 violations after the first) and 17 minutes, with a peak of 3.0 GB.
+Its worst setup path at WC runs from ``clear_slot_i`` through five cells
+into the overrun flag. ``make retime-cg_engine_update`` on the same
+database gives the same four slacks. ``syn/config.mk`` keeps the default
+settings for this part.
 
 The first run of the pipeline part used the port budgets from before its
 outputs to the registers and the dump buffer got their own. After
