@@ -1557,16 +1557,16 @@ must arrive by 60 %.
      - 50
      - 90
    * - measurements ``read_data_o``
-     - 70
+     - 73
      - 0
      - registers ``meas_i``
-     - 30
+     - 27
      - 100
    * - measurements ``read_data_o``
-     - 70
+     - 73
      - 0
      - engine top ``meas_rd_data_q``
-     - 30
+     - 27
      - 100
    * - engine top ``meas_rd_data_q``
      - 30
@@ -1768,7 +1768,7 @@ every port keeps the minimum delay of the defaults above.
    * - ``cg_engine_meas``
      - 14,405
      - 2,184.5
-     - 146.0
+     - 219.3
      - 2,296.1
      - ``make synth-cg_engine_meas``
    * - ``cg_engine_acc_pilot``
@@ -1852,8 +1852,10 @@ jobs, except the boc6 accumulator runs, which had three.
      - queued with the connection table
      - 0
    * - ``cg_engine_meas``
-     - in progress with the connection table, after a first run at 45 %
-       that was stopped in global placement
+     - in progress with ``read_data_o`` due by 70 % of the period rather
+       than the present 73 %, so its database is to be timed with ``make
+       retime-cg_engine_meas``, after a first run at 45 % that was stopped
+       in global placement
      - 2
 
 The runs column counts the runs started, including those in progress.

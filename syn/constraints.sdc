@@ -223,10 +223,10 @@ set part_connections {
     cg_engine_meas {^read_slot_i$} 0.50}
   {cg_corr_engine {^meas_bank_i$} 0.40 0.00
     cg_engine_meas {^read_bank_i$} 0.50}
-  {cg_engine_meas {^read_data_o$} 0.70 0.00
-    cg_engine_regs {^meas_i$} 0.30}
-  {cg_engine_meas {^read_data_o$} 0.70 0.00
-    glue {^meas_rd_data_q$} 0.30}
+  {cg_engine_meas {^read_data_o$} 0.73 0.00
+    cg_engine_regs {^meas_i$} 0.27}
+  {cg_engine_meas {^read_data_o$} 0.73 0.00
+    glue {^meas_rd_data_q$} 0.27}
   {glue {^meas_rd_data_q$} 0.30 0.00
     cg_corr_engine {^meas_rd_data_o$} 0.40}
 
