@@ -473,11 +473,9 @@ the wrappers in ``rtl/common``: ``meta_q``, ``chain_q``, ``mem_q``,
 ``data_q``, ``u_wr_ptr_sync``, ``u_rd_ptr_sync`` and ``u_req_sync``. A gray
 pointer is named by its clock instead, because synthesis merges its top bit
 with the equal bit of the binary pointer. Note that renaming any of them changes the constraints.
-A ``meta_q`` is taken only below an instance, because the dump buffer
-(``cg_engine_dump_buf``) and the tracking loop processor (``cg_tlp``) name
-their record storage ``meta_q`` at their own top level. Inside ``cg_top``
-those two registers still match, so the paths into them are not timed in
-the stitched or whole-top runs.
+Only the synchronizer wrappers name a register ``meta_q``, and the SDC
+stops with an error on a ``meta_q`` whose instance name does not end in
+``sync`` or ``reset``, because such a register would lose its timing.
 A FIFO or bus synchronizer with a missing part stops the SDC with an error,
 and a crossing that loses its exception appears in the timing report.
 

@@ -410,13 +410,17 @@ foreach prefix [cg_prefixes u_req_sync] {
 # A two-flop synchronizer samples a level or a toggle that may change at any time, so the path
 # into its first flop is not timed. This covers the event marks from their pins onwards. The
 # FIFO pointer synchronizers keep their bound above.
-# Only a meta_q below an instance is taken, because the dump buffer and the tracking loop
-# processor name their record storage meta_q at their own top level. Inside cg_top those two
-# registers still match.
+# Only the synchronizer wrappers name a register meta_q, and the check below stops on one that
+# lies outside a synchronizer instance, which would otherwise lose its timing here.
 set first_flop_pins {}
-foreach pin [cg_cell_pins [cg_cells_matching meta_q {[./]meta_q}] D] {
-  if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {
-    lappend first_flop_pins $pin
+foreach cell [cg_cells_matching meta_q {(^|[./])meta_q(\[[0-9]+\])?($|[^a-zA-Z0-9_])}] {
+  if {![regexp {(^|[./])u_[a-z0-9_]*(sync|reset)[./]meta_q} [get_full_name $cell]]} {
+    error "constraints: [get_full_name $cell] is named meta_q outside a synchronizer instance"
+  }
+  foreach pin [cg_cell_pins $cell D] {
+    if {[lsearch -exact $fifo_pointer_syncs [get_full_name $pin]] < 0} {
+      lappend first_flop_pins $pin
+    }
   }
 }
 if {[llength $first_flop_pins] > 0} {

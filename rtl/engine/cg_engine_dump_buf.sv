@@ -23,7 +23,7 @@ module cg_engine_dump_buf #(
   localparam int CountWidth = $clog2(NumSlots + 1);
   localparam logic [SlotWidth-1:0] LastEntry = SlotWidth'(NumSlots - 1);
 
-  cg_engine_pkg::cg_dump_meta_t [NumSlots-1:0] meta_q;
+  cg_engine_pkg::cg_dump_meta_t [NumSlots-1:0] slot_meta_q;
   logic [NumSlots-1:0] occupied_q;
   logic [NumSlots-1:0][SlotWidth-1:0] order_q;
   logic claim_occupied;
@@ -62,7 +62,7 @@ module cg_engine_dump_buf #(
   // Store the record fields with the claim
   always_ff @(posedge clk) begin
     if (meta_valid_i) begin
-      meta_q[meta_slot_i] <= meta_i;
+      slot_meta_q[meta_slot_i] <= meta_i;
     end
   end
 
@@ -99,7 +99,7 @@ module cg_engine_dump_buf #(
   cg_engine_pick #(
       .item_t(cg_engine_pkg::cg_dump_meta_t)
   ) u_meta_pick (
-      .items_i (meta_q),
+      .items_i (slot_meta_q),
       .select_i(cg_engine_pkg::slot_select(head_slot_o)),
       .item_o  (head_meta_o)
   );

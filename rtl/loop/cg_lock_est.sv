@@ -321,7 +321,7 @@ module cg_lock_est #(
   logic [NumChannels-1:0][Cn0Width-1:0] cn0_q;
 
   // Pipeline registers
-  meta_t [LastStage:StageRead] meta_q;
+  meta_t [LastStage:StageRead] stage_meta_q;
   meta_t [LastStage:StageRead+1] meta_d;
   s1_t s1_q;
   s2_t s2_q;
@@ -454,17 +454,17 @@ module cg_lock_est #(
   // Register the prompt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_q[StageRead] <= '0;
+      stage_meta_q[StageRead] <= '0;
       s1_q <= '0;
     end else begin
-      meta_q[StageRead] <= '0;
-      meta_q[StageRead].valid <= take;
-      meta_q[StageRead].tag <= tail_q;
-      meta_q[StageRead].channel <= result_i.channel;
-      meta_q[StageRead].restart <= result_i.restart;
-      meta_q[StageRead].dump_ms <= result_i.dump_ms;
-      meta_q[StageRead].overlay_wipe <= result_i.overlay_wipe;
-      meta_q[StageRead].epoch <= result_i.info.ms_in_code == '0;
+      stage_meta_q[StageRead] <= '0;
+      stage_meta_q[StageRead].valid <= take;
+      stage_meta_q[StageRead].tag <= tail_q;
+      stage_meta_q[StageRead].channel <= result_i.channel;
+      stage_meta_q[StageRead].restart <= result_i.restart;
+      stage_meta_q[StageRead].dump_ms <= result_i.dump_ms;
+      stage_meta_q[StageRead].overlay_wipe <= result_i.overlay_wipe;
+      stage_meta_q[StageRead].epoch <= result_i.info.ms_in_code == '0;
       s1_q.y_i <= result_i.prompt_i;
       s1_q.y_q <= result_i.prompt_q;
       s1_q.exponent <= result_i.exponent;
@@ -483,8 +483,8 @@ module cg_lock_est #(
   end
 
   // Restart the window and add the prompt to the sums
-  assign clear = meta_q[StageSum].restart
-      || (s2_q.window.elapsed != '0 && s2_q.window.window_ms != meta_q[StageSum].dump_ms);
+  assign clear = stage_meta_q[StageSum].restart
+      || (s2_q.window.elapsed != '0 && s2_q.window.window_ms != stage_meta_q[StageSum].dump_ms);
 
   always_comb begin
     logic signed [PromptWidth-1:0] prompt_i;
@@ -497,7 +497,7 @@ module cg_lock_est #(
 
     // While the overlay is wiped a negative in-phase rail counts as -1, so the indicator sees a
     // loop that settles half a cycle off.
-    if (meta_q[StageSum].overlay_wipe && s2_q.y_i < 0) begin
+    if (stage_meta_q[StageSum].overlay_wipe && s2_q.y_i < 0) begin
       s3_d.diff = -$signed(s2_q.p_i + s2_q.p_q);
     end else begin
       s3_d.diff = s2_q.p_i - s2_q.p_q;
@@ -505,7 +505,7 @@ module cg_lock_est #(
     s3_d.sums.sum_i = (clear ? '0 : s2_q.sums.sum_i) + SumWidth'(prompt_i);
     s3_d.sums.sum_q = (clear ? '0 : s2_q.sums.sum_q) + SumWidth'(prompt_q);
     s3_d.block_count = (clear ? '0 : s2_q.window.block_count) + CountWidth'(1);
-    s3_d.elapsed = (clear ? '0 : s2_q.window.elapsed) + ElapsedWidth'(meta_q[StageSum].dump_ms);
+    s3_d.elapsed = (clear ? '0 : s2_q.window.elapsed) + ElapsedWidth'(stage_meta_q[StageSum].dump_ms);
     s3_d.second_dump = !clear && s2_q.window.elapsed != '0;
     s3_d.wbp = clear ? '0 : s2_q.window.wbp;
   end
@@ -536,8 +536,8 @@ module cg_lock_est #(
 
   // Finish the wideband power and find the end of the block and the window
   assign window_end = s4_q.second_dump
-      && s4_q.elapsed >= ElapsedWidth'(cfg_q[meta_q[StageWrite].tag].cn0_ms);
-  assign block_end = window_end || (!meta_q[StageWrite].overlay_wipe && meta_q[StageWrite].epoch);
+      && s4_q.elapsed >= ElapsedWidth'(cfg_q[stage_meta_q[StageWrite].tag].cn0_ms);
+  assign block_end = window_end || (!stage_meta_q[StageWrite].overlay_wipe && stage_meta_q[StageWrite].epoch);
 
   always_comb begin
     s5_d.sums = s4_q.sums;
@@ -547,14 +547,14 @@ module cg_lock_est #(
 
   // Read the block totals on the take and write them back
   // Takes are IssueGap cycles apart, so the write of one dump never meets the read of the next.
-  assign block_we  = clearing_q || meta_q[StageWrite].valid;
+  assign block_we  = clearing_q || stage_meta_q[StageWrite].valid;
   assign block_req = block_we || take;
 
   always_comb begin
     if (clearing_q) begin
       block_addr = clear_row_q;
-    end else if (meta_q[StageWrite].valid) begin
-      block_addr = meta_q[StageWrite].channel;
+    end else if (stage_meta_q[StageWrite].valid) begin
+      block_addr = stage_meta_q[StageWrite].channel;
     end else begin
       block_addr = result_i.channel;
     end
@@ -567,7 +567,7 @@ module cg_lock_est #(
       block_wdata.window.wbp = block_end ? '0 : s5_d.wbp;
       block_wdata.window.block_count = block_end ? '0 : s5_d.block_count;
       block_wdata.window.elapsed = window_end ? '0 : s4_q.elapsed;
-      block_wdata.window.window_ms = meta_q[StageWrite].dump_ms;
+      block_wdata.window.window_ms = stage_meta_q[StageWrite].dump_ms;
     end
   end
 
@@ -692,8 +692,8 @@ module cg_lock_est #(
 
   // Add the block to the window, low half first
   always_comb begin
-    acc_old.n = meta_q[StageAccum].window_clear ? '0 : totals_rdata.n;
-    acc_old.d = meta_q[StageAccum].window_clear ? '0 : totals_rdata.d;
+    acc_old.n = stage_meta_q[StageAccum].window_clear ? '0 : totals_rdata.n;
+    acc_old.d = stage_meta_q[StageAccum].window_clear ? '0 : totals_rdata.d;
     {s14_d.n_carry, s14_d.n_low} = {1'b0, s13_q.n[PowerSplit-1:0]}
         + {1'b0, acc_old.n[PowerSplit-1:0]};
     {s14_d.d_carry, s14_d.d_low} = {1'b0, s13_q.d[PowerSplit-1:0]}
@@ -714,20 +714,20 @@ module cg_lock_est #(
   // Write the window totals back
   // A window cleared by a dump inside a block is written back as empty at once, because the
   // next block end reads the totals without the clear.
-  assign accum_keep = meta_q[StageAccum+1].block_end && !meta_q[StageAccum+1].window_end;
+  assign accum_keep = stage_meta_q[StageAccum+1].block_end && !stage_meta_q[StageAccum+1].window_end;
 
-  assign totals_read = meta_q[StageAccum-1].valid;
-  assign totals_write = meta_q[StageAccum+1].valid
-      && (meta_q[StageAccum+1].block_end || meta_q[StageAccum+1].window_clear);
+  assign totals_read = stage_meta_q[StageAccum-1].valid;
+  assign totals_write = stage_meta_q[StageAccum+1].valid
+      && (stage_meta_q[StageAccum+1].block_end || stage_meta_q[StageAccum+1].window_clear);
   assign totals_req = clearing_q || totals_read || totals_write;
 
   always_comb begin
     if (clearing_q) begin
       totals_addr = clear_row_q;
     end else if (totals_write) begin
-      totals_addr = meta_q[StageAccum+1].channel;
+      totals_addr = stage_meta_q[StageAccum+1].channel;
     end else begin
-      totals_addr = meta_q[StageAccum-1].channel;
+      totals_addr = stage_meta_q[StageAccum-1].channel;
     end
   end
 
@@ -788,7 +788,7 @@ module cg_lock_est #(
   ) u_ratio_div (
       .clk    (clk),
       .rst_n  (rst_n),
-      .valid_i(meta_q[StageDivide].valid),
+      .valid_i(stage_meta_q[StageDivide].valid),
       .num_i  (ratio_q.num),
       .den_i  (ratio_q.den),
       .quot_o (ratio_quot)
@@ -800,15 +800,15 @@ module cg_lock_est #(
   ) u_pli_div (
       .clk    (clk),
       .rst_n  (rst_n),
-      .valid_i(meta_q[StageDivide].valid),
+      .valid_i(stage_meta_q[StageDivide].valid),
       .num_i  (pli_div_q[StageDivide].num),
       .den_i  (pli_div_q[StageDivide].den),
       .quot_o (pli_quot)
   );
 
   // Look up the logarithm and form the instantaneous PLI
-  assign exp_final = ratio_quot[QuotBits-1] ? meta_q[StageLog].exp_diff
-      : meta_q[StageLog].exp_diff - ExpDiffWidth'(1);
+  assign exp_final = ratio_quot[QuotBits-1] ? stage_meta_q[StageLog].exp_diff
+      : stage_meta_q[StageLog].exp_diff - ExpDiffWidth'(1);
   assign log_index = ratio_quot[QuotBits-1] ? ratio_quot[FracWidth-1-:IndexWidth]
       : ratio_quot[FracWidth-2-:IndexWidth];
   assign pli_mag = pli_quot[QuotBits-1:1];
@@ -816,23 +816,23 @@ module cg_lock_est #(
   always_comb begin
     logic [3:0] shift;
 
-    shift = cfg_q[meta_q[StageLog].tag].pli_shift;
+    shift = cfg_q[stage_meta_q[StageLog].tag].pli_shift;
     s32_d.scaled = DbWidth'(exp_final) * DbWidth'(Log2Db);
     s32_d.log = Log[log_index];
-    s32_d.offset = Offset[meta_q[StageLog].dump_ms];
-    s32_d.cn0_offset = cfg_q[meta_q[StageLog].tag].cn0_offset;
-    if (meta_q[StageLog].pli_zero) begin
+    s32_d.offset = Offset[stage_meta_q[StageLog].dump_ms];
+    s32_d.cn0_offset = cfg_q[stage_meta_q[StageLog].tag].cn0_offset;
+    if (stage_meta_q[StageLog].pli_zero) begin
       s32_d.inst = '0;
-    end else if (meta_q[StageLog].pli_negative) begin
+    end else if (stage_meta_q[StageLog].pli_negative) begin
       s32_d.inst = -$signed(pli_mag);
     end else begin
       s32_d.inst = pli_mag[Q15Width-1] ? Q15Width'({1'b0, {(Q15Width - 1) {1'b1}}}) : pli_mag;
     end
-    s32_d.pli_old = meta_q[StageLog].restart ? '0 : pli_q[meta_q[StageLog].channel];
-    if (shift < 4'(PliWeightWidth - 1) && PliWeightWidth'(meta_q[StageLog].dump_ms) > (PliWeightWidth'(1) << shift)) begin
+    s32_d.pli_old = stage_meta_q[StageLog].restart ? '0 : pli_q[stage_meta_q[StageLog].channel];
+    if (shift < 4'(PliWeightWidth - 1) && PliWeightWidth'(stage_meta_q[StageLog].dump_ms) > (PliWeightWidth'(1) << shift)) begin
       s32_d.weight = PliWeightWidth'(1) << shift;
     end else begin
-      s32_d.weight = PliWeightWidth'(meta_q[StageLog].dump_ms);
+      s32_d.weight = PliWeightWidth'(stage_meta_q[StageLog].dump_ms);
     end
   end
 
@@ -849,19 +849,19 @@ module cg_lock_est #(
   // Filter the PLI
   // The step can need 17 bits, but the sum stays between the old value and the instantaneous one,
   // so it is formed modulo 2^16.
-  assign pli_step = Q15Width'(s33_q.product >>> cfg_q[meta_q[StageFilter].tag].pli_shift);
+  assign pli_step = Q15Width'(s33_q.product >>> cfg_q[stage_meta_q[StageFilter].tag].pli_shift);
 
   always_comb begin
     s34_d.x = s33_q.x;
     s34_d.pli = s33_q.pli_old + pli_step;
-    s34_d.phase_lock = s34_d.pli > cfg_q[meta_q[StageFilter].tag].pli_thresh;
+    s34_d.phase_lock = s34_d.pli > cfg_q[stage_meta_q[StageFilter].tag].pli_thresh;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pli_q <= '0;
-    end else if (meta_q[StageFilter].valid) begin
-      pli_q[meta_q[StageFilter].channel] <= s34_d.pli;
+    end else if (stage_meta_q[StageFilter].valid) begin
+      pli_q[stage_meta_q[StageFilter].channel] <= s34_d.pli;
     end
   end
 
@@ -874,25 +874,25 @@ module cg_lock_est #(
   assign rounded = round_db(s34_q.x);
 
   always_comb begin
-    if (meta_q[StageRound].ratio_zero || rounded < 0) begin
+    if (stage_meta_q[StageRound].ratio_zero || rounded < 0) begin
       s35_d.cn0_calc = '0;
-    end else if (meta_q[StageRound].ratio_full || rounded > (DbWidth - DbFracBits + 1)'(Cn0Max)) begin
+    end else if (stage_meta_q[StageRound].ratio_full || rounded > (DbWidth - DbFracBits + 1)'(Cn0Max)) begin
       s35_d.cn0_calc = Cn0Width'(Cn0Max);
     end else begin
       s35_d.cn0_calc = Cn0Width'(rounded);
     end
-    s35_d.cn0_old = meta_q[StageRound].restart ? '0 : cn0_q[meta_q[StageRound].channel];
+    s35_d.cn0_old = stage_meta_q[StageRound].restart ? '0 : cn0_q[stage_meta_q[StageRound].channel];
     s35_d.pli = s34_q.pli;
     s35_d.phase_lock = s34_q.phase_lock;
   end
 
   // Hold the C/N0 and set the lock flags
-  assign cn0_valid = meta_q[LastStage].window_end && !meta_q[LastStage].no_value;
+  assign cn0_valid = stage_meta_q[LastStage].window_end && !stage_meta_q[LastStage].no_value;
   assign cn0_new   = cn0_valid ? s35_q.cn0_calc : s35_q.cn0_old;
 
   always_comb begin
     fields.lock[0] = s35_q.phase_lock;
-    fields.lock[1] = cn0_new >= cfg_q[meta_q[LastStage].tag].cn0_thresh;
+    fields.lock[1] = cn0_new >= cfg_q[stage_meta_q[LastStage].tag].cn0_thresh;
     fields.cn0_valid = cn0_valid;
     fields.cn0 = cn0_new;
     fields.pli = s35_q.pli;
@@ -901,8 +901,8 @@ module cg_lock_est #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cn0_q <= '0;
-    end else if (meta_q[LastStage].valid) begin
-      cn0_q[meta_q[LastStage].channel] <= cn0_new;
+    end else if (stage_meta_q[LastStage].valid) begin
+      cn0_q[stage_meta_q[LastStage].channel] <= cn0_new;
     end
   end
 
@@ -915,9 +915,9 @@ module cg_lock_est #(
       if (take) begin
         done_q[tail_q] <= 1'b0;
       end
-      if (meta_q[LastStage].valid) begin
-        fields_q[meta_q[LastStage].tag] <= fields;
-        done_q[meta_q[LastStage].tag]   <= 1'b1;
+      if (stage_meta_q[LastStage].valid) begin
+        fields_q[stage_meta_q[LastStage].tag] <= fields;
+        done_q[stage_meta_q[LastStage].tag]   <= 1'b1;
       end
     end
   end
@@ -935,7 +935,7 @@ module cg_lock_est #(
   // Advance the dump fields and record the flags of each stage
   always_comb begin
     for (int stage = StageRead + 1; stage <= LastStage; stage++) begin
-      meta_d[stage] = meta_q[stage-1];
+      meta_d[stage] = stage_meta_q[stage-1];
     end
     meta_d[StageWrite].pli_zero = s3_q.power == '0;
     meta_d[StageWrite].pli_negative = s3_q.diff < 0;
@@ -950,7 +950,7 @@ module cg_lock_est #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_q[LastStage:StageRead+1] <= '0;
+      stage_meta_q[LastStage:StageRead+1] <= '0;
       s2_q <= '0;
       s3_q <= '0;
       s4_q <= '0;
@@ -971,7 +971,7 @@ module cg_lock_est #(
       s34_q <= '0;
       s35_q <= '0;
     end else begin
-      meta_q[LastStage:StageRead+1] <= meta_d;
+      stage_meta_q[LastStage:StageRead+1] <= meta_d;
       s2_q <= s2_d;
       s3_q <= s3_d;
       s4_q <= s4_d;
@@ -1022,11 +1022,11 @@ module cg_lock_est #(
   else $error("result buffer overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[LastStage].valid |-> !done_q[meta_q[LastStage].tag] && fill_q != '0)
-  else $error("entry %0d finished twice or while free", meta_q[LastStage].tag);
+                   stage_meta_q[LastStage].valid |-> !done_q[stage_meta_q[LastStage].tag] && fill_q != '0)
+  else $error("entry %0d finished twice or while free", stage_meta_q[LastStage].tag);
 
   // Use each state RAM port once per cycle
-  assert property (@(posedge clk) disable iff (!rst_n) !(take && meta_q[StageWrite].valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && stage_meta_q[StageWrite].valid))
   else $error("block RAM read and write in one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(totals_read && totals_write))
@@ -1034,26 +1034,26 @@ module cg_lock_est #(
 
   // Never see a wideband power below the narrowband power
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageAccum-1].valid && meta_q[StageAccum-1].block_end
+                   stage_meta_q[StageAccum-1].valid && stage_meta_q[StageAccum-1].block_end
                    |-> d_high_borrow == '0)
-  else $error("negative ratio denominator on channel %0d", meta_q[StageAccum-1].channel);
+  else $error("negative ratio denominator on channel %0d", stage_meta_q[StageAccum-1].channel);
 
   // Divide only normalized mantissas
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageDivide].valid && !meta_q[StageDivide].pli_zero
+                   stage_meta_q[StageDivide].valid && !stage_meta_q[StageDivide].pli_zero
                    |-> pli_div_q[StageDivide].den[MantWidth-1]
                        && pli_div_q[StageDivide].num <= pli_div_q[StageDivide].den)
   else $error("PLI division out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageDivide].valid && meta_q[StageDivide].window_end
-                   && !meta_q[StageDivide].ratio_zero && !meta_q[StageDivide].ratio_full
+                   stage_meta_q[StageDivide].valid && stage_meta_q[StageDivide].window_end
+                   && !stage_meta_q[StageDivide].ratio_zero && !stage_meta_q[StageDivide].ratio_full
                    |-> ratio_q.num[MantWidth-1] && ratio_q.den[MantWidth-1])
   else $error("C/N0 division of unnormalized mantissas");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meta_q[StageLog].valid && meta_q[StageLog].window_end
-                   && !meta_q[StageLog].ratio_zero && !meta_q[StageLog].ratio_full
+                   stage_meta_q[StageLog].valid && stage_meta_q[StageLog].window_end
+                   && !stage_meta_q[StageLog].ratio_zero && !stage_meta_q[StageLog].ratio_full
                    |-> ratio_quot >= QuotBits'(1 << (QuotBits - 2)))
   else $error("C/N0 quotient %0h below range", ratio_quot);
 

@@ -89,7 +89,7 @@ module cg_tlp #(
   logic [NumContexts-1:0] done_q;
   context_t head_q;
   context_t tail_q;
-  meta_t [NumContexts-1:0] meta_q;
+  meta_t [NumContexts-1:0] context_meta_q;
   mode_t [NumContexts-1:0] mode_q;
   logic [NumContexts-1:0][ExponentWidth-1:0] exponent_q;
 
@@ -232,7 +232,7 @@ module cg_tlp #(
   always_comb begin
     conflict = 1'b0;
     for (int index = 0; index < NumContexts; index++) begin
-      if (busy_q[index] && !done_q[index] && meta_q[index].channel == dump_i.channel) begin
+      if (busy_q[index] && !done_q[index] && context_meta_q[index].channel == dump_i.channel) begin
         conflict = 1'b1;
       end
     end
@@ -265,7 +265,7 @@ module cg_tlp #(
   // Keep the dump fields of the context
   always_ff @(posedge clk) begin
     if (take) begin
-      meta_q[tail_q] <= '{
+      context_meta_q[tail_q] <= '{
           channel: dump_i.channel,
           sample : dump_i.sample,
           cmd_seq: dump_i.cmd_seq,
@@ -306,11 +306,11 @@ module cg_tlp #(
 
   // Read the loop state, cleared by a restart
   assign loading = start_q[0];
-  assign loading_channel = meta_q[loading.context_index].channel;
-  assign loading_restart = meta_q[loading.context_index].restart;
-  assign loading_coast = meta_q[loading.context_index].state == StateWidth'(CH_REACQ);
-  assign loading_mode = meta_q[loading.context_index].tlp_mode;
-  assign loading_bank = meta_q[loading.context_index].coef_bank;
+  assign loading_channel = context_meta_q[loading.context_index].channel;
+  assign loading_restart = context_meta_q[loading.context_index].restart;
+  assign loading_coast = context_meta_q[loading.context_index].state == StateWidth'(CH_REACQ);
+  assign loading_mode = context_meta_q[loading.context_index].tlp_mode;
+  assign loading_bank = context_meta_q[loading.context_index].coef_bank;
   assign load_state = loading.valid && phase_q == PhaseState;
   assign load_rails = loading.valid && phase_q == PhaseRails;
 
@@ -327,7 +327,7 @@ module cg_tlp #(
       .rd_channel_i(dump_i.channel),
       .rd_state_o  (stored_state),
       .wr_valid_i  (retire),
-      .wr_channel_i(meta_q[retire_context].channel),
+      .wr_channel_i(context_meta_q[retire_context].channel),
       .wr_state_i  (retire_state)
   );
 
@@ -375,8 +375,8 @@ module cg_tlp #(
   always_comb begin
     coef_done           = '0;
     coef_done.valid     = pop;
-    coef_done.channel   = meta_q[head_q].channel;
-    coef_done.coef_bank = meta_q[head_q].coef_bank;
+    coef_done.channel   = context_meta_q[head_q].channel;
+    coef_done.coef_bank = context_meta_q[head_q].coef_bank;
   end
 
   cg_tlp_coef #(
@@ -603,11 +603,11 @@ module cg_tlp #(
 
   always_comb begin
     result_o                    = '0;
-    result_o.channel            = meta_q[head_q].channel;
-    result_o.sample             = meta_q[head_q].sample;
-    result_o.cmd_seq            = meta_q[head_q].cmd_seq;
-    result_o.restart            = meta_q[head_q].restart;
-    result_o.closed_loop        = meta_q[head_q].tlp_mode[ModeClosedLoop];
+    result_o.channel            = context_meta_q[head_q].channel;
+    result_o.sample             = context_meta_q[head_q].sample;
+    result_o.cmd_seq            = context_meta_q[head_q].cmd_seq;
+    result_o.restart            = context_meta_q[head_q].restart;
+    result_o.closed_loop        = context_meta_q[head_q].tlp_mode[ModeClosedLoop];
     result_o.exponent           = exponent_q[head_q];
     result_o.prompt_i           = view[head_q].prompt_i;
     result_o.prompt_q           = view[head_q].prompt_q;
@@ -617,18 +617,18 @@ module cg_tlp #(
     result_o.carr_freq          = view[head_q].carr_freq;
     result_o.code_freq          = view[head_q].code_freq;
     result_o.carr_step          = view[head_q].carr_step;
-    result_o.dump_ms            = meta_q[head_q].dump_ms;
-    result_o.overlay_wipe       = meta_q[head_q].overlay_wipe;
+    result_o.dump_ms            = context_meta_q[head_q].dump_ms;
+    result_o.overlay_wipe       = context_meta_q[head_q].overlay_wipe;
 
-    result_o.info.state         = meta_q[head_q].state;
-    result_o.info.ms_in_code    = meta_q[head_q].ms_in_code;
-    result_o.info.overlay_index = meta_q[head_q].overlay_index;
-    result_o.info.overlay_bit   = meta_q[head_q].overlay_bit;
-    result_o.info.code_ms       = meta_q[head_q].code_ms;
-    result_o.info.overlay_len   = meta_q[head_q].overlay_len;
-    result_o.info.off_ve        = meta_q[head_q].off_ve;
-    result_o.info.off_vl        = meta_q[head_q].off_vl;
-    result_o.info.saturated     = meta_q[head_q].saturated;
+    result_o.info.state         = context_meta_q[head_q].state;
+    result_o.info.ms_in_code    = context_meta_q[head_q].ms_in_code;
+    result_o.info.overlay_index = context_meta_q[head_q].overlay_index;
+    result_o.info.overlay_bit   = context_meta_q[head_q].overlay_bit;
+    result_o.info.code_ms       = context_meta_q[head_q].code_ms;
+    result_o.info.overlay_len   = context_meta_q[head_q].overlay_len;
+    result_o.info.off_ve        = context_meta_q[head_q].off_ve;
+    result_o.info.off_vl        = context_meta_q[head_q].off_vl;
+    result_o.info.saturated     = context_meta_q[head_q].saturated;
     result_o.info.ve_i          = view[head_q].rail_ve_i;
     result_o.info.ve_q          = view[head_q].rail_ve_q;
     result_o.info.p_i           = view[head_q].rail_p_i;
@@ -688,7 +688,7 @@ module cg_tlp #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      load_state && context_t'(index) != loading.context_index |->
                      !(busy_q[index] && !done_q[index] &&
-                       meta_q[index].channel == loading_channel))
+                       context_meta_q[index].channel == loading_channel))
     else $error("tlp: channel %0d state read while context %0d owns it", loading_channel, index);
   end
 
