@@ -202,6 +202,14 @@ void Synth::next(int8_t &adc_i, int8_t &adc_q) {
   };
   adc_i = quantize(re);
   adc_q = quantize(im);
+
+  // Take a fixed sample in place of the sum
+  const auto fixed = fixed_.find(k);
+  if (fixed != fixed_.end()) {
+    adc_i = fixed->second.first;
+    adc_q = fixed->second.second;
+    fixed_.erase(fixed);
+  }
 }
 
 HandoffPosition Synth::position_at(int sat_index, uint64_t k) const {

@@ -3,7 +3,9 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <random>
+#include <utility>
 #include <vector>
 
 namespace tb {
@@ -133,6 +135,10 @@ class Synth {
   double noise_sigma() const { return noise_sigma_; }
   void set_noise_enabled(bool on) { noise_on_ = on; }
 
+  // Replace the rails of one synth sample that has not been drawn yet. The
+  // noise is still drawn for it, so every later sample stays as it was.
+  void set_sample(uint64_t k, int8_t adc_i, int8_t adc_q) { fixed_[k] = {adc_i, adc_q}; }
+
   // Next ADC sample, 8-bit two's complement on each rail
   void next(int8_t &adc_i, int8_t &adc_q);
   uint64_t index() const { return index_; }
@@ -160,6 +166,7 @@ class Synth {
   double dc_i_ = 0.0;
   double dc_q_ = 0.0;
   uint64_t adc_clips_ = 0;
+  std::map<uint64_t, std::pair<int8_t, int8_t>> fixed_;
   double noise_sigma_ = 20.0;
   bool noise_on_ = true;
   uint64_t index_ = 0;

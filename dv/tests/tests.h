@@ -99,6 +99,10 @@ void test_fe_notch_two_cw(Harness &h);
 void test_fe_jammer_saturation(Harness &h);
 void test_fe_stage_bypass(Harness &h);
 void test_fe_reset_adc_notch(Harness &h);
+void test_fe_blank_auto_burst(Harness &h);
+void test_fe_blank_auto_low_start(Harness &h);
+void test_fe_blank_commit_restart(Harness &h);
+void test_fe_blank_auto_random(Harness &h);
 
 // Closed tracking loops
 void test_loops_galileo_lock(Harness &h);
