@@ -262,13 +262,28 @@ write to it clears it (see `Register timing of the front end`_ for the
 sample that the write belongs to). ``REQ_CLIPS`` behaves the same way. The
 hold counter is cleared while the blanker is off.
 
-With ``FE_STAGE.blank_auto`` set, ``t`` is taken from the AGC statistics at
-the end of every window (see below) as
-``min(4095, (mean * BLANK_AUTO.factor) >>> 2)``, where ``mean`` is the sum of
-the blanker output magnitudes over the window shifted right by the window
-exponent ``W``. Before the first window ends after the auto threshold is
-turned on, and whenever ``blank_auto`` is clear, ``t`` is
-``BLANK_CTRL.threshold``. ``BLANK_THRESH`` reads the threshold in force.
+With ``FE_STAGE.blank_auto`` set, ``t`` follows the samples that the blanker
+passes. Over each window of the AGC statistics (see
+`AGC statistics and gain loop`_) the blanker adds the magnitudes ``m`` of the
+samples it passes (not blanked) into ``s`` and counts those samples in ``c``.
+At the end of the window it forms the new threshold:
+
+.. code-block:: text
+
+   if c > 0:   t = min(4095, ((s / c) * BLANK_AUTO.factor) >>> 2)
+   else:       t = min(4095, 2 * t + 1)
+
+Here ``s / c`` is the integer quotient, rounded toward zero, and ``t`` on the
+right is the threshold in force on the last sample of the window. The new
+threshold is in force from the first sample of the next window. A window in
+which every sample is blanked therefore doubles the threshold, and the +1
+lets a threshold of 0 rise, so a threshold below the noise climbs back
+within a few windows.
+
+Every commit restarts the automatic threshold, so ``t`` is
+``BLANK_CTRL.threshold`` from the committed sample until the first window
+after the commit ends. It is also ``BLANK_CTRL.threshold`` whenever
+``blank_auto`` is clear. ``BLANK_THRESH`` reads the threshold in force.
 
 At the end of every window, when the number of samples blanked in that
 window is larger than ``BLANK_AUTO.rate_limit``, ``BLANK_RATE`` is raised.
@@ -526,7 +541,9 @@ makes all staged settings take effect together on one sample:
   ``FE_APPLY``
 
 Every stage then uses the new settings from that sample on, and the sample
-with index ``FE_APPLIED`` is the first one. A commit is pending from the
+with index ``FE_APPLIED`` is the first one. The commit also restarts the AGC
+window and the automatic blanker threshold on that sample (see
+`Pulse blanker`_). A commit is pending from the
 write until its sample has left the chain, and ``FE_STATUS[3]`` reads 1
 meanwhile. A write of ``FE_COMMIT[1]`` cancels a pending commit. While a
 commit is pending, writes to staged registers, to ``FE_APPLY`` and a second
