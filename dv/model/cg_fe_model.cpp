@@ -328,7 +328,8 @@ void FrontEndModel::take_commit() {
   window_low_ = 0;
   window_blanked_ = 0;
   window_magnitude_ = 0;
-  if (!(old.stage & kStageBlankAuto) && (active_.stage & kStageBlankAuto)) auto_valid_ = false;
+  window_passed_ = 0;
+  auto_valid_ = false;
 
   for (int n = 0; n < 2; ++n) {
     if (notch_mode(old, n) == 0 && notch_mode(active_, n) != 0) notches_.start(n, active_.notch_init[n], irq_);
@@ -483,10 +484,16 @@ void FrontEndModel::end_window() {
     }
   }
 
-  // Automatic blanker threshold and rate
-  const uint64_t mean = window_magnitude_ >> w;
+  // Automatic blanker threshold from the passed samples, or twice the one in
+  // force when the window passed none
   const uint64_t factor = active_.blank_auto & 0xFF;
-  auto_threshold_ = static_cast<uint32_t>(std::min<uint64_t>(4095, (mean * factor) >> 2));
+  uint64_t next = 0;
+  if (window_passed_ > 0) {
+    next = ((window_magnitude_ / window_passed_) * factor) >> 2;
+  } else {
+    next = 2 * uint64_t(threshold_in_force()) + 1;
+  }
+  auto_threshold_ = static_cast<uint32_t>(std::min<uint64_t>(4095, next));
   if (active_.stage & kStageBlankAuto) auto_valid_ = true;
   if (window_blanked_ > (active_.blank_auto >> 16)) irq_ |= kIrqBlankRate;
 
@@ -495,6 +502,7 @@ void FrontEndModel::end_window() {
   window_low_ = 0;
   window_blanked_ = 0;
   window_magnitude_ = 0;
+  window_passed_ = 0;
 }
 
 void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
@@ -533,10 +541,12 @@ void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
     q = 0;
     blank_count_ = saturating_increment(blank_count_);
     ++window_blanked_;
+  } else {
+    window_magnitude_ += static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
+    ++window_passed_;
   }
   t.blank_i = i;
   t.blank_q = q;
-  window_magnitude_ += static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
 
   // Notch 1, then notch 2 on its output
   notches_.step(active_, i, q, irq_);

@@ -5,6 +5,8 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <random>
 #include <vector>
 
@@ -374,6 +376,272 @@ void test_dc_bias() {
         "DC estimate %.3f away from the twin on I, %.3f on Q", exact_i - twin_i, exact_q - twin_q);
 }
 
+// Registers of the blanker cases
+constexpr uint32_t kFeApply = 0x214;
+constexpr uint32_t kBlankCtrl = 0x230;
+constexpr uint32_t kBlankAuto = 0x234;
+constexpr uint32_t kBlankCount = 0x238;
+constexpr uint32_t kBlankThresh = 0x23C;
+constexpr uint32_t kBlankWindow = 0x240;
+constexpr uint32_t kAgcCtrl = 0x250;
+constexpr uint32_t kAutoStage = 0x6;
+constexpr uint32_t kWindowExponent = 8;
+constexpr uint32_t kWindow = 1u << kWindowExponent;
+
+// Threshold on noise of 20 ADC LSB per rail with factor 16: four times the
+// mean of max(|i|, |q|), 4 * 361, and four window deviations either side
+constexpr uint32_t kNoiseThreshold = 1444;
+constexpr uint32_t kNoiseBand = 200;
+constexpr uint32_t kQuietWindow = 42;
+
+bool near_noise(uint32_t t) { return t + kNoiseBand >= kNoiseThreshold && t <= kNoiseThreshold + kNoiseBand; }
+
+uint32_t read(const cg::FrontEndModel &model, uint32_t addr) {
+  uint32_t data = 0;
+  model.read(addr, data);
+  return data;
+}
+
+// The blanker with the automatic threshold written out from the rule on its
+// own, for a chain with every other stage off
+class BlankerRule {
+ public:
+  void commit(uint32_t threshold, uint32_t hold, uint32_t factor, uint32_t exponent) {
+    threshold_ = threshold;
+    hold_setting_ = hold;
+    factor_ = factor;
+    window_ = 1u << exponent;
+    t_ = threshold;
+    sum_ = 0;
+    passed_ = 0;
+    position_ = 0;
+  }
+
+  // One ADC sample; true when it is blanked
+  bool step(int8_t adc_i, int8_t adc_q) {
+    const uint32_t m = static_cast<uint32_t>(std::max(std::abs(16 * adc_i), std::abs(16 * adc_q)));
+    bool blanked = false;
+    if (m > t_) {
+      blanked = true;
+      hold_ = hold_setting_;
+    } else if (hold_ > 0) {
+      blanked = true;
+      --hold_;
+    }
+    if (!blanked) {
+      sum_ += m;
+      ++passed_;
+    }
+    if (++position_ == window_) {
+      const uint64_t next = passed_ > 0 ? (sum_ / passed_) * factor_ / 4 : 2 * uint64_t(t_) + 1;
+      t_ = static_cast<uint32_t>(std::min<uint64_t>(4095, next));
+      sum_ = 0;
+      passed_ = 0;
+      position_ = 0;
+    }
+    return blanked;
+  }
+
+  uint32_t threshold() const { return t_; }
+
+ private:
+  uint32_t threshold_ = 0, hold_setting_ = 0, factor_ = 0, window_ = 256;
+  uint32_t t_ = 0, hold_ = 0, position_ = 0, passed_ = 0;
+  uint64_t sum_ = 0;
+};
+
+// Model and rule side by side on one ADC stream; counts samples on which
+// the blanked flag or the threshold differ
+struct BlankerPair {
+  cg::FrontEndModel model;
+  BlankerRule rule;
+  int differ = 0;
+
+  void start(uint32_t threshold, uint32_t hold) {
+    model.write(kBlankCtrl, threshold | (hold << 16));
+    model.write(kBlankAuto, 16u | (0xFFFFu << 16));
+    model.write(kAgcCtrl, kWindowExponent | (16u << 8) | (112u << 16));
+    model.write(kFeStage, kAutoStage);
+    model.write(kFeCommit, 0);
+    rule.commit(threshold, hold, 16, kWindowExponent);
+  }
+
+  void step(int8_t i, int8_t q) {
+    model.step(i, q);
+    const bool blanked = rule.step(i, q);
+    differ += model.taps().blanked != blanked || read(model, kBlankThresh) != rule.threshold();
+  }
+
+  // Threshold and blanked count in the middle of the window after n windows
+  void run_windows(tb::Synth &synth, int windows) {
+    for (uint32_t n = 0; n < windows * kWindow; ++n) {
+      int8_t i = 0, q = 0;
+      synth.next(i, q);
+      step(i, q);
+    }
+  }
+};
+
+// Full windows of fixed samples: a fully blanked window doubles the
+// threshold and adds 1, and the threshold climbs even from 0
+void test_blank_full_window() {
+  BlankerPair pair;
+  pair.start(1000, 0);
+  auto window = [&](int8_t i, int8_t q) {
+    for (uint32_t n = 0; n < kWindow; ++n) pair.step(i, q);
+  };
+
+  // m = 2,000 above 1,000: all blanked, then all passed at 2,001
+  window(125, 0);
+  const uint32_t blanked = read(pair.model, kBlankThresh);
+  const uint32_t blanked_window = read(pair.model, kBlankWindow);
+  window(125, 0);
+  const uint32_t passed = read(pair.model, kBlankThresh);
+  const uint32_t passed_window = read(pair.model, kBlankWindow);
+
+  // Then magnitudes of 320 and 160: mean 240, times 16 / 4
+  for (uint32_t n = 0; n < kWindow; ++n) pair.step(n % 2 == 0 ? 20 : -10, n % 2 == 0 ? -5 : 3);
+  const uint32_t mixed = read(pair.model, kBlankThresh);
+  std::printf("fe_selftest: blanker from 1000 on m = 2000: %u after the blanked window (%u blanked), %u after the "
+              "passed one (%u blanked), %u on m = 320 and 160\n",
+              blanked, blanked_window, passed, passed_window, mixed);
+  check(blanked == 2 * 1000 + 1 && blanked_window == kWindow, "fully blanked window: threshold %g, blanked %g",
+        blanked, blanked_window);
+  check(passed == 4095 && passed_window == 0, "passed window: threshold %g, blanked %g", passed, passed_window);
+  check(mixed == 240 * 16 / 4, "mean 240: threshold %g", mixed);
+
+  // From 0 on m = 1,008 the threshold is 2^k - 1 after k blanked windows
+  // until it passes 1,008, and the next window then passes every sample
+  pair.start(0, 20);
+  int wrong = 0;
+  uint32_t expected = 0;
+  int windows = 0;
+  while (windows < 12) {
+    window(63, -1);
+    ++windows;
+    expected = expected >= 1008 ? std::min(4095u, 1008u * 16 / 4) : 2 * expected + 1;
+    wrong += read(pair.model, kBlankThresh) != expected;
+  }
+  std::printf("fe_selftest: blanker from 0 on m = 1008: %u after %d windows, %d windows off 2^k - 1\n",
+              read(pair.model, kBlankThresh), windows, wrong);
+  check(wrong == 0, "climb from 0: %g windows off the doubling", wrong);
+  check(pair.differ == 0, "full windows: %g samples differ from the rule", pair.differ);
+}
+
+// Noise from a start threshold of 150 with a hold of 20
+void test_blank_low_start() {
+  constexpr int kClimbWindows = 6;
+  for (uint64_t seed : {1, 2, 3}) {
+    tb::Synth synth(seed);
+    BlankerPair pair;
+    pair.start(150, 20);
+    int reached = 0;
+    int left = 0;
+    uint32_t worst_window = 0;
+    char trace[256] = "";
+    for (int n = 1; n <= 16; ++n) {
+      pair.run_windows(synth, 1);
+      const uint32_t t = read(pair.model, kBlankThresh);
+      if (n <= 8) std::snprintf(trace + std::strlen(trace), sizeof trace - std::strlen(trace), " %u", t);
+      if (near_noise(t)) {
+        if (reached == 0) reached = n;
+      } else if (reached > 0 && left == 0) {
+        left = n;
+      }
+      if (n > kClimbWindows + 1) worst_window = std::max(worst_window, read(pair.model, kBlankWindow));
+    }
+    std::printf("fe_selftest: blanker from 150, hold 20, seed %llu: thresholds%s; noise band from window %d, at most "
+                "%u blanked per window after window %d, %d samples off the rule\n",
+                static_cast<unsigned long long>(seed), trace, reached, worst_window, kClimbWindows + 1, pair.differ);
+    check(reached > 0 && reached <= kClimbWindows && left == 0, "start at 150: noise band from window %g, left in %g",
+          reached, left);
+    check(worst_window <= kQuietWindow, "start at 150: %g blanked in a window", worst_window);
+    check(pair.differ == 0, "start at 150: %g samples differ from the rule", pair.differ);
+  }
+}
+
+// Noise, then 600 full-scale samples, then noise alone
+void test_blank_burst() {
+  for (uint64_t seed : {1, 2, 3}) {
+    tb::Synth synth(seed);
+    BlankerPair pair;
+    pair.start(2000, 20);
+    pair.run_windows(synth, 8);
+    const uint32_t before = read(pair.model, kBlankThresh);
+    const uint32_t window_before = read(pair.model, kBlankWindow);
+
+    // The burst starts 100 samples into the ninth window
+    const uint64_t first = synth.index() + 100;
+    for (uint64_t n = 0; n < 600; ++n) synth.set_sample(first + n, n % 2 == 0 ? 127 : -128, n % 2 == 0 ? 120 : -120);
+    // Follow it over the four windows that hold the burst
+    char trace[256] = "";
+    uint32_t full = 0;
+    for (int n = 0; n < 4; ++n) {
+      pair.run_windows(synth, 1);
+      const uint32_t blanked = read(pair.model, kBlankWindow);
+      full += blanked == kWindow;
+      std::snprintf(trace + std::strlen(trace), sizeof trace - std::strlen(trace), " %u (%u)",
+                    read(pair.model, kBlankThresh), blanked);
+    }
+    pair.run_windows(synth, 9);
+    const uint32_t after = read(pair.model, kBlankThresh);
+    const uint32_t window_after = read(pair.model, kBlankWindow);
+    std::printf("fe_selftest: blanker burst, seed %llu: threshold %u before (%u blanked), then%s, %u nine windows "
+                "later (%u blanked), %d samples off the rule\n",
+                static_cast<unsigned long long>(seed), before, window_before, trace, after, window_after, pair.differ);
+    check(near_noise(before) && window_before == 0, "burst: threshold %g before it, %g blanked", before,
+          window_before);
+    check(full >= 1, "burst: %g fully blanked windows", full);
+    check(near_noise(after) && window_after <= kQuietWindow, "burst: threshold %g after it, %g blanked", after,
+          window_after);
+    check(pair.differ == 0, "burst: %g samples differ from the rule", pair.differ);
+  }
+}
+
+// A commit that keeps blank_auto set: the committed sample is compared with
+// BLANK_CTRL.threshold and starts no hold
+void test_blank_commit_restart() {
+  tb::Synth synth(1);
+  BlankerPair pair;
+  pair.start(3000, 0);
+  pair.run_windows(synth, 8);
+  for (int n = 0; n < 100; ++n) {
+    int8_t i = 0, q = 0;
+    synth.next(i, q);
+    pair.step(i, q);
+  }
+  const uint32_t automatic = read(pair.model, kBlankThresh);
+
+  // Stage a hold of 5 and commit it on sample j
+  const uint64_t j = pair.model.next_index() + 20;
+  pair.model.write(kBlankCtrl, 3000 | (5u << 16));
+  pair.model.write(kFeApply, static_cast<uint32_t>(j));
+  pair.model.write(kFeCommit, 1);
+  while (pair.model.next_index() < j - 8) {
+    int8_t i = 0, q = 0;
+    synth.next(i, q);
+    pair.step(i, q);
+  }
+  const uint32_t count_before = read(pair.model, kBlankCount);
+  int wrong = 0;
+  uint32_t threshold_at_j = 0;
+  for (int n = -8; n <= 8; ++n) {
+    if (n == 0) pair.rule.commit(3000, 5, 16, kWindowExponent);
+    const int8_t q = n % 2 == 0 ? 60 : -60;
+    pair.step(125, q);
+    if (n == 0) threshold_at_j = read(pair.model, kBlankThresh);
+    wrong += pair.model.taps().blanked != (n < 0);
+  }
+  const uint32_t count = read(pair.model, kBlankCount) - count_before;
+  std::printf("fe_selftest: commit on sample %llu with the automatic threshold at %u: threshold %u on it, %u blanked "
+              "from j - 8 to j + 8, %d samples off the expected flags\n",
+              static_cast<unsigned long long>(j), automatic, threshold_at_j, count, wrong);
+  check(automatic < 2000 && threshold_at_j == 3000, "commit: automatic threshold %g, %g on the committed sample",
+        automatic, threshold_at_j);
+  check(count == 8 && wrong == 0, "commit: %g blanked, %g samples off the expected flags", count, wrong);
+  check(pair.differ == 0, "commit: %g samples differ from the rule", pair.differ);
+}
+
 }  // namespace
 
 int main() {
@@ -382,6 +650,10 @@ int main() {
   test_notch_figures();
   test_two_cw();
   test_dc_bias();
+  test_blank_full_window();
+  test_blank_low_start();
+  test_blank_burst();
+  test_blank_commit_restart();
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }
