@@ -316,7 +316,10 @@ of the README.
      - high
      - Stage settings are staged and committed on one sample. The commit
        flag travels with that sample, every stage switches when it sees it,
-       and the staged registers are locked until it leaves the chain.
+       and the staged registers are locked until it leaves the chain. The
+       blanker restarts its automatic threshold in the cycle that loads the
+       settings, so the committed sample never meets the old automatic
+       threshold with its new hold.
      - the stage bypass tests of the front-end verification, against the
        model with ``FE_COMMIT`` at a known sample
    * - F4

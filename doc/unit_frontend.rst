@@ -108,8 +108,23 @@ output takes bit 7 of the estimate as a carry to round it. The blanker
 takes the magnitude in its first cycle and decides in its second. It also
 counts its own AGC window, because the automatic threshold has to be ready
 for the first sample of the next window.
-The mean, the product with the factor and the clamp take three cycles after
-the window closes.
+
+At the end of a window the sum of the passed magnitudes and the passed count
+go into a restoring divider that takes two quotient bits per cycle. Every
+window holds exactly ``2^W`` samples, so the passed count is the window
+length less the blanked count. The quotient is at most 2,048, which gives
+12 bits in six cycles, and the product with the factor and the clamp take one
+cycle each. The new threshold is therefore in place nine cycles after the
+compare of the window's last sample, which is the earliest cycle in which
+the next sample can enter the blanker. A window without a passed sample
+sends the doubled threshold through the same clamp.
+
+A commit clears the automatic threshold in the cycle in which the committed
+word enters the blanker and its settings are loaded, so the committed sample
+is already compared with ``BLANK_CTRL.threshold``. A notch that a commit
+turns on restarts its filter state in the cycle that loads its settings as
+well. The window counts of the blanker and the AGC restart one cycle after
+their settings are loaded, which is the first cycle that uses them.
 
 Notch filters
 ~~~~~~~~~~~~~
@@ -515,7 +530,9 @@ Assertions
        settings hold still while a commit is pending, register handshake
    * - ``cg_fe_dc``, ``cg_fe_blank``, ``cg_fe_notch``, ``cg_fe_agc``
      - no sample arrives while the previous one is still being processed,
-       notch band power within 0 to ``2^31``
+       notch band power within 0 to ``2^31``, blanker divider idle when a
+       window closes, and its quotient and remainder exact for the window's
+       sum and count
    * - ``cg_pulse_sync``
      - the toggle changes only for a source pulse, and the pulse is the
        registered change of the synchronized toggle

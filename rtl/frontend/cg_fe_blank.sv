@@ -20,11 +20,20 @@ module cg_fe_blank (
   localparam int ThresholdBits = 12;
   localparam int MinWindow = 8;
   localparam int MaxWindow = 24;
+  localparam int FactorBits = 8;
+  localparam int MaxMagnitude = 2048;
+  localparam int QuotientBits = 12;
+  localparam int DivideSteps = QuotientBits / 2;
+  localparam int StepBits = $clog2(DivideSteps + 1);
+  localparam int ScaledBits = QuotientBits + FactorBits;
 
   typedef logic [MagBits-1:0] mag_t;
   typedef logic [WindowBits-1:0] window_t;
   typedef logic [SumBits-1:0] sum_t;
   typedef logic [ThresholdBits-1:0] threshold_t;
+  typedef logic [QuotientBits-1:0] quotient_t;
+  typedef logic [StepBits-1:0] step_t;
+  typedef logic [ScaledBits-1:0] scaled_t;
 
   cg_pkg::cg_fe_blank_cfg_t                cfg_q;
   logic                                    in_commit_q;
@@ -40,9 +49,14 @@ module cg_fe_blank (
   sum_t                                    sum_q;
   window_t                                 window_count_q;
   logic                                    rate_evt_q;
-  mag_t                                    mean_q;
-  logic                                    mean_valid_q;
-  logic                     [        19:0] scaled_q;
+  sum_t                                    remainder_q;
+  sum_t                                    divisor_q;
+  quotient_t                               quotient_q;
+  step_t                                   steps_q;
+  logic                                    quotient_valid_q;
+  logic                                    empty_q;
+  threshold_t                              last_threshold_q;
+  scaled_t                                 scaled_q;
   logic                                    scaled_valid_q;
   threshold_t                              auto_q;
   logic                                    auto_valid_q;
@@ -51,8 +65,16 @@ module cg_fe_blank (
   threshold_t                              threshold;
   logic                                    hit;
   logic                                    blank;
+  logic                                    closing;
   window_t                                 blanked_next;
+  window_t                                 passed;
   sum_t                                    sum_next;
+  logic                     [   SumBits:0] first_difference;
+  logic                     [   SumBits:0] second_difference;
+  logic                                    first_fits;
+  logic                                    second_fits;
+  sum_t                                    first_rest;
+  sum_t                                    second_rest;
 
   function automatic mag_t magnitude(logic signed [WordBits-1:0] value);
     return value[WordBits-1] ? mag_t'(-value) : mag_t'(value);
@@ -149,7 +171,11 @@ module cg_fe_blank (
   end
 
   // Close the window on its last sample
-  // A committed sample opens a new window, so its statistics start from zero.
+  // A committed sample opens a new window, so its statistics start from zero. Every window therefore
+  // holds exactly 2^W samples, and the passed count is what the blanked count leaves.
+  assign closing = measured_q & ~in_commit_q & (seen_q == last_index);
+  assign passed  = last_index - blanked_next + window_t'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q         <= '0;
@@ -179,33 +205,71 @@ module cg_fe_blank (
     end
   end
 
-  // Derive the automatic threshold
-  // The mean, the product and the clamp take one cycle each after the window closes, well
-  // before the first sample of the next window reaches the compare.
+  // Take two quotient bits per cycle
+  assign first_difference = {1'b0, remainder_q} - {1'b0, divisor_q};
+  assign first_fits = ~first_difference[SumBits];
+  assign first_rest = first_fits ? first_difference[SumBits-1:0] : remainder_q;
+  assign second_difference = {1'b0, first_rest} - {1'b0, divisor_q >> 1};
+  assign second_fits = ~second_difference[SumBits];
+  assign second_rest = second_fits ? second_difference[SumBits-1:0] : first_rest;
+
+  // Divide the passed sum by the passed count
+  // The quotient is at most 2048, so the divisor starts 11 places up and the division ends after
+  // six steps, with the product and the clamp before the next sample can reach the compare.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mean_q         <= '0;
-      mean_valid_q   <= 1'b0;
+      remainder_q      <= '0;
+      divisor_q        <= '0;
+      quotient_q       <= '0;
+      steps_q          <= '0;
+      quotient_valid_q <= 1'b0;
+      empty_q          <= 1'b0;
+      last_threshold_q <= '0;
+    end else begin
+      quotient_valid_q <= steps_q == step_t'(1);
+      if (closing) begin
+        remainder_q      <= sum_next;
+        divisor_q        <= sum_t'(passed) << (QuotientBits - 1);
+        quotient_q       <= '0;
+        steps_q          <= step_t'(DivideSteps);
+        empty_q          <= passed == '0;
+        last_threshold_q <= threshold;
+      end else if (steps_q != '0) begin
+        remainder_q <= second_rest;
+        divisor_q   <= divisor_q >> 2;
+        quotient_q  <= {quotient_q[QuotientBits-3:0], first_fits, second_fits};
+        steps_q     <= steps_q - step_t'(1);
+      end
+    end
+  end
+
+  // Scale the mean, or double the threshold when the whole window was blanked
+  // Both go through the same shift and clamp, so the doubled value is put two places up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       scaled_q       <= '0;
       scaled_valid_q <= 1'b0;
-      auto_q         <= '0;
-      auto_valid_q   <= 1'b0;
     end else begin
-      mean_valid_q   <= 1'b0;
-      scaled_valid_q <= mean_valid_q;
-      if (measured_q && seen_q == last_index && !in_commit_q) begin
-        mean_q       <= mag_t'(sum_next >> window);
-        mean_valid_q <= 1'b1;
+      scaled_valid_q <= quotient_valid_q;
+      if (quotient_valid_q) begin
+        scaled_q <= empty_q ? scaled_t'({last_threshold_q, 1'b1, 2'b00}) :
+            scaled_t'(quotient_q) * scaled_t'(cfg_q.factor);
       end
-      if (mean_valid_q) begin
-        scaled_q <= 20'(mean_q) * 20'(cfg_q.factor);
-      end
-      if (measured_q && in_commit_q) begin
-        auto_valid_q <= 1'b0;
-      end else if (scaled_valid_q && cfg_q.auto_threshold) begin
-        auto_q       <= (scaled_q >> 2) > 20'(12'hFFF) ? 12'hFFF : threshold_t'(scaled_q >> 2);
-        auto_valid_q <= 1'b1;
-      end
+    end
+  end
+
+  // Clamp and take the new threshold
+  // A commit restarts the threshold in the cycle that loads its settings, so the committed sample
+  // is already compared with the fixed threshold.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      auto_q       <= '0;
+      auto_valid_q <= 1'b0;
+    end else if (word_i.valid && word_i.commit) begin
+      auto_valid_q <= 1'b0;
+    end else if (scaled_valid_q && cfg_q.auto_threshold) begin
+      auto_q       <= (scaled_q >> 2) > scaled_t'(12'hFFF) ? 12'hFFF : threshold_t'(scaled_q >> 2);
+      auto_valid_q <= 1'b1;
     end
   end
 
@@ -220,9 +284,33 @@ module cg_fe_blank (
   // verilator lint_off SYNCASYNCNET
 
   // Take a sample only between two samples
-  assert property (@(posedge clk) disable iff (!rst_n) word_i.valid |-> !measured_q && !mean_valid_q
-                   && !scaled_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) word_i.valid |-> !measured_q && steps_q == '0
+                   && !quotient_valid_q && !scaled_valid_q)
   else $error("blanker sample while the previous one is in flight");
+
+  // Close a window only with the divider idle
+  assert property (@(posedge clk) disable iff (!rst_n) closing |-> steps_q == '0
+                   && !quotient_valid_q && !scaled_valid_q)
+  else $error("blanker window closed while the divider is busy");
+
+  // Check the quotient against the sum and the count
+  sum_t    check_sum_q;
+  window_t check_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_sum_q   <= '0;
+      check_count_q <= '0;
+    end else if (closing) begin
+      check_sum_q   <= sum_next;
+      check_count_q <= passed;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) quotient_valid_q && !empty_q |->
+                   remainder_q < sum_t'(check_count_q) && sum_t'(quotient_q) * sum_t'(check_count_q)
+                   + remainder_q == check_sum_q && quotient_q <= quotient_t'(MaxMagnitude))
+  else $error("blanker mean does not divide the window sum");
 
   // verilator lint_on SYNCASYNCNET
 `endif
