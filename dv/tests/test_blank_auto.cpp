@@ -2,10 +2,12 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstdlib>
 #include <random>
 #include <utility>
 #include <vector>
 
+#include "cg_fe_model.h"
 #include "host_ops.h"
 #include "regmap.h"
 #include "test_util.h"
@@ -74,6 +76,19 @@ void start_noise_channels(Harness &h) {
   }
   h.info("%zu channels in open loop on noise of %.0f ADC LSB per rail, no signal", std::size(kChannels),
          h.synth().noise_sigma());
+}
+
+// Run until every channel has compared a dump of a sample at or after a given one
+void run_dumps_after(Harness &h, uint64_t sample) {
+  h.run_until(
+      [&] {
+        for (int channel : kChannels) {
+          const auto &log = h.dump_log(channel);
+          if (log.empty() || log.back().sample < sample) return false;
+        }
+        return true;
+      },
+      2'000'000, "dumps");
 }
 
 void stage(Harness &h, const std::vector<RegWrite> &writes) {
@@ -309,16 +324,13 @@ void test_fe_blank_commit_restart(Harness &h) {
   h.check(threshold == 3000, "BLANK_THRESH %u after the commit, expected BLANK_CTRL's 3000", threshold);
 
   // Every channel dumps across sample j, each dump compared with the model
-  for (int channel : kChannels) {
-    run_dumps(h, channel, 1);
-    const auto &log = h.dump_log(channel);
-    h.check(!log.empty() && log.back().sample >= j, "channel %d has no dump compared after sample j", channel);
-  }
+  run_dumps_after(h, j);
   h.info("every channel compared a dump across sample j");
 }
 
 void test_fe_blank_auto_random(Harness &h) {
-  constexpr int kCommits = 16;
+  constexpr int kCommits = 24;
+  constexpr int kSplitCommits = 3;
   std::mt19937_64 &rng = h.rng();
   auto uniform = [&](uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(rng); };
   auto chance = [&](double p) { return std::bernoulli_distribution(p)(rng); };
@@ -332,6 +344,21 @@ void test_fe_blank_auto_random(Harness &h) {
   h.synth().add_pulsed(pulses);
   start_noise_channels(h);
   h.info("pulse pairs at 12 kHz, %.0f ADC LSB at the peak", pulses.peak_amplitude);
+
+  // Count the timed commits whose sample the old threshold in force and the
+  // new BLANK_CTRL.threshold would treat differently, from the model
+  uint64_t watched = UINT64_MAX;
+  uint32_t watched_threshold = 0;
+  uint32_t old_threshold = 0;
+  int split = 0;
+  h.set_model_strobe_tap([&](uint64_t index, int8_t, int8_t) {
+    const cg::FrontEndModel &front_end = h.model().front_end();
+    if (index + 1 == watched) old_threshold = front_end.threshold();
+    if (index != watched) return;
+    const cg::FrontEndModel::Taps &taps = front_end.taps();
+    const uint32_t m = static_cast<uint32_t>(std::max(std::abs(taps.dc_i), std::abs(taps.dc_q)));
+    split += (m > old_threshold) != (m > watched_threshold);
+  });
 
   for (int n = 0; n < kCommits; ++n) {
     // Random settings that keep the automatic threshold on
@@ -352,7 +379,7 @@ void test_fe_blank_auto_random(Harness &h) {
       committed = commit_now(h, writes);
     } else {
       committed = h.sample() + uniform(100, 600);
-      if (chance(0.5)) {
+      if (chance(0.75)) {
         const uint64_t length = uniform(1, 24);
         const uint64_t first = committed - uniform(0, length - 1);
         std::vector<Rails> rails(length);
@@ -361,7 +388,11 @@ void test_fe_blank_auto_random(Harness &h) {
           r = {static_cast<int8_t>(chance(0.5) ? level : -level), static_cast<int8_t>(uniform(0, 80))};
         }
         fix_samples(h, first, rails);
+        h.info("pulse of %llu samples at %d ADC LSB from sample %llu", static_cast<unsigned long long>(length), level,
+               static_cast<unsigned long long>(first));
       }
+      watched = committed;
+      watched_threshold = threshold;
       commit_at(h, writes, committed);
     }
     h.info("commit %d on sample %llu: threshold %u, hold %u, factor %u, rate limit %u, W %u, FE_STAGE 0x%x", n + 1,
@@ -385,8 +416,12 @@ void test_fe_blank_auto_random(Harness &h) {
     h.info("BLANK_THRESH %u, BLANK_WINDOW %u, BLANK_COUNT %u", h.read(reg::kBlankThresh), h.read(reg::kBlankWindow),
            h.read(reg::kBlankCount));
   }
-  for (int channel : kChannels) run_dumps(h, channel, 1);
-  h.info("%llu dumps compared", static_cast<unsigned long long>(h.dumps_matched_total()));
+  h.set_model_strobe_tap(nullptr);
+  run_dumps_after(h, h.sample());
+  h.info("%d committed samples lie between the old threshold and the new one, %llu dumps compared", split,
+         static_cast<unsigned long long>(h.dumps_matched_total()));
+  h.check(split >= kSplitCommits, "only %d committed samples test the restart, at least %d wanted", split,
+          kSplitCommits);
 }
 
 }  // namespace tb
