@@ -395,8 +395,14 @@ Tests
        own error
    * - ``model/fe_selftest``
      - the front-end model in its reset state against the plain requantizer,
-       the notch figures of the specification on the model and its twin, and
-       the two CWs of ``tb/fe_notch_two_cw`` on three noise seeds
+       the notch figures of the specification on the model and its twin,
+       the two CWs of ``tb/fe_notch_two_cw`` on three noise seeds, and the
+       automatic blanker threshold against a separate implementation of the
+       blanker rule and hand-worked values: fully blanked windows from 1,000
+       and from 0, the start at 150 and the burst of
+       ``tb/fe_blank_auto_low_start`` and ``tb/fe_blank_auto_burst`` on
+       three noise seeds, and the committed sample of
+       ``tb/fe_blank_commit_restart``
    * - ``tb/fe_dc_removal``
      - DC offsets of 9.3 and -5.6 ADC LSB removed from the stream, with the
        time constant changed and symmetric rounding turned on mid-run
@@ -441,6 +447,45 @@ Tests
        three after the last strobe, so the harness accepts the model's
        count plus the difference that a clear on each of those samples
        leaves, and a later read keeps only the differences it matches
+   * - ``tb/fe_blank_auto_burst``
+     - the automatic threshold on noise of 20 ADC LSB per rail from
+       ``BLANK_CTRL`` 2,000 with a hold of 20, factor 16 and windows of 256
+       samples, then a burst of 600 full-scale samples. After eight windows
+       ``BLANK_THRESH`` must lie in the noise band and ``BLANK_WINDOW`` must
+       read 0. Nine windows after the burst ``BLANK_THRESH`` must lie in the
+       band and within 20 % of its value before the burst, which is more
+       than four standard deviations (68) of the difference between two
+       windows, and ``BLANK_WINDOW`` must read at most 42. Over the next two
+       1 ms dumps fewer than half the strobes may be (0, 0), and the prompt
+       and edge power of each of four open-loop channels must be above 0
+   * - ``tb/fe_blank_auto_low_start``
+     - the same noise and settings from ``BLANK_CTRL`` 150: ``BLANK_THRESH``
+       must enter the noise band within six windows and stay in it up to
+       window 12, with at most 42 samples blanked in each window from window
+       8 on, and the strobes and dumps must then carry the noise as above.
+       Each fully blanked window doubles the threshold, so it passes 1,200
+       within four windows
+   * - ``tb/fe_blank_commit_restart``
+     - the automatic threshold settled on the noise from ``BLANK_CTRL``
+       3,000, then ``BLANK_CTRL`` 3,000 with a hold of 5 committed on sample
+       ``j`` while samples ``j - 8`` to ``j + 8`` have a magnitude of 2,000
+       (I 125, Q alternately 60 and -60 ADC LSB). The strobes of ``j - 8`` to
+       ``j - 1`` must be (0, 0) and those from ``j`` on must carry the
+       requantized sample, ``BLANK_COUNT`` must rise by exactly 8 across the
+       span, ``BLANK_THRESH`` must read 3,000, and each of the four channels
+       must compare a dump across ``j`` with the model
+   * - ``tb/fe_blank_auto_random``
+     - 24 commits that keep ``blank_auto`` set, on random samples and a
+       quarter of them immediate, with random thresholds (64 to 4,095),
+       holds (0 to 40), factors (4 to 40), rate limits (0 to 300), windows
+       of 256 to 1,024 samples and DC removal on or off, on noise with
+       DME-like pulse pairs. Three quarters of the timed commits have a
+       short pulse across the committed sample, and full-scale bursts of
+       300 to 1,500 samples blank whole windows. Every strobe, dump and
+       register read is compared with the model. At least three committed
+       samples must lie between the old threshold in force and the new
+       ``BLANK_CTRL.threshold``, counted on the model, so that the run
+       tests the restart on the committed sample
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1142,17 +1187,30 @@ frequency error is the largest one over the same samples, taken from the
 model's ``zs``, and the last ``NOTCHn_Z`` read is reported beside it.
 
 The tests commit their settings with ``FE_COMMIT[0]`` on a sample they
-choose, except for the immediate commit of ``tb/fe_stage_bypass``. A read of
-a front-end state register may show the state that any one sample from the
-one before the last strobe to three samples after it left, and the harness
-accepts each of those values. The two notch bits of ``FE_STATUS`` may come
-from different samples.
+choose, except for the immediate commits of ``tb/fe_stage_bypass`` and of
+the ``tb/fe_blank_*`` tests, whose sample the tests take from
+``FE_APPLIED``. A read of a front-end state register may show the state
+that any one sample from the one before the last strobe to three samples
+after it left, and the harness accepts each of those values. The two notch
+bits of ``FE_STATUS`` may come from different samples.
+
+The blanker tests run on noise of 20 ADC LSB rms per rail (320 input LSB).
+The magnitude ``max(|i|, |q|)`` of such a sample has a mean of 361 and a
+standard deviation of 193, so with factor 16 the automatic threshold settles
+near 4 × 361 = 1,444, and the mean over one window of 256 samples moves it by
+48 rms. The noise band of these tests is 1,444 ± 200, about four of those
+deviations either side. A noise sample lies above that threshold about once
+in 40,000, so a window on noise blanks nothing or a peak or two with their
+holds of 20, at most 42 samples.
 
 The figures below were measured with ``cg_tb TEST 1`` from the
 ``dv/tb/Makefile`` build and with the ``fe-model-selftest`` target of
 ``dv/model/Makefile.inc``. The top-level runs shared the machine with other
 jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
-70 to 250 s each.
+70 to 250 s each. The rows of the ``tb/fe_blank_*`` tests on seed 1 and
+their processor times come from ``make test TESTS='^tb/fe_' JOBS=2`` at a
+load average of about 12 on 8 cores, and their other seeds from
+``cg_tb TEST SEED``.
 
 .. list-table:: Front-end results
    :header-rows: 1
@@ -1174,6 +1232,18 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
    * - ``fe-model-selftest``, DC offsets 9.3 and -5.6 ADC LSB, shift 11
      - model 9.266 and -5.682 against the twin's 9.293 and -5.621 ADC LSB,
        averaged over 200,000 samples after 100,000
+   * - ``fe-model-selftest``, automatic blanker threshold
+     - equal to the separate implementation of the rule on every sample of
+       every case. From 1,000 on magnitudes of 2,000, 2,001 after the
+       blanked window, then 4,095, then 960 on magnitudes of 320 and 160.
+       From 0 on magnitudes of 1,008, 2^k - 1 after window k up to 1,023,
+       then 4,032. From 150 with a hold of 20 on noise seeds 1 to 3, 301 and
+       603 after the first two windows and in the noise band from window 3
+       or 4 on, with no sample blanked after window 7. The burst on seeds 1
+       to 3 blanks one whole window, which takes the threshold to 2,633 to
+       2,929 and then 4,095, and nine windows later it reads 1,408 to 1,544
+       with none blanked. The commit of ``tb/fe_blank_commit_restart``
+       gives 3,000 on the committed sample and 8 blanked samples
    * - ``tb/fe_notch_two_cw``
      - pass: notch 1 at +6.0198 MHz for the CW at +6.02 MHz, at most
        1,313 Hz off over the window, 91.1 dB (twin 99.7 dB); notch 2 at
@@ -1208,6 +1278,28 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
        holds in each, notch 1 stays at +6.0196 MHz and notch 2 at
        -6.1703 MHz, ``FIFO_OVERFLOW`` stays clear
+   * - ``tb/fe_blank_auto_burst``
+     - pass: ``BLANK_THRESH`` 1,428 with ``BLANK_WINDOW`` 0 after eight
+       windows, 3,872 with 20 blanked in the first window after the burst,
+       then 1,340 to 1,548 with none blanked, and 1,416 in the ninth;
+       8,099 of 83,840 strobes (0, 0) over the next two dumps; 911,243 core
+       cycles in 16 processor seconds. Seeds 2 and 3 also pass (1,388 and
+       1,424 before the burst, 1,480 and 1,524 after it)
+   * - ``tb/fe_blank_auto_low_start``
+     - pass: 301 and 603 with every sample blanked in the first two
+       windows, 1,344 after the third (234 blanked), then 1,388 to 1,548
+       with none blanked from window 5 to 12; 888,203 core cycles in 15
+       processor seconds. Seeds 2 and 3 also pass
+   * - ``tb/fe_blank_commit_restart``
+     - pass: automatic threshold 1,428, strobes (0, 0) on ``j - 8`` to
+       ``j - 1`` and the requantized (7, ±4) from ``j`` to ``j + 8``,
+       ``BLANK_COUNT`` up by 8, ``BLANK_THRESH`` 3,000, one dump of each
+       channel across ``j``; 200,223 core cycles in 4 processor seconds.
+       Seed 2 also passes
+   * - ``tb/fe_blank_auto_random``
+     - pass: 24 commits, 6 committed samples between the old and the new
+       threshold, 12 dumps compared; 1,018,623 core cycles in 21 processor
+       seconds. Seeds 2 and 3 also pass, with 8 and 7 such samples
 
 Before notch 1 adapted on the cascade error, it settled 31.6 kHz off its CW
 with 22 dB of suppression in ``tb/fe_notch_two_cw``, because the other CW
