@@ -266,7 +266,8 @@ With ``FE_STAGE.blank_auto`` set, ``t`` follows the samples that the blanker
 passes. Over each window of the AGC statistics (see
 `AGC statistics and gain loop`_) the blanker adds the magnitudes ``m`` of the
 samples it passes (not blanked) into ``s`` and counts those samples in ``c``.
-At the end of the window it forms the new threshold:
+While ``FE_STAGE.blank`` is clear, every sample counts as passed. At the end
+of the window it forms the new threshold:
 
 .. code-block:: text
 

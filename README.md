@@ -218,10 +218,10 @@ lower priority beside the tests, which explains their wall time.
 | Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
 | Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00027 chip and 0.00120 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 1,605 processor seconds | `make regress` (`tb/loops_accuracy_45`) |
-| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: every channel holds lock, worst channel 0.00118 chip and 0.00310 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 42.3 M core cycles in 2,909 processor seconds; model, Galileo on 20 ms dumps: 0.0003 chip and 0.0064 cycle (target 0.005 missed) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
+| Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: every channel holds lock, worst channel 0.00118 chip and 0.00310 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 42.3 M core cycles in 2,909 processor seconds; model, Galileo on 20 ms dumps: 0.0003 chip and 0.0064 cycle (target 0.005 missed in part `galileo_35`; parts `galileo_45` and `l1c_45` pass at 0.0001 chip and 0.0009 and 0.0006 cycle) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
 | Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
 | Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
-| Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (two Galileo cases fail) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
+| Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (parts `galileo_tm61` and `galileo_combination` fail, the other four pass) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
 | Pull-in from 0.25 chip and 125 Hz, model alone, 40 channels on both pilots and every prompt replica, corners and seeded points, reset lock settings | at 45 dB-Hz 33 of 40 pass, BOC(1,1) and combination channels in lock 120 to 220 ms after the handoff, TM61 fails from 0.25 chip (4 never lock, 3 lock 0.23 to 0.25 chip off); at 35 dB-Hz 0 of 40 leave pull-in within 2,000 ms | `make regress` (`model/pullin_plan_45`, `model/pullin_plan_35`) |
 | Reported whole-signal C/N0 at the top level through `LOCK_STATUS`, 36 channels, six for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination, set 35 dB-Hz | every read equal to the model's value; means from 0.83 to 0.22 dB low (tolerance 2 dB), 53.4 M core cycles at 20,400 core cycles per processor second | `make regress` (`tb/cn0_report_short`) |
 | Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz, with the lock indicators counted in dumps (not run since they moved to a time base) | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make regress` (`tb/loops_accuracy_levels`) |
@@ -229,6 +229,7 @@ lower priority beside the tests, which explains their wall time.
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
+| Automatic blanker threshold, top level, noise of 20 ADC LSB rms per rail, W 8, factor 16, seed 1 | 1,428 before a 600-sample full-scale burst and 1,416 nine windows after it with no sample blanked (band 1,444 +- 200); from a start at 150 with a hold of 20 in the band from the fourth window; a commit that keeps `blank_auto` set compares its committed sample with `BLANK_CTRL.threshold`; 24 random commits with every strobe, read and dump bit-exact with the model | `make test` (`tb/fe_blank_auto_burst`, `tb/fe_blank_auto_low_start`, `tb/fe_blank_commit_restart`, `tb/fe_blank_auto_random`) |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 48 (47 with every L1C chip in the replica) | `make regress` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`) |
@@ -249,7 +250,8 @@ lower priority beside the tests, which explains their wall time.
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
-| Layout of `cg_engine_update` at 45 % utilization | 8,069 cells, 1,184.7 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +875.5 ps WC and +1,192.8 ps BC, worst hold slack +38.0 ps WC and +38.1 ps BC, 0:26:48 | `make pnr-cg_engine_update`, `make pnr-table` |
+| Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
+| Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
@@ -329,6 +331,13 @@ Acquisition:
 
 Front end:
 
+- A burst that blanks a whole window doubles the automatic threshold, to
+  about 2,800 from about 1,400 on noise of 20 ADC LSB rms, which is above
+  full scale. The rest of a burst longer than one window therefore passes
+  unblanked in the next window, and the threshold is 4,095 for the window
+  after that before it returns near its noise value. No test runs the
+  automatic threshold with the blanker itself off, where every sample
+  counts as passed.
 - The LMS update is not normalized, so the notch step must follow the
   interferer level. Notch 1's cascade step uses a regressor that notch 2
   has not filtered, so it is right only while notch 2 sits well away from
@@ -364,7 +373,9 @@ Tracking loops:
   with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
   45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
   the model's carrier phase stays 0.0064 cycle RMS from the twin (target
-  0.005). The 16-phase carrier wipeoff table causes it (see the next item).
+  0.005, `model/loop_selftest:galileo_35`, the only part of that test that
+  is listed). The 16-phase carrier wipeoff table causes it (see the next
+  item).
 - The carrier wipeoff table has 16 phases. A 32-phase table with the same
   3-bit amplitudes was built and measured outside the repository: it brings
   the model's carrier error on 20 ms dumps at 35 dB-Hz from 0.0054 to
@@ -400,9 +411,11 @@ Tracking loops:
   per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
   (`model/loop_scale_35`) one of the six L1C channels with the TMBOC
   combination and no blanking left lock within 120 ms, and the cause has
-  not been studied. At 45 dB-Hz (`model/loop_scale_45`) the Galileo TM61
-  and CBOC combination channels read 2.96 and 3.21 dB below the set C/N0
-  against a tolerance of 2 dB. With the 16 ms PLI a narrow track loop that
+  not been studied. The scale tests print a channel that leaves lock but
+  do not judge it, so that part (`l1c_combination`) still passes. At
+  45 dB-Hz (`model/loop_scale_45:galileo_tm61` and `:galileo_combination`)
+  the Galileo TM61 and CBOC combination channels read 2.96 and 3.21 dB
+  below the set C/N0 against a tolerance of 2 dB. With the 16 ms PLI a narrow track loop that
   pull-in hands a few Hz of frequency error clears its phase lock flag for
   40 to 100 ms without slipping, so the single-channel runs of
   `model/loop_selftest` (5 Hz handoff error) use `LOSS_MS` 100. A
