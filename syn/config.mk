@@ -93,6 +93,12 @@ ifneq ($(filter $(UNIT),$(CG_SPREAD_PARTS)),)
   # clean and met timing.
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.50
+else ifeq ($(UNIT),cg_frontend)
+  # Spread the front end
+  # At 45 % utilization its first layout had 7,475 detailed routing violations after a fifth of
+  # the first pass, around the notch multipliers, and the router passed 11.9 GB.
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.50
 else ifeq ($(UNIT),cg_host_if)
   # Size the host interface by its pins
   # Its 1,382 ports need a perimeter of about 133 um at two tracks per pin, so the die is set by
