@@ -90,6 +90,7 @@ const std::vector<TestCase> &test_table() {
       {"loops_loss_reacq_short", test_loops_loss_reacq_short, 60'000'000},
       {"fe_stages_short", test_fe_stages_short, 600'000},
       {"fe_count_clear_short", test_fe_count_clear_short, 600'000},
+      {"fe_commit_random", test_fe_commit_random, 3'000'000},
       {"dump_burst_short", test_dump_burst_short, 1'500'000},
       {"pullin_trials_45", test_pullin_trials_45, 900'000'000, Build::kFast},
       {"pullin_trials_35", test_pullin_trials_35, 900'000'000, Build::kFast},

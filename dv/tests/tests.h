@@ -133,6 +133,7 @@ void test_loops_loss_reacq_short(Harness &h);
 // Short runs of the front-end stages and of a dump burst
 void test_fe_stages_short(Harness &h);
 void test_fe_count_clear_short(Harness &h);
+void test_fe_commit_random(Harness &h);
 void test_dump_burst_short(Harness &h);
 
 // Acquisition from the ADC port and handoff
