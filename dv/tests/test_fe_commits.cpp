@@ -173,11 +173,11 @@ void clear_coefficients(Harness &h, int channel) {
 }
 
 // Samples on which the model applied each notch, held it locked, blanked or
-// clipped
+// clipped, and restarts of notch 2 by the separation rule
 class StageCounts {
  public:
   explicit StageCounts(Harness &h) : h_(h) {
-    h_.set_model_strobe_tap([this](uint64_t, int8_t, int8_t) {
+    h_.set_model_strobe_tap([this](uint64_t index, int8_t, int8_t) {
       const cg::FrontEndModel &chain = h_.model().front_end();
       for (int n = 0; n < 2; ++n) {
         applied[n] += chain.taps().applied[n];
@@ -185,6 +185,16 @@ class StageCounts {
       }
       blanked += chain.taps().blanked;
       clipped += chain.taps().clipped;
+
+      // A restart leaves notch 2 cleared after a sample that it ran locked,
+      // on a sample that no commit started
+      const cg::NotchState &second = chain.notch(1);
+      const bool cleared = second.pow == 0 && second.f1r == 0 && second.f1i == 0 && !second.locked;
+      uint32_t applied_at = 0;
+      chain.read(reg::kFeApplied, applied_at);
+      separations += second_locked_ && cleared && ((chain.active().stage >> 10) & 3) != 0 &&
+                     applied_at != static_cast<uint32_t>(index);
+      second_locked_ = second.locked;
     });
   }
   ~StageCounts() { h_.set_model_strobe_tap(nullptr); }
@@ -195,9 +205,11 @@ class StageCounts {
   std::array<uint64_t, 2> locked{};
   uint64_t blanked = 0;
   uint64_t clipped = 0;
+  uint64_t separations = 0;
 
  private:
   Harness &h_;
+  bool second_locked_ = false;
 };
 
 }  // namespace
@@ -343,10 +355,11 @@ void test_fe_commit_random(Harness &h) {
   h.info("notch 1 started %d and stopped %d times, notch 2 started %d and stopped %d times; %llu dumps compared",
          starts[0], stops[0], starts[1], stops[1], static_cast<unsigned long long>(h.dumps_matched_total()));
   h.info("notch 1 applied on %llu and locked on %llu samples, notch 2 applied on %llu and locked on %llu, %llu "
-         "blanked, %llu clipped; IRQ_STATUS read after %d commits",
+         "blanked, %llu clipped, %llu restarts of notch 2 by the separation rule; IRQ_STATUS read after %d commits",
          static_cast<unsigned long long>(counts.applied[0]), static_cast<unsigned long long>(counts.locked[0]),
          static_cast<unsigned long long>(counts.applied[1]), static_cast<unsigned long long>(counts.locked[1]),
-         static_cast<unsigned long long>(counts.blanked), static_cast<unsigned long long>(counts.clipped), irq_reads);
+         static_cast<unsigned long long>(counts.blanked), static_cast<unsigned long long>(counts.clipped),
+         static_cast<unsigned long long>(counts.separations), irq_reads);
 
   // The run must have covered what it is for
   for (int kind = kWindowFirst; kind < kKinds; ++kind) {
