@@ -124,7 +124,7 @@ failure there fails the build.
        ``model/acq_trials_review_a2_notch``, ``model/acq_trials_l1c_long``,
        ``model/acq_margins_l1c_42``, ``model/acq_false_alarm_l1c``
    * - more seeds
-     - ``tb/fe_notch_two_cw`` with seeds 2 and 3
+     - ``tb/fe_notch_two_cw`` and ``tb/fe_commit_random`` with seeds 2 and 3
 
 You must run ``make regress`` before a release and after any change to the
 replica, code memory, timebase, update delivery, loops, front end or
@@ -441,6 +441,18 @@ Tests
        three after the last strobe, so the harness accepts the model's
        count plus the difference that a clear on each of those samples
        leaves, and a later read keeps only the differences it matches
+   * - ``tb/fe_commit_random``
+     - 36 commits at random samples, each of a random subset of the staged
+       front-end settings: every stage bit on and off, notch modes 0 to 3
+       with starts and stops of both notches, the DC shift, the blanker
+       threshold and hold, the AGC window and targets, the notch settings,
+       the separation and the scale. Some are immediate, and others fall on
+       the first or the last sample of an AGC window or on the first
+       samples after a pulse. The signal holds noise, a CW near the upper
+       BOC(6,1) lobe, pulse pairs and a DC offset, with the RF gain model
+       on and three channels dumping. Every front-end state register is
+       read after each commit, and ``blank_auto`` stays clear. Seeds 2 and 3
+       run in ``make regress``
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1142,7 +1154,8 @@ frequency error is the largest one over the same samples, taken from the
 model's ``zs``, and the last ``NOTCHn_Z`` read is reported beside it.
 
 The tests commit their settings with ``FE_COMMIT[0]`` on a sample they
-choose, except for the immediate commit of ``tb/fe_stage_bypass``. A read of
+choose, except for the immediate commits of ``tb/fe_stage_bypass`` and
+``tb/fe_commit_random``. A read of
 a front-end state register may show the state that any one sample from the
 one before the last strobe to three samples after it left, and the harness
 accepts each of those values. The two notch bits of ``FE_STATUS`` may come
@@ -1208,6 +1221,14 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
      - pass: both notches stay locked through two ADC resets, ``FE_SAMPLE``
        holds in each, notch 1 stays at +6.0196 MHz and notch 2 at
        -6.1703 MHz, ``FIFO_OVERFLOW`` stays clear
+   * - ``tb/fe_commit_random``, seeds 1 to 5
+     - pass, every strobe, dump and register read bit-exact: per seed 36
+       commits, of them 9 immediate, 4 to 6 on the first and 4 or 5 on the
+       last sample of an AGC window and 6 just after a pulse; notch 1
+       started 5 to 10 times and notch 2 7 to 11 times, the separation rule
+       restarted notch 2 once on seed 1 and four times on seed 3; 1.29 to
+       1.95 M core cycles and 12 or 13 dumps per seed, 22 processor seconds
+       for seed 1 in ``make test``
 
 Before notch 1 adapted on the cascade error, it settled 31.6 kHz off its CW
 with 22 dB of suppression in ``tb/fe_notch_two_cw``, because the other CW
