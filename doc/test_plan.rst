@@ -451,8 +451,9 @@ Tests
        samples after a pulse. The signal holds noise, a CW near the upper
        BOC(6,1) lobe, pulse pairs and a DC offset, with the RF gain model
        on and three channels dumping. Every front-end state register is
-       read after each commit, and ``blank_auto`` stays clear. Seeds 2 and 3
-       run in ``make regress``
+       read after each commit, and ``blank_auto`` stays clear. Seed 10 also
+       runs in ``make test``, as a listed known issue, and seeds 2 and 3 run
+       in ``make regress``
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1229,6 +1230,13 @@ jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
        restarted notch 2 once on seed 1 and four times on seed 3; 1.29 to
        1.95 M core cycles and 12 or 13 dumps per seed, 22 processor seconds
        for seed 1 in ``make test``
+   * - ``tb/fe_commit_random``, seeds 6 to 19
+     - seeds 10, 14 and 18 fail, the others pass. In each failing seed the
+       design departs from the model a few samples after a staged
+       ``NOTCH_SEP`` write, while both notches run and are locked and before
+       the commit, so the design compares the notches with the staged
+       separation. A copy of the test without that one write passes on
+       seeds 10 and 18. Seed 10 is a listed known issue
 
 Before notch 1 adapted on the cascade error, it settled 31.6 kHz off its CW
 with 22 dB of suppression in ``tb/fe_notch_two_cw``, because the other CW
