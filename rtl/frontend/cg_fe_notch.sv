@@ -49,6 +49,7 @@ module cg_fe_notch #(
 
   // Settings and sample
   cg_pkg::cg_fe_notch_cfg_t                cfg_q;
+  logic                     [        15:0] separation_q;
   cg_pkg::cg_fe_peer_t                     peer_q;
   logic signed              [WordBits-1:0] x_re_q;
   logic signed              [WordBits-1:0] x_im_q;
@@ -175,9 +176,9 @@ module cg_fe_notch #(
   // Restart notch 2 when it sits on the interferer of notch 1
   assign close = (distance(
       z_re_short, peer_q.z_re
-  ) < separation_i) & (distance(
+  ) < separation_q) & (distance(
       z_im_short, peer_q.z_im
-  ) < separation_i);
+  ) < separation_q);
   assign restart_exclude = Exclude & (step_q == step_t'(NumSteps)) & adapting & locked_q &
       peer_q.adapting & peer_q.locked & close;
 
@@ -197,12 +198,13 @@ module cg_fe_notch #(
   // Step through the sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q   <= '0;
-      cfg_q    <= '0;
-      peer_q   <= '0;
-      x_re_q   <= '0;
-      x_im_q   <= '0;
-      commit_q <= 1'b0;
+      step_q       <= '0;
+      cfg_q        <= '0;
+      separation_q <= '0;
+      peer_q       <= '0;
+      x_re_q       <= '0;
+      x_im_q       <= '0;
+      commit_q     <= 1'b0;
     end else begin
       if (start) begin
         step_q   <= step_t'(1);
@@ -214,7 +216,8 @@ module cg_fe_notch #(
         step_q <= (step_q == step_t'(NumSteps)) ? '0 : step_q + step_t'(1);
       end
       if (start && word_i.commit) begin
-        cfg_q <= cfg_i;
+        cfg_q        <= cfg_i;
+        separation_q <= separation_i;
       end
     end
   end
