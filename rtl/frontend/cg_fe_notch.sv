@@ -56,6 +56,7 @@ module cg_fe_notch #(
   logic                                    commit_q;
   logic                                    applied_q;
   logic                                    applied_prev_q;
+  logic                                    status_locked_q;
   step_t                                   step_q;
 
   // Filter state
@@ -423,6 +424,19 @@ module cg_fe_notch #(
     end
   end
 
+  // Show the lock flag of the whole sample
+  // The flag is updated in step 8 and a restart by the separation rule clears it in step 10, so
+  // the status copy is taken in step 10 to avoid showing a lock that no sample ends with.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_locked_q <= 1'b0;
+    end else if (restart_commit || restart_exclude) begin
+      status_locked_q <= 1'b0;
+    end else if (adapting && step_q == step_t'(NumSteps)) begin
+      status_locked_q <= locked_q;
+    end
+  end
+
   assign word_o             = word_q;
   assign peer_o.adapting    = adapting;
   assign peer_o.locked      = locked_q;
@@ -434,8 +448,8 @@ module cg_fe_notch #(
   assign z_re_o             = z_re_short;
   assign z_im_o             = z_im_short;
   assign power_o            = power_q;
-  assign locked_o           = locked_q;
-  assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_q);
+  assign locked_o           = status_locked_q;
+  assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & status_locked_q);
   assign lock_evt_o         = lock_evt_q;
 
 `ifndef SYNTHESIS
