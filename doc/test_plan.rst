@@ -500,8 +500,7 @@ Tests
        BOC(6,1) lobe, pulse pairs and a DC offset, with the RF gain model
        on and three channels dumping. Every front-end state register is
        read after each commit, and ``blank_auto`` stays clear. Seed 10 also
-       runs in ``make test``, as a listed known issue, and seeds 2 and 3 run
-       in ``make regress``
+       runs in ``make test``, and seeds 2 and 3 run in ``make regress``
    * - ``tb/replica_snr_loss``
      - post-correlation SNR loss of every pure replica on the CBOC and TMBOC
        pilots, across 40 channels, against the model's expressions (see
@@ -1393,12 +1392,11 @@ load average of about 12 on 8 cores, and their other seeds from
        1.95 M core cycles and 12 or 13 dumps per seed, 22 processor seconds
        for seed 1 in ``make test``
    * - ``tb/fe_commit_random``, seeds 6 to 19
-     - seeds 10, 14 and 18 fail, the others pass. In each failing seed the
-       design departs from the model a few samples after a staged
-       ``NOTCH_SEP`` write, while both notches run and are locked and before
-       the commit, so the design compares the notches with the staged
-       separation. A copy of the test without that one write passes on
-       seeds 10 and 18. Seed 10 is a listed known issue
+     - pass, every strobe, dump and register read bit-exact, run with the
+       bench binary (``cg_tb fe_commit_random SEED``). Seeds 10, 14 and 18
+       reach a staged ``NOTCH_SEP`` write while both notches run locked,
+       and seed 10 reads ``FE_STATUS`` while the separation rule restarts
+       notch 2 in every sample in which it locks
 
 Before notch 1 adapted on the cascade error, it settled 31.6 kHz off its CW
 with 22 dB of suppression in ``tb/fe_notch_two_cw``, because the other CW
