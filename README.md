@@ -230,6 +230,7 @@ lower priority beside the tests, which explains their wall time.
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
 | Automatic blanker threshold, top level, noise of 20 ADC LSB rms per rail, W 8, factor 16, seed 1 | 1,428 before a 600-sample full-scale burst and 1,416 nine windows after it with no sample blanked (band 1,444 +- 200); from a start at 150 with a hold of 20 in the band from the fourth window; a commit that keeps `blank_auto` set compares its committed sample with `BLANK_CTRL.threshold`; 24 random commits with every strobe, read and dump bit-exact with the model | `make test` (`tb/fe_blank_auto_burst`, `tb/fe_blank_auto_low_start`, `tb/fe_blank_commit_restart`, `tb/fe_blank_auto_random`) |
+| Random front-end commits across every stage, top level, noise with a CW, pulse pairs and a DC offset, three channels dumping | seeds 1 to 19 pass with every strobe, dump and register read bit-exact, 36 commits each (9 immediate, the others on window edges, after pulses or at random samples), 22 processor seconds for seed 1 | `make test` (`tb/fe_commit_random`, seeds 1 and 10), `make regress` (seeds 2 and 3), the bench binary on seeds 4 to 19 |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 48 (47 with every L1C chip in the replica) | `make regress` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`) |
@@ -540,7 +541,14 @@ Replica performance and synthesis:
   against its 0.01 chip limit, and the combined early and late values are
   checked only through the code error.
 - `make synth` times the whole design before placement only, on data
-  pins at the WC corner, from netlists synthesized unit by unit. The
+  pins at the WC corner, from netlists synthesized unit by unit. It has
+  not been run since the blanker's divider, the notch's committed
+  separation and the renamed record registers were built. In the run that
+  gave the figures above, the synchronizer exception also took the paths
+  into the record registers of the dump buffer, the tracking loop
+  processor and the lock estimators, so those paths were not timed. The
+  front end alone meets 409.2 MHz before placement with the divider
+  (`make synth-cg_frontend`, 33,033 cells, worst setup slack +749.8 ps). The
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
