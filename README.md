@@ -547,8 +547,9 @@ Replica performance and synthesis:
   gave the figures above, the synchronizer exception also took the paths
   into the record registers of the dump buffer, the tracking loop
   processor and the lock estimators, so those paths were not timed. The
-  front end alone meets 409.2 MHz before placement with the divider
-  (`make synth-cg_frontend`, 33,033 cells, worst setup slack +749.8 ps). The
+  front end alone met 409.2 MHz before placement with the divider and
+  before the two notch changes (`make synth-cg_frontend`, 33,033 cells,
+  worst setup slack +749.8 ps). The
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
