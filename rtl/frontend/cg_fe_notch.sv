@@ -57,6 +57,7 @@ module cg_fe_notch #(
   logic                                    applied_q;
   logic                                    applied_prev_q;
   logic                                    status_locked_q;
+  logic                                    locked_shown;
   step_t                                   step_q;
 
   // Filter state
@@ -426,7 +427,8 @@ module cg_fe_notch #(
 
   // Show the lock flag of the whole sample
   // The flag is updated in step 8 and a restart by the separation rule clears it in step 10, so
-  // the status copy is taken in step 10 to avoid showing a lock that no sample ends with.
+  // the notch that applies the rule shows a copy taken in step 10 to avoid showing a lock that no
+  // sample ends with.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_locked_q <= 1'b0;
@@ -448,8 +450,9 @@ module cg_fe_notch #(
   assign z_re_o             = z_re_short;
   assign z_im_o             = z_im_short;
   assign power_o            = power_q;
-  assign locked_o           = status_locked_q;
-  assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & status_locked_q);
+  assign locked_shown       = Exclude ? status_locked_q : locked_q;
+  assign locked_o           = locked_shown;
+  assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_shown);
   assign lock_evt_o         = lock_evt_q;
 
 `ifndef SYNTHESIS
