@@ -91,7 +91,14 @@ ifneq ($(filter $(UNIT),$(CG_SPREAD_PARTS)),)
   # fewer. Cell padding, a lower density and spread pins left about as many violations after the
   # first pass, so they are not used. The update store keeps the defaults, at which it routed
   # clean and met timing.
-  export CORE_UTILIZATION ?= 30
+  ifeq ($(UNIT),cg_engine_regs)
+    # Size the registers part by its pins
+    # Its 6,490 ports need a die perimeter of about 623 um, and at 30 % utilization the
+    # perimeter is 517 um.
+    export CORE_UTILIZATION ?= 20
+  else
+    export CORE_UTILIZATION ?= 30
+  endif
   export PLACE_DENSITY ?= 0.50
 else ifeq ($(UNIT),cg_frontend)
   # Spread the front end
