@@ -188,7 +188,11 @@ power use the values of earlier samples, because the gradient of the
 current sample would only be ready after step 10. Notch 1 hands its ``zs``,
 locked flag and mode with every output word to notch 2, which keeps them with
 that sample for the separation rule. Both halves of ``z`` are written in
-step 9, so a ``NOTCHn_Z`` read never mixes two samples.
+step 9, so a ``NOTCHn_Z`` read never mixes two samples. Each notch loads
+``NOTCH_SEP`` with its other settings on the committed sample, so the
+staged register never reaches the separation rule. The lock flag of notch 2
+can be set in step 8 and cleared by a restart in step 10, so the flag that
+``FE_STATUS`` and ``NOTCH2_STATUS`` read is a copy taken in step 10.
 
 Notch 2 hands its error registers and its mode back to notch 1
 (``cg_fe_cascade_t``). Because notch 2 runs exactly ten cycles behind
