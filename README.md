@@ -187,26 +187,22 @@ SymbiYosys.
 
 | Stage | Processor s | Wall s | Measured by |
 |---|---|---|---|
-| lint | 69 | 867 | `.ci/run` |
-| elab | 49 | 831 | `.ci/run` |
-| test | 5,406 (1,611 in builds, 3,772 in tests) | 1,985 | `.ci/run` |
-| coverage | 1,069 | 728 | `.ci/run` |
-| formal | 402 | 377 | `.ci/run` |
-| mutants | 1,952 | 808 | `.ci/run` |
-| whole run | 8,947 (about 75 minutes on two cores) | 3,611 | `.ci/run` |
+| lint | 29 | 105 | `.ci/run` |
+| elab | 21 | 21 | `.ci/run` |
+| test | 2,512 (650 in builds, 1,851 in tests) | 454 | `.ci/run` |
+| coverage | 448 | 459 | `.ci/run` |
+| formal | 194 | 184 | `.ci/run` |
+| mutants | 786 | 278 | `.ci/run` |
+| whole run | 3,990 (about 34 minutes on two cores) | 1,047 | `.ci/run` |
 
-These figures come from one full `.ci/run` of the landed design on a clean
-checkout with an empty compiler cache and an empty HOME, on 8 cores, with
-other jobs on the machine at a load average of 10 to 15 during the first
-half of the test stage, which raises processor time. In that run
-`tb/loops_accuracy_levels` was still in `make test`. It was stopped after
-1,129 s, with its processor time left out of the test row, and it then
-moved to `make regress`, because with the specification's lock settings it
-had reached 12 M core cycles with no channel in lock at about 11,800 core
-cycles per processor second. Every other test of `make test` passed,
-`model/loop_selftest` failed as listed, and the 64 planted bugs gave 52
-killed, 10 proved equivalent and 2 waived. The lint and elab stages ran at a
-lower priority beside the tests, which explains their wall time.
+These figures come from one full `.ci/run` of this design on a clean
+checkout with an empty HOME, on 8 cores, while one layout ran on three
+cores beside it. Every test of `make test` passed (156), the one listed part
+`model/loop_selftest:galileo_35` failed as listed, coverage reached 96.9 %
+of lines and 97.0 % of branches with 13 of 13 cover points, and the 64
+planted bugs gave 52 killed, 10 proved equivalent and 2 waived. The
+processor time of an earlier full run, at a load average of 10 to 15 from
+other jobs, was 8,947 s, so the figure varies with the load of the machine.
 
 ## Measured results
 
@@ -254,8 +250,8 @@ lower priority beside the tests, which explains their wall time.
 | Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.8 % of lines and 96.9 % of branches (target 90 % each), or 92.6 % and 96.0 % with every point in, 13 of 13 cover points hit, in 824 processor seconds (budget 1,200; 1,059 in the run before, without the two `time_ref` tests). Front end 94.1 % and 94.6 %, record path 86.7 % and 95.0 %, dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
-| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 385.8 and 351.9 processor seconds in all in two runs (budget 400) | `make formal` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.8 % and 96.1 % with every point in, 13 of 13 cover points hit, in 448 processor seconds (budget 1,200). Front end 95.3 % and 95.4 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 194.2 processor seconds in all (budget 400) | `make formal` |
 
 ## Known issues
 
