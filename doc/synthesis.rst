@@ -1834,26 +1834,36 @@ jobs, except the boc6 accumulator runs, which had three.
      - failed, stopped in clock-tree synthesis
      - 2
    * - ``cg_frontend``
-     - in progress, after a first run that was stopped in detailed
-       placement when the machine was needed
-     - 2
+     - in progress at 30 % utilization with the automatic blanker
+       threshold's divider and the notch changes, after a first run that
+       was stopped in detailed placement when the machine was needed and a
+       second that the machine's memory limit stopped in detailed routing
+     - 3
    * - ``cg_replica``
-     - queued behind ``cg_frontend``
-     - 0
+     - stopped by the machine's memory limit in detailed routing, at
+       10.4 GB while three other layouts ran
+     - 1
    * - ``cg_engine_pipe``
-     - queued with the connection table, after a first run that failed
+     - passed with the connection table, after a first run that failed
        setup at its output ports in clock-tree synthesis and a second run
        with the per-part budgets that preceded the table, whose result is
        not recorded here
+     - 3
+   * - ``cg_engine_dump_buf``
+     - passed with the connection table, from the source before its
+       record register was renamed, which changes no logic
+     - 1
+   * - ``cg_engine_regs``
+     - in progress at 20 % utilization, after a first run at 30 % that
+       stopped at pin placement, because its 6,490 ports need a die
+       perimeter of 623 um
      - 2
-   * - ``cg_engine_dump_buf``, ``cg_engine_regs``
-     - queued with the connection table
-     - 0
    * - ``cg_engine_meas``
-     - in progress with ``read_data_o`` due by 70 % of the period rather
-       than the present 73 %, so its database is to be timed with ``make
-       retime-cg_engine_meas``, after a first run at 45 % that was stopped
-       in global placement
+     - passed when re-timed with the connection table (``make
+       retime-cg_engine_meas``). It was laid out with ``read_data_o`` due
+       by 70 % of the period, where it missed setup by 2.6 ps at WC, and
+       the share moved to 73 %, which leaves the registers part 27 %. A
+       first run at 45 % was stopped in global placement
      - 2
 
 The runs column counts the runs started, including those in progress.
@@ -1919,6 +1929,39 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:23:53
      - ``make pnr-cg_engine_update``
+   * - ``cg_engine_pipe``
+     - 49,275
+     - 6,123.2
+     - 35.9 %
+     - +3.0
+     - +119.6
+     - +33.1
+     - +20.2
+     - 0
+     - 1:03:24
+     - ``make pnr-cg_engine_pipe``
+   * - ``cg_engine_dump_buf``
+     - 17,321
+     - 2,533.3
+     - 32.8 %
+     - +36.4
+     - +163.4
+     - +46.4
+     - +38.4
+     - 0
+     - 0:35:42
+     - ``make pnr-cg_engine_dump_buf``
+   * - ``cg_engine_meas``, re-timed with ``read_data_o`` at 73 %
+     - 15,472
+     - 2,333.6
+     - 32.2 %
+     - +70.7
+     - +303.1
+     - +37.7
+     - +51.4
+     - 0
+     - 0:49:47
+     - ``make pnr-cg_engine_meas``, ``make retime-cg_engine_meas``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
      - 435.9
@@ -1978,10 +2021,16 @@ from the port budgets rather than from placement. A second run, with
 per-part budgets that the connection table has since replaced, left the
 worst setup endpoint at +27.5 ps at WC after clock-tree synthesis
 (``flag_set_o`` against a 25 % budget), with hold repaired by 6,491
-buffers.
+buffers. The third run, with the connection table and three flow cores,
+passed. Detailed routing started from 9,714 violations after the first
+pass, reached 0 in 38 minutes and peaked at 15.3 GB. Its worst setup path
+at WC is the dump claim from ``claim_ok_i`` to ``meta_valid_o`` (+3.0 ps),
+and the update clear from ``update_i`` to ``update_clear_o`` keeps
++67.2 ps.
 
-The pipeline, registers, dump buffer and measurement parts take the
-settings of the accumulator parts, and every part takes its port delays
+The pipeline, dump buffer and measurement parts take the settings of the
+accumulator parts, the registers part is placed at 20 % utilization to fit
+its 6,490 ports, and every part takes its port delays
 from the connection table. The accumulator parts and the replica keep
 the budgets they were laid out with, so their layouts still apply.
 
