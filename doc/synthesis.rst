@@ -1802,7 +1802,8 @@ Every unit of ``PNR_UNITS`` is laid out whole, and the engine as its
 parts. A unit passes when ``make pnr-UNIT`` finds every net routed, no
 router DRC violation and no failing setup or hold endpoint at either
 corner. The runs used two flow cores each on a machine shared with other
-jobs, except the boc6 accumulator runs, which had three.
+jobs, except the boc6 accumulator runs and the last runs of the pipeline
+and the front end, which had three.
 
 .. list-table:: Layout state
    :header-rows: 1
