@@ -248,6 +248,9 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
 | Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
+| Layout of `cg_engine_pipe` at 30 % utilization, budgets of the connection table | 49,275 cells, 6,123.2 um2, 35.9 % utilization, every net routed, 0 router DRC violations, worst setup slack +3.0 ps WC (dump claim to `meta_valid_o`) and +119.6 ps BC, worst hold slack +33.1 ps WC and +20.2 ps BC, 1:03:24 | `make pnr-cg_engine_pipe`, `make pnr-table` |
+| Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,321 cells, 2,533.3 um2, 32.8 % utilization, every net routed, 0 router DRC violations, worst setup slack +36.4 ps WC and +163.4 ps BC, worst hold slack +46.4 ps WC and +38.4 ps BC, 0:35:42 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
+| Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.8 % and 96.1 % with every point in, 13 of 13 cover points hit, in 448 processor seconds (budget 1,200). Front end 95.3 % and 95.4 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -578,21 +581,25 @@ Replica performance and synthesis:
   re-timed with the present budgets by a separate OpenSTA run, not by
   `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
 - `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
-  `cg_host_if`, `cg_engine_acc_pilot` and `cg_engine_update` pass. The
-  layouts of `cg_frontend` and `cg_engine_pipe` are in progress, and those
-  of `cg_replica`, `cg_engine_regs`, `cg_engine_dump_buf` and
-  `cg_engine_meas` are queued behind them with no result yet. The first
-  run of `cg_engine_pipe`, with the earlier port budgets, failed setup
-  on 2,604 output ports by up to 193.5 ps at WC after clock-tree
-  synthesis and was stopped in global routing, because its clock insertion delay of 358 ps did not fit in
-  the 20 % of a registered output and the dump record fields had the 40 %
-  default. The budgets between the engine parts were rebalanced in answer,
-  which leaves that database at +95.5 ps or more. The second run with
-  them met setup after clock-tree synthesis (worst +27.5 ps at WC) and is
-  in routing (see
-  doc/synthesis.rst, "Layout"). The TLP, lock estimators, channel
-  controller, record writer, acquisition engine and the glue of `cg_top`
-  and of the engine top are not in `PNR_UNITS` and have no layout.
+  `cg_host_if`, `cg_engine_acc_pilot`, `cg_engine_update`,
+  `cg_engine_pipe` and `cg_engine_dump_buf` pass, and `cg_engine_meas`
+  passes when its layout is re-timed with the present budgets (`make
+  retime-cg_engine_meas`). It was laid out with `read_data_o` due by 70 %
+  of the period and missed setup there by 2.6 ps at WC, so that share
+  moved to 73 %. The layouts of `cg_frontend` (30 % utilization, with the
+  blanker's divider and both notch changes) and `cg_engine_regs` (20 %,
+  after a first run at 30 % stopped at pin placement on its 6,490 ports)
+  have no result yet. The layout of `cg_replica` was stopped by the
+  machine's memory limit in detailed routing at 10.4 GB while three other
+  layouts ran. `cg_engine_dump_buf` was laid out from the source before
+  its record register was renamed, which changes no logic, and it keeps
+  the budgets of the present table. The pipeline passes with 3.0 ps of
+  setup slack at WC on the dump claim (`claim_ok_i` to `meta_valid_o`).
+  The TLP, lock estimators, channel controller, record writer,
+  acquisition engine and the glue of `cg_top` and of the engine top are
+  not in `PNR_UNITS` and have no layout, and no assembled engine is timed
+  after placement, so the budgets of the connection table are checked
+  only part by part (see doc/synthesis.rst, "Layout").
 - `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
   The Verilator build of `make gate-build` fits the 6 GB limit with every
   unit a library of its own (Verilator's hierarchical mode, `make
