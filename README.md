@@ -338,6 +338,11 @@ Front end:
   after that before it returns near its noise value. No test runs the
   automatic threshold with the blanker itself off, where every sample
   counts as passed.
+- The specification calls both `FE_STAGE[9:8]` and `[11:10]` and
+  `NOTCHn_CTRL[1:0]` the notch mode, and says that `NOTCHn_CTRL.mode`
+  chooses what a notch does. The design and the model take the mode from
+  `FE_STAGE` alone, and `tb/fe_commit_random` writes both fields
+  independently with no mismatch, so `NOTCHn_CTRL[1:0]` has no effect.
 - The LMS update is not normalized, so the notch step must follow the
   interferer level. Notch 1's cascade step uses a regressor that notch 2
   has not filtered, so it is right only while notch 2 sits well away from
