@@ -110,8 +110,11 @@ $(BUILD)/pgo.done: $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB
 
 # Compile the bench library on every job first, because make test calls
 # this makefile without -j
+# The binary is removed first, because Verilator's makefile does not relink
+# it when only the bench library has changed.
 $(BIN): $(FILELIST) $(RTL_SRC) $(ROOT)/dv/tb/tb_top.sv $(TB_SRC) $(TB_HDR) $(MODEL_SRC)
 	@mkdir -p $(BUILD)
+	rm -f $(BIN)
 	$(MAKE) -f $(lastword $(MAKEFILE_LIST)) -j $(BUILD_JOBS) bench-lib
 	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(ROOT)/dv/tb/tb_top.sv $(DESIGN_SRC) $(BENCH_LIB)
 
