@@ -57,6 +57,9 @@ module cg_fe_notch #(
   logic                                    applied_q;
   logic                                    applied_prev_q;
   logic                                    status_locked_q;
+  logic signed              [        15:0] status_z_re_q;
+  logic signed              [        15:0] status_z_im_q;
+  power_t                                  status_power_q;
   logic                                    locked_shown;
   step_t                                   step_q;
 
@@ -425,17 +428,31 @@ module cg_fe_notch #(
     end
   end
 
-  // Show the lock flag of the whole sample
-  // The flag is updated in step 8 and a restart by the separation rule clears it in step 10, so
-  // the notch that applies the rule shows a copy taken in step 10 to avoid showing a lock that no
-  // sample ends with.
+  // Show the state of the whole sample
+  // The band power, the lock flag and z are written in steps 7 to 9, and a restart by the
+  // separation rule sets them back in step 10, so the notch that applies the rule shows copies
+  // taken in step 10 to avoid showing values that no sample ends with.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_locked_q <= 1'b0;
-    end else if (restart_commit || restart_exclude) begin
+      status_z_re_q   <= '0;
+      status_z_im_q   <= '0;
+      status_power_q  <= '0;
+    end else if (restart_commit) begin
       status_locked_q <= 1'b0;
+      status_z_re_q   <= cfg_i.init_re;
+      status_z_im_q   <= cfg_i.init_im;
+      status_power_q  <= '0;
+    end else if (restart_exclude) begin
+      status_locked_q <= 1'b0;
+      status_z_re_q   <= cfg_q.init_re;
+      status_z_im_q   <= cfg_q.init_im;
+      status_power_q  <= '0;
     end else if (adapting && step_q == step_t'(NumSteps)) begin
       status_locked_q <= locked_q;
+      status_z_re_q   <= z_re_short;
+      status_z_im_q   <= z_im_short;
+      status_power_q  <= power_q;
     end
   end
 
@@ -447,9 +464,9 @@ module cg_fe_notch #(
   assign cascade_o.adapting = adapting;
   assign cascade_o.e_re     = e_re_q;
   assign cascade_o.e_im     = e_im_q;
-  assign z_re_o             = z_re_short;
-  assign z_im_o             = z_im_short;
-  assign power_o            = power_q;
+  assign z_re_o             = Exclude ? status_z_re_q : z_re_short;
+  assign z_im_o             = Exclude ? status_z_im_q : z_im_short;
+  assign power_o            = Exclude ? status_power_q : power_q;
   assign locked_shown       = Exclude ? status_locked_q : locked_q;
   assign locked_o           = locked_shown;
   assign applied_o          = (cfg_q.mode == ModeOn) | ((cfg_q.mode == ModeAuto) & locked_shown);
