@@ -389,7 +389,10 @@ Tests
        the cascade error once it is applied
    * - ``fe_tb/notch_same``
      - one CW at +6.1 MHz that both notches start on, notch 1 watching:
-       notch 2 restarts by the separation rule each time both lock
+       notch 2 restarts by the separation rule each time both lock. In
+       every cycle of every ``fe_tb`` test, notch 2's ``z``, band power and
+       lock flag must each show the value that the last finished sample or
+       the sample in flight leaves
    * - ``fe_tb/notch_watch``
      - the two CWs of ``notch_lobes`` with notch 1 on and notch 2 watching,
        so notch 1 takes the error that notch 2 forms but does not apply

@@ -103,10 +103,37 @@ module tb_fe_notch;
     end
   end
 
+  // Check that notch 2 shows one sample's state in every cycle
+  // A restart by the separation rule sets the state back in the last step of a sample, so a register
+  // value that matches neither the last finished sample nor the one in flight is an error. Each
+  // register is checked alone, because different registers may show different samples.
+  function automatic bit second_state_is(int index, int field);
+    case (field)
+      0: return {z_im[1], z_re[1]} == {expect_q[index][9][15:0], expect_q[index][8][15:0]};
+      1: return power[1] == expect_q[index][11];
+      default: return 32'(locked[1]) == expect_q[index][13];
+    endcase
+  endfunction
+
+  int between_checked;
+
   // Read notch 2 one cycle after its output, once the separation rule has acted
   logic second_seen_q;
   always @(posedge clk) begin
     second_seen_q <= rst_n && word_out[1].valid;
+    if (rst_n && second_index > 0 && second_index <= expect_q.size()) begin
+      between_checked++;
+      for (int field = 0; field < 3; field++) begin
+        if (!second_state_is(second_index - 1, field) &&
+            !(second_index < expect_q.size() && second_state_is(second_index, field))) begin
+          errors++;
+          if (errors <= 10) begin
+            $display("ERROR sample %0d: notch 2 shows z (%0d, %0d), power %0d, locked %0d, field %0d of no sample",
+                     second_index, z_re[1], z_im[1], power[1], locked[1], field);
+          end
+        end
+      end
+    end
     if (rst_n && word_out[1].valid) begin
       compare("notch 2 i", second_index, 32'(word_out[1].i) & 32'hFFFF, expect_q[second_index][4]);
       compare("notch 2 q", second_index, 32'(word_out[1].q) & 32'hFFFF, expect_q[second_index][5]);
@@ -153,6 +180,7 @@ module tb_fe_notch;
 
     errors = 0;
     checked = 0;
+    between_checked = 0;
     lock_changes = 0;
     first_index = 0;
     second_index = 0;
@@ -180,6 +208,7 @@ module tb_fe_notch;
 
     $display("notch bench: notch 1 at (%0d, %0d), notch 2 at (%0d, %0d), %0d lock changes, %0d values compared",
              z_re[0], z_im[0], z_re[1], z_im[1], lock_changes, checked);
+    $display("notch bench: notch 2 state checked in %0d cycles", between_checked);
     if (second_index != expect_q.size()) begin
       errors++;
       $display("ERROR %0d of %0d samples left notch 2", second_index, expect_q.size());
