@@ -190,9 +190,11 @@ locked flag and mode with every output word to notch 2, which keeps them with
 that sample for the separation rule. Both halves of ``z`` are written in
 step 9, so a ``NOTCHn_Z`` read never mixes two samples. Each notch loads
 ``NOTCH_SEP`` with its other settings on the committed sample, so the
-staged register never reaches the separation rule. The lock flag of notch 2
-can be set in step 8 and cleared by a restart in step 10, so the flag that
-``FE_STATUS`` and ``NOTCH2_STATUS`` read is a copy taken in step 10.
+staged register never reaches the separation rule. A restart of notch 2 by
+that rule in step 10 sets back the band power, the lock flag and ``z``
+that steps 7 to 9 wrote, so ``NOTCH2_Z``, ``NOTCH2_POWER``,
+``NOTCH2_STATUS`` and the notch 2 bit of ``FE_STATUS`` read copies taken in
+step 10.
 
 Notch 2 hands its error registers and its mode back to notch 1
 (``cg_fe_cascade_t``). Because notch 2 runs exactly ten cycles behind
