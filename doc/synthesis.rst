@@ -1835,11 +1835,13 @@ and the front end, which had three.
      - failed, stopped in clock-tree synthesis
      - 2
    * - ``cg_frontend``
-     - in progress at 30 % utilization with the automatic blanker
-       threshold's divider and the notch changes, after a first run that
-       was stopped in detailed placement when the machine was needed and a
-       second that the machine's memory limit stopped in detailed routing
-     - 3
+     - passed at 30 % utilization with the automatic blanker threshold's
+       divider and the committed separation, before the second notch took
+       copies of ``z`` and the band power for its status registers. The run
+       with those copies is in progress. A first run was stopped in
+       detailed placement when the machine was needed, and a second was
+       stopped by the machine's memory limit in detailed routing
+     - 4
    * - ``cg_replica``
      - stopped by the machine's memory limit in detailed routing, at
        10.4 GB while three other layouts ran
@@ -1963,6 +1965,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:49:47
      - ``make pnr-cg_engine_meas``, ``make retime-cg_engine_meas``
+   * - ``cg_frontend``, before the second notch's status copies
+     - 36,923
+     - 4,566.4
+     - 31.6 %
+     - +347.6
+     - +1,048.0
+     - +41.1
+     - +26.0
+     - 0
+     - 1:07:27
+     - ``make pnr-cg_frontend``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
      - 435.9

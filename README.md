@@ -251,6 +251,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_engine_pipe` at 30 % utilization, budgets of the connection table | 49,275 cells, 6,123.2 um2, 35.9 % utilization, every net routed, 0 router DRC violations, worst setup slack +3.0 ps WC (dump claim to `meta_valid_o`) and +119.6 ps BC, worst hold slack +33.1 ps WC and +20.2 ps BC, 1:03:24 | `make pnr-cg_engine_pipe`, `make pnr-table` |
 | Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,321 cells, 2,533.3 um2, 32.8 % utilization, every net routed, 0 router DRC violations, worst setup slack +36.4 ps WC and +163.4 ps BC, worst hold slack +46.4 ps WC and +38.4 ps BC, 0:35:42 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
 | Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
+| Layout of `cg_frontend` at 30 % utilization, with the blanker's divider and the committed separation, before the second notch's copies of `z` and band power | 36,923 cells, 4,566.4 um2, 31.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +347.6 ps WC and +1,048.0 ps BC, worst hold slack +41.1 ps WC and +26.0 ps BC, 1:07:27 | `make pnr-cg_frontend`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.8 % and 96.1 % with every point in, 13 of 13 cover points hit, in 448 processor seconds (budget 1,200). Front end 95.3 % and 95.4 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -591,10 +592,12 @@ Replica performance and synthesis:
   passes when its layout is re-timed with the present budgets (`make
   retime-cg_engine_meas`). It was laid out with `read_data_o` due by 70 %
   of the period and missed setup there by 2.6 ps at WC, so that share
-  moved to 73 %. The layouts of `cg_frontend` (30 % utilization, with the
-  blanker's divider and both notch changes) and `cg_engine_regs` (20 %,
-  after a first run at 30 % stopped at pin placement on its 6,490 ports)
-  have no result yet. The layout of `cg_replica` was stopped by the
+  moved to 73 %. `cg_frontend` passed at 30 % utilization on the design
+  before the second notch took copies of its `z` and band power for the
+  status registers (two 16-bit and one 32-bit register), and its layout
+  with those copies has no result yet. The layout of `cg_engine_regs`
+  (20 %, after a first run at 30 % stopped at pin placement on its 6,490
+  ports) has no result yet. The layout of `cg_replica` was stopped by the
   machine's memory limit in detailed routing at 10.4 GB while three other
   layouts ran. `cg_engine_dump_buf` was laid out from the source before
   its record register was renamed, which changes no logic, and it keeps
