@@ -187,16 +187,16 @@ SymbiYosys.
 
 | Stage | Processor s | Wall s | Measured by |
 |---|---|---|---|
-| lint | 29 | 105 | `.ci/run` |
-| elab | 21 | 21 | `.ci/run` |
-| test | 2,512 (650 in builds, 1,851 in tests) | 454 | `.ci/run` |
-| coverage | 448 | 459 | `.ci/run` |
-| formal | 194 | 184 | `.ci/run` |
-| mutants | 786 | 278 | `.ci/run` |
-| whole run | 3,990 (about 34 minutes on two cores) | 1,047 | `.ci/run` |
+| lint | 28 | 101 | `.ci/run` |
+| elab | 21 | 22 | `.ci/run` |
+| test | 2,599 (651 in builds, 1,941 in tests) | 474 | `.ci/run` |
+| coverage | 462 | 504 | `.ci/run` |
+| formal | 220 | 210 | `.ci/run` |
+| mutants | 763 | 269 | `.ci/run` |
+| whole run | 4,093 (about 35 minutes on two cores) | 1,106 | `.ci/run` |
 
 These figures come from one full `.ci/run` of this design on a clean
-checkout with an empty HOME, on 8 cores, while one layout ran on three
+checkout with an empty HOME, on 8 cores, while two layouts ran on six
 cores beside it. Every test of `make test` passed (156), the one listed part
 `model/loop_selftest:galileo_35` failed as listed, coverage reached 96.9 %
 of lines and 97.0 % of branches with 13 of 13 cover points, and the 64
@@ -254,8 +254,8 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_frontend` at 30 % utilization, with the blanker's divider and the committed separation, before the second notch's copies of `z` and band power | 36,923 cells, 4,566.4 um2, 31.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +347.6 ps WC and +1,048.0 ps BC, worst hold slack +41.1 ps WC and +26.0 ps BC, 1:07:27 | `make pnr-cg_frontend`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.8 % and 96.1 % with every point in, 13 of 13 cover points hit, in 448 processor seconds (budget 1,200). Front end 95.3 % and 95.4 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
-| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 194.2 processor seconds in all (budget 400) | `make formal` |
+| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
+| Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 219.9 processor seconds in all (budget 400) | `make formal` |
 
 ## Known issues
 
