@@ -30,7 +30,7 @@ constexpr uint32_t blank_ctrl(uint32_t threshold, uint32_t hold) { return thresh
 constexpr uint32_t blank_auto(uint32_t factor, uint32_t rate_limit) { return factor | (rate_limit << 16); }
 constexpr uint32_t agc_ctrl(uint32_t exponent) { return exponent | (16u << 8) | (112u << 16); }
 
-// Settings of the filed cases
+// Settings of the directed cases
 constexpr uint32_t kExponent = 8;
 constexpr uint64_t kWindow = uint64_t(1) << kExponent;
 constexpr uint32_t kFactor = 16;
