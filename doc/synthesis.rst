@@ -1838,7 +1838,8 @@ and the front end, which had three.
      - passed at 30 % utilization with the automatic blanker threshold's
        divider and the committed separation, before the second notch took
        copies of ``z`` and the band power for its status registers. The run
-       with those copies is in progress. A first run was stopped in
+       with those copies was stopped before detailed routing. A first run
+       was stopped in
        detailed placement when the machine was needed, and a second was
        stopped by the machine's memory limit in detailed routing
      - 4
@@ -1857,9 +1858,10 @@ and the front end, which had three.
        record register was renamed, which changes no logic
      - 1
    * - ``cg_engine_regs``
-     - in progress at 20 % utilization, after a first run at 30 % that
-       stopped at pin placement, because its 6,490 ports need a die
-       perimeter of 623 um
+     - no result. A first run at 30 % stopped at pin placement, because its
+       6,490 ports need a die perimeter of 623 um. A second at 20 % was
+       stopped in detailed routing with 12,949, 1,735 and 1,103 violations
+       after its first three passes, at 15.5 GB
      - 2
    * - ``cg_engine_meas``
      - passed when re-timed with the connection table (``make

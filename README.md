@@ -594,10 +594,12 @@ Replica performance and synthesis:
   of the period and missed setup there by 2.6 ps at WC, so that share
   moved to 73 %. `cg_frontend` passed at 30 % utilization on the design
   before the second notch took copies of its `z` and band power for the
-  status registers (two 16-bit and one 32-bit register), and its layout
-  with those copies has no result yet. The layout of `cg_engine_regs`
-  (20 %, after a first run at 30 % stopped at pin placement on its 6,490
-  ports) has no result yet. The layout of `cg_replica` was stopped by the
+  status registers (two 16-bit and one 32-bit register). Its run with
+  those copies was stopped before detailed routing, so that layout has no
+  result. `cg_engine_regs` has no layout: a first run at 30 % stopped at
+  pin placement, because its 6,490 ports need a die perimeter of 623 um,
+  and a second at 20 % was stopped in detailed routing with 12,949, 1,735
+  and 1,103 violations after its first three passes, 15.5 GB at its peak. The layout of `cg_replica` was stopped by the
   machine's memory limit in detailed routing at 10.4 GB while three other
   layouts ran. `cg_engine_dump_buf` was laid out from the source before
   its record register was renamed, which changes no logic, and it keeps
