@@ -1839,9 +1839,9 @@ and the front end, which had three.
        divider and the committed separation, before the second notch took
        copies of ``z`` and the band power for its status registers. The run
        with those copies was stopped before detailed routing. A first run
-       was stopped in
-       detailed placement when the machine was needed, and a second was
-       stopped by the machine's memory limit in detailed routing
+       was stopped in detailed placement when the machine was needed, and
+       a second was stopped by the machine's memory limit in detailed
+       routing
      - 4
    * - ``cg_replica``
      - stopped by the machine's memory limit in detailed routing, at
