@@ -153,6 +153,7 @@ make gate-reset-random  # whole netlist leaves reset alike from random start sta
 make gate-open-loop     # open_loop_one on the stitched netlist in Verilator (outside CI)
 make pnr       # layout of each unit in PNR_UNITS (outside CI)
 make pnr-table # layout figures of the unit build folders
+make retime-UNIT # time a finished layout against the present constraints
 ```
 
 The tests come in two tiers. `make test` runs on every landing: every unit
