@@ -1858,10 +1858,9 @@ and the front end, which had three.
        record register was renamed, which changes no logic
      - 1
    * - ``cg_engine_regs``
-     - no result. A first run at 30 % stopped at pin placement, because its
-       6,490 ports need a die perimeter of 623 um. A second at 20 % was
-       stopped in detailed routing with 12,949, 1,735 and 1,103 violations
-       after its first three passes, at 15.5 GB
+     - passed with the connection table at 20 % utilization, after a first
+       run at 30 % stopped at pin placement because its 6,490 ports need a
+       die perimeter of 623 um
      - 2
    * - ``cg_engine_meas``
      - passed when re-timed with the connection table (``make
@@ -1956,6 +1955,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:35:42
      - ``make pnr-cg_engine_dump_buf``
+   * - ``cg_engine_regs``
+     - 47,411
+     - 5,778.7
+     - 24.6 %
+     - +15.8
+     - +112.5
+     - +83.0
+     - +37.2
+     - 0
+     - 1:38:57
+     - ``make pnr-cg_engine_regs``
    * - ``cg_engine_meas``, re-timed with ``read_data_o`` at 73 %
      - 15,472
      - 2,333.6
@@ -2043,6 +2053,13 @@ pass, reached 0 in 38 minutes and peaked at 15.3 GB. Its worst setup path
 at WC is the dump claim from ``claim_ok_i`` to ``meta_valid_o`` (+3.0 ps),
 and the update clear from ``update_i`` to ``update_clear_o`` keeps
 +67.2 ps.
+
+The registers part was laid out at 20 % utilization with the connection
+table and two flow cores. Detailed routing left 12,949, 1,735, 1,103, 19
+and 0 violations after passes 1 to 5, took 74 minutes and peaked at
+18.7 GB, so it must not share the machine with another detailed route of
+that size. Its worst setup path at WC runs from the register request
+(``reg_req_i``) through 31 cells into the command register (``cmd_o``).
 
 The pipeline, dump buffer and measurement parts take the settings of the
 accumulator parts, the registers part is placed at 20 % utilization to fit

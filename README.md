@@ -251,6 +251,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
 | Layout of `cg_engine_pipe` at 30 % utilization, budgets of the connection table | 49,275 cells, 6,123.2 um2, 35.9 % utilization, every net routed, 0 router DRC violations, worst setup slack +3.0 ps WC (dump claim to `meta_valid_o`) and +119.6 ps BC, worst hold slack +33.1 ps WC and +20.2 ps BC, 1:03:24 | `make pnr-cg_engine_pipe`, `make pnr-table` |
 | Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,321 cells, 2,533.3 um2, 32.8 % utilization, every net routed, 0 router DRC violations, worst setup slack +36.4 ps WC and +163.4 ps BC, worst hold slack +46.4 ps WC and +38.4 ps BC, 0:35:42 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
+| Layout of `cg_engine_regs` at 20 % utilization, budgets of the connection table | 47,411 cells, 5,778.7 um2, 24.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +15.8 ps WC (`reg_req_i` to `cmd_o`) and +112.5 ps BC, worst hold slack +83.0 ps WC and +37.2 ps BC, 1:38:57 | `make pnr-cg_engine_regs`, `make pnr-table` |
 | Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
 | Layout of `cg_frontend` at 30 % utilization, with the blanker's divider and the committed separation, before the second notch's copies of `z` and band power | 36,923 cells, 4,566.4 um2, 31.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +347.6 ps WC and +1,048.0 ps BC, worst hold slack +41.1 ps WC and +26.0 ps BC, 1:07:27 | `make pnr-cg_frontend`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
@@ -589,7 +590,8 @@ Replica performance and synthesis:
   `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
 - `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
   `cg_host_if`, `cg_engine_acc_pilot`, `cg_engine_update`,
-  `cg_engine_pipe` and `cg_engine_dump_buf` pass, and `cg_engine_meas`
+  `cg_engine_pipe`, `cg_engine_dump_buf` and `cg_engine_regs` pass, and
+  `cg_engine_meas`
   passes when its layout is re-timed with the present budgets (`make
   retime-cg_engine_meas`). It was laid out with `read_data_o` due by 70 %
   of the period and missed setup there by 2.6 ps at WC, so that share
@@ -597,10 +599,7 @@ Replica performance and synthesis:
   before the second notch took copies of its `z` and band power for the
   status registers (two 16-bit and one 32-bit register). Its run with
   those copies was stopped before detailed routing, so that layout has no
-  result. `cg_engine_regs` has no layout: a first run at 30 % stopped at
-  pin placement, because its 6,490 ports need a die perimeter of 623 um,
-  and a second at 20 % was stopped in detailed routing with 12,949, 1,735
-  and 1,103 violations after its first three passes, 15.5 GB at its peak. The layout of `cg_replica` was stopped by the
+  result. The layout of `cg_replica` was stopped by the
   machine's memory limit in detailed routing at 10.4 GB while three other
   layouts ran. `cg_engine_dump_buf` was laid out from the source before
   its record register was renamed, which changes no logic, and it keeps
