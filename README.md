@@ -53,7 +53,8 @@ stream and searches one PRN at a time over code phase and Doppler.
 
 ## Features
 
-These work now and are covered by the tests in `doc/test_plan.rst`:
+The features below are built. The test plan names the tests of each, and
+the known issues below list what misses.
 
 - ADC port with a 16-entry asynchronous sample FIFO, reset bridges, a pacer
   that starts each run at a fill of two samples, so a sample reaches its
@@ -140,7 +141,7 @@ Software uses `sw/cg_regs.h`.
 ```
 make lint      # Verilator -Wall and slang, on cg_top and each acquisition unit
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # per-landing tier: every unit bench, the model self-tests, every top-level test and each target once
+make test      # per-landing tier: unit benches, model self-tests and the short top-level tests
 make regress   # longer runs: pull-in, full closed loops, handoff trials, long acquisition cases, more seeds
 make coverage  # line, branch and cover-point coverage
 make formal    # SymbiYosys proofs
@@ -212,11 +213,11 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Worst dump-to-update time, 40 channels dumping on one sample | 2,722 core cycles (6.65 us) against 5,120 (12.5 us) and the 20 us target, `LATE_UPDATE` never set | `make test` (`tb/loops_all40_latency`) |
 | TLP initiation interval and latency | 64 and 111 cycles (budget 64 and 256) | `make test` (`tlp_tb/stream_40`) |
 | Controller interval and latency | 8 and 7 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`) |
-| Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/estimator_timing`) |
-| Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307; large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
+| Lock estimator interval and latency | 8 and 38 cycles (budget 64 and 128) | `make test` (`ctrl_tb/smoke`, case `estimator_timing`) |
+| Closed loops at the top level, every dump, TLP result and update bit-exact | Galileo pilot locks at sample 1,474,893 and L1C pilot at 2,457,307 (design before the time-based lock indicators, L1C from a partial run); large-Doppler handoff, half-cycle correction, overlay search, bump-jump, and loss of lock with reacquisition pass | `make regress` (`tb/loops_galileo_lock`, `tb/loops_l1c_lock`, `tb/loops_large_doppler`, `tb/loops_half_cycle`, `tb/loops_overlay_search`, `tb/loops_bump_jump`, `tb/loops_loss_reacq`) |
 | Tracking accuracy of the hardware against the twin, 40 channels at 45 dB-Hz, 50 ms after lock | worst channel 0.00027 chip and 0.00120 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 1,605 processor seconds | `make regress` (`tb/loops_accuracy_45`) |
 | Tracking accuracy against the twin at 35 dB-Hz, 50 ms after lock | top level, 40 channels locked at 45 dB-Hz and dropped to 35 dB-Hz: every channel holds lock, worst channel 0.00118 chip and 0.00310 cycle RMS (targets 0.002 and 0.005), 2,200 TLP results and updates bit-exact, 42.3 M core cycles in 2,909 processor seconds; model, Galileo on 20 ms dumps: 0.0003 chip and 0.0064 cycle (target 0.005 missed in part `galileo_35`; parts `galileo_45` and `l1c_45` pass at 0.0001 chip and 0.0009 and 0.0006 cycle) | `make regress` (`tb/loops_accuracy_35_tracked`), `make test` (`model/loop_selftest`) |
-| Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), `loop_model_selftest study 45 35 SEED` |
+| Lock at 35 dB-Hz in the model, 40 Galileo channels pulled in at 45 dB-Hz and dropped to 35 dB-Hz, 50 ms beside the twin | 0 of 40 channels lost on each of seeds 1 to 9 (15, 30 and 10 lost on seeds 1 to 3 with the dump-counted indicators) | `make regress` (`model/loop_study_35_1` to `_3`), seeds 4 to 9 with `loop_model_selftest study 45 35 SEED` outside any make target |
 | Loss of lock at 35 dB-Hz in the model, 8 channels, signal removed or carrier jumped by half a cycle | every channel leaves lock, latest 52 ms (Galileo, removed), 40 ms (Galileo, jump) and 40 ms (L1C, both) after the event, against the specification's 100 ms | `make test` (`model/loop_loss_galileo_removed`, `_galileo_slip`, `_l1c_removed`, `_l1c_slip`) |
 | Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (parts `galileo_tm61` and `galileo_combination` fail, the other four pass) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
 | Pull-in from 0.25 chip and 125 Hz, model alone, 40 channels on both pilots and every prompt replica, corners and seeded points, reset lock settings | at 45 dB-Hz 33 of 40 pass, BOC(1,1) and combination channels in lock 120 to 220 ms after the handoff, TM61 fails from 0.25 chip (4 never lock, 3 lock 0.23 to 0.25 chip off); at 35 dB-Hz 0 of 40 leave pull-in within 2,000 ms | `make regress` (`model/pullin_plan_45`, `model/pullin_plan_35`) |
@@ -227,7 +228,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
 | Automatic blanker threshold, top level, noise of 20 ADC LSB rms per rail, W 8, factor 16, seed 1 | 1,428 before a 600-sample full-scale burst and 1,416 nine windows after it with no sample blanked (band 1,444 +- 200); from a start at 150 with a hold of 20 in the band from the fourth window; a commit that keeps `blank_auto` set compares its committed sample with `BLANK_CTRL.threshold`; 24 random commits with every strobe, read and dump bit-exact with the model | `make test` (`tb/fe_blank_auto_burst`, `tb/fe_blank_auto_low_start`, `tb/fe_blank_commit_restart`, `tb/fe_blank_auto_random`) |
-| Random front-end commits across every stage, top level, noise with a CW, pulse pairs and a DC offset, three channels dumping | seeds 1 to 19 pass with every strobe, dump and register read bit-exact, 36 commits each (9 immediate, the others on window edges, after pulses or at random samples), 22 processor seconds for seed 1 | `make test` (`tb/fe_commit_random`, seeds 1 and 10), `make regress` (seeds 2 and 3), the bench binary on seeds 4 to 19 |
+| Random front-end commits across every stage, top level, noise with a CW, pulse pairs and a DC offset, three channels dumping | seeds 1 to 19 pass with every strobe, dump and register read bit-exact, 36 commits each (9 immediate, the others on window edges, after pulses or at random samples), 22 processor seconds for seed 1 | `make test` (`tb/fe_commit_random`, seeds 1 and 10), `make regress` (seeds 2 and 3), the bench binary on seeds 4 to 19, outside any make target |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
 | Acquisition model, the same target on seeds 11 to 60 | Galileo found on 50 of 50 and L1C on 50 of 50 (target 45); detected 50 and 48 (47 with every L1C chip in the replica) | `make regress` (`model/acq_rates_galileo_42`, `model/acq_rates_l1c_42`) |
@@ -244,7 +245,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
 | Verilator build of the stitched netlist, 41 unit libraries and the testbench at `-O0` | 5,177 processor s, largest process 2.52 GB (limit 6 GB) | `make gate-build` |
 | Reset from X in Icarus, each unit netlist of an earlier stitched top alone (ten units and the four engines with their parts), five of its builds older than their sources | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
-| Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +702 ps, `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
+| Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +749.8 ps (with the blanker's divider, before the notch changes), `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
@@ -256,7 +257,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_frontend` at 30 % utilization, with the blanker's divider and the committed separation, before the second notch's copies of `z` and band power | 36,923 cells, 4,566.4 um2, 31.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +347.6 ps WC and +1,048.0 ps BC, worst hold slack +41.1 ps WC and +26.0 ps BC, 1:07:27 | `make pnr-cg_frontend`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
-| Coverage of the RTL from coverage builds of every suite, exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
+| Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
 | Formal proofs of the dump path, sample FIFO, engine command order, TLP contexts and record writer | 5 unbounded proofs and 2 bounded ones (25 and 13 cycles) pass, harness bench passes, 219.9 processor seconds in all (budget 400) | `make formal` |
 
 ## Known issues
@@ -356,9 +357,8 @@ Front end:
   registers of different stages can belong to different samples. The DC
   estimate settles 0.025 to 0.05 ADC LSB low (0.25 before its update was
   rounded), and the specification gives no DC accuracy figure.
-- The fix of the false `FIFO_OVERFLOW` after an ADC reset (the crossing's
-  event now leaves a flop) cannot be shown by a zero-delay simulation, so
-  `tb/fe_adc_reset_overflow` passed before and after it, and that test runs
+- The false `FIFO_OVERFLOW` after an ADC reset needs reset skew, so no
+  zero-delay simulation can show it, and `tb/fe_adc_reset_overflow` runs
   no channel, so it compares strobes only.
 - A write that clears `BLANK_COUNT` or `REQ_CLIPS` belongs to one sample
   of the same span as a read, so a count cleared while its stage counts
@@ -376,7 +376,7 @@ Front end:
 Tracking loops:
 
 - `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, ran to the runner's
-  3,600 s limit with the dump-counted lock indicators, because a 35 dB-Hz
+  time limit with the dump-counted lock indicators, because a 35 dB-Hz
   pilot on 1 ms dumps did not hold its lock flags, and it has not been run
   with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
   45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
@@ -384,36 +384,17 @@ Tracking loops:
   0.005, `model/loop_selftest:galileo_35`, the only part of that test that
   is listed). The 16-phase carrier wipeoff table causes it (see the next
   item).
-- The carrier wipeoff table has 16 phases. A 32-phase table with the same
-  3-bit amplitudes was built and measured outside the repository: it brings
-  the model's carrier error on 20 ms dumps at 35 dB-Hz from 0.0054 to
-  0.0008 cycle RMS from the twin (target 0.005) and passed the engine bench,
-  the dump-comparing top-level tests and `tb/loops_accuracy_45`, but it was
-  not kept, because `tb/replica_snr_loss` and `model/snr_selftest`, which
-  pass with the 16-phase table, then fail their own standard-error limit of
-  0.05 dB (0.060 dB on the CBOC BOC(6,1) blanked rows). The 3-bit entries
-  differ in magnitude (|c|^2 of 8, 9 or 10), and when a harmonic of that
-  amplitude ripple meets the 31 kHz repetition of the TMBOC mask the
-  measured loss takes a bias that depends on the carrier phase. With 32
-  phases this happens near +-3,875 Hz, where both seeds above fall. The
-  16-phase table has the same resonance near +-2,583 Hz, which no test seed
-  draws, and there single model runs over 6 seeds of 10 ms came up to
-  0.353 dB from the expression for the TMBOC BOC(6,1) row, beyond the
-  0.3 dB target (0.381 dB at -3,875 Hz with 32 phases). In a second
-  attempt, also outside the repository, five tables were compared in the
-  model on the 20 ms case and on `model/snr_selftest` with 10 seeds at each
-  of 14 Dopplers across both resonances. Dither of the phase address left
-  the ripple (0.358 dB single runs near 3,875 Hz), an 8-phase table of one
-  magnitude and a 16-phase table with dithered rails lost lock. A 32-phase
-  table of round(24 cos) and round(24 sin), each rail rounded to 3 bits
-  with a 3-bit dither word from a 63-bit generator per engine, met both
-  targets in the model (0.0040 cycle, single runs within 0.119 dB of the
-  expression) and passed the engine bench, `tb/replica_snr_loss` and the
-  dump-comparing top-level tests. It was not kept, because
-  `tb/loops_accuracy_45`, which passes with the 16-phase table, then left
-  channel 5 0.044 cycle RMS from its twin (the other 39 within 0.0009, every
-  result bit-exact with the model), and the cause was not found. So the
-  16-phase table stays, with the two misses above.
+- The carrier wipeoff table has 16 phases of 3-bit entries whose
+  magnitudes differ (|c|^2 of 8, 9 or 10). A harmonic of that ripple meets
+  the 31 kHz repetition of the TMBOC mask near +-2,583 Hz, where single
+  10 ms model runs over 6 seeds came up to 0.353 dB from the expression for
+  the TMBOC BOC(6,1) row (target 0.3 dB). No test seed draws that Doppler.
+  Two 32-phase tables, one of them with dithered rails, met the carrier
+  target in the model and were built outside the repository, but neither
+  was kept. With the first, `tb/replica_snr_loss` and `model/snr_selftest`
+  failed their 0.05 dB standard-error limit (0.060 dB on the CBOC BOC(6,1)
+  blanked rows), and with the second, `tb/loops_accuracy_45` left channel 5
+  0.044 cycle RMS from its twin, for a cause that was not found.
 - The lock indicators are averaged over time (a 20 ms C/N0 window, a 16 ms
   PLI, `LOSS_MS` 40), and the C/N0 is put on the whole-signal scale by a
   per-channel `CN0_OFFSET`. In the model's C/N0 scale test at 35 dB-Hz
@@ -428,33 +409,20 @@ Tracking loops:
   40 to 100 ms without slipping, so the single-channel runs of
   `model/loop_selftest` (5 Hz handoff error) use `LOSS_MS` 100. A
   `LOSS_MS` of 100 would miss a half-cycle carrier jump for up to 308 ms,
-  so the specification keeps 40 (doc/unit_loop.rst, "Lock behaviour at low
-  C/N0").
+  so the specification keeps 40 ("Loop chain and lock estimators", "Lock
+  behaviour at low C/N0").
 - Each coefficient bank holds two sets, pull-in and track, so overlay
   sync runs on the pull-in set, and the loop state is not rescaled when the
   dump period changes. Pull-in from the acquisition's accuracy (0.25 chip
-  and 125 Hz) at 35 dB-Hz is not met after two attempts. A revision with a
-  set per dump period (1 ms pull-in, the code period in overlay sync, the
-  track period), the rate integrator kept per millisecond and the
-  early-minus-late power discriminator on BOC(1,1) taps at 0.25 chip in
-  pull-in was built outside the repository and was bit-exact with its
-  model. Its seeded model trials (20 per pilot and level, four corners of
-  0.25 chip and 125 Hz included) locked on 20 of 20 seeds for both pilots
-  at 45 dB-Hz (slowest 185 ms) but on only 3 of 20 (Galileo) and 10 of 20
-  (L1C) at 35 dB-Hz within 400 ms, because on 1 ms dumps the FLL's cross
-  product is mostly noise. It ran on the lock indicators counted in dumps,
-  and it was not kept, because it had not been run with the time-based
-  ones. A second revision on top of the time-based indicators added a
-  four-quadrant FLL within a code period and a switch of pull-in from 1 ms
-  to code-period dumps once the code lock flag holds. Its model trials
-  locked 20 of 20 for both pilots at 45 dB-Hz and 9 of 20 (Galileo) and 18
-  of 20 (L1C) at 35 dB-Hz, slowest 352 ms, and `model/loop_selftest` then
-  met its target (0.0030 cycle). It was not kept either, because
-  `model/loop_scale_35`, which passes on this design, failed with it (the
-  L1C TM61 channels read 3.04 dB high against 2 dB), and the handoff trials
-  were not run with its pull-in gains. At 35 dB-Hz its Galileo failures
-  came from three causes: the 1 ms FLL wanders and hands over outside the
-  62.5 Hz range of the 4 ms loop, the code-period set can settle with a
+  and 125 Hz) at 35 dB-Hz is not met after two attempts. Two revisions
+  with more coefficient sets, a power discriminator on BOC(1,1) taps in
+  pull-in and, in the second, a four-quadrant FLL within a code period were
+  built outside the repository, bit-exact with their models. In the model
+  the second locked 20 of 20 seeds for both pilots at 45 dB-Hz but 9 of 20
+  (Galileo) and 18 of 20 (L1C) at 35 dB-Hz within 400 ms. It was not kept,
+  because `model/loop_scale_35` then failed (the L1C TM61 channels read
+  3.04 dB high against 2 dB). At 35 dB-Hz the 1 ms FLL wanders outside the
+  62.5 Hz range of the 4 ms loop, a code-period set can settle with a
   static phase offset that holds the PLI near 0.4, and channels enter lock
   0.05 to 0.1 chip from the code. Longer pull-in dumps or a frequency
   search ahead of the FLL are not built.
@@ -476,7 +444,7 @@ Tracking loops:
   were stopped after 104 ms (45 dB-Hz, one channel in lock) and 39 ms
   (35 dB-Hz), bit-exact with the model up to then.
 - A review of the specification of the time-based lock indicators found
-  seven faults that are not fixed (doc/design_review.rst, L1 to L7). On
+  seven faults that are not fixed (design review, L1 to L7). On
   1 ms pull-in dumps at 35 dB-Hz the PLI averages about 0.47 at zero phase
   error, below `pli_thresh` 0.5. On 20 ms track dumps a 20 ms C/N0 window
   holds two dumps and spans as long as `LOSS_MS`, so one low estimate ends
@@ -486,24 +454,14 @@ Tracking loops:
   of the old period. The lock study's lowest channel mean of 30.0 dB-Hz
   needs rechecking. The TLP result record is not in the interface
   specification. The accuracy runs that pass use 4 ms track dumps. A
-  revision of the lock rules for L1, L2, L4 and L6 was built outside the
-  repository, bit-exact with its model: pull-in qualifies on the code lock
-  flag and a PLI above a pull-in threshold of its own (0.25), a C/N0 window
-  holds at least five dumps, lock ends when the phase flag stays clear for
-  `LOSS_MS` or on two low C/N0 values in a row, and a reacquisition entry
-  clears the window. With it `model/loop_selftest` (0.0018 cycle),
-  `tb/loops_loss_reacq_short` and `tb/loops_accuracy_35_tracked` (0.00118
-  chip, 0.00310 cycle) passed, and the lock study lost none of 40 channels
-  on seeds 1 to 3 (mean 34.0 dB-Hz, 4.6 % of 1,080 values below 30, lowest
-  26). It was not kept, because the longer windows read every case of
-  `model/loop_scale_35`, which passes on this design, 1.58 to 2.11 dB low
-  (L1C TM61 beyond the 2 dB tolerance) and five of six cases of
-  `model/loop_scale_45` beyond it. Its loss bound for a removed signal is
-  150 ms on 10 ms and 300 ms on 20 ms track dumps, beyond 100 ms. It left
-  L3 open: on 20 ms track dumps a channel left lock 44 to 50 ms after
-  entering it, because the first lock dump, 4 ms with the overlay wipe
-  still off, gives the four-quadrant discriminator 0.438 cycle where the
-  two-quadrant error is about -0.06 cycle.
+  revision of the lock rules for L1, L2, L4 and L6, built outside the
+  repository, passed `model/loop_selftest`, `tb/loops_loss_reacq_short`
+  and `tb/loops_accuracy_35_tracked` and lost no channel of the lock study
+  on seeds 1 to 3. It was not kept, because its longer C/N0 windows read
+  every case of `model/loop_scale_35` 1.58 to 2.11 dB low and five of six
+  cases of `model/loop_scale_45` beyond the 2 dB tolerance, and its loss
+  bound for a removed signal is 150 ms on 10 ms and 300 ms on 20 ms track
+  dumps. It also left L3 open.
 - After pull-in the narrow track DLL (0.5 Hz) lets the code drift by about
   0.25 chip per second on Galileo and up to 0.45 chip per second on L1C with
   TM61 in the model, so a channel that tracks for several hundred ms loses
@@ -560,9 +518,9 @@ Replica performance and synthesis:
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
-- `cg_engine_acc_boc6` has no passing layout with the present budgets
-  between engine parts after two attempts, and it has not been laid out
-  since its accumulator inputs moved from 20 % to 30 % of the period. With
+- `cg_engine_acc_boc6` has not been laid out with the present budgets
+  between engine parts, in which its accumulator inputs arrive at 30 % of
+  the period. With
   the earlier budgets of 15 % and 85 % it passed
   `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
   every net routed, no router DRC violation, worst setup slack +14.7 ps
@@ -589,10 +547,9 @@ Replica performance and synthesis:
   re-timed with the present budgets by a separate OpenSTA run, not by
   `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
 - `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
-  `cg_host_if`, `cg_engine_acc_pilot`, `cg_engine_update`,
-  `cg_engine_pipe`, `cg_engine_dump_buf` and `cg_engine_regs` pass, and
-  `cg_engine_meas`
-  passes when its layout is re-timed with the present budgets (`make
+  `cg_host_if`, `cg_engine_update`, `cg_engine_pipe`,
+  `cg_engine_dump_buf` and `cg_engine_regs` pass, `cg_engine_acc_pilot`
+  passes with the earlier budgets (above), and `cg_engine_meas` passes when its layout is re-timed with the present budgets (`make
   retime-cg_engine_meas`). It was laid out with `read_data_o` due by 70 %
   of the period and missed setup there by 2.6 ps at WC, so that share
   moved to 73 %. `cg_frontend` passed at 30 % utilization on the design
@@ -609,7 +566,7 @@ Replica performance and synthesis:
   acquisition engine and the glue of `cg_top` and of the engine top are
   not in `PNR_UNITS` and have no layout, and no assembled engine is timed
   after placement, so the budgets of the connection table are checked
-  only part by part (see doc/synthesis.rst, "Layout").
+  only part by part ("Synthesis and layout", "Layout").
 - `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
   The Verilator build of `make gate-build` fits the 6 GB limit with every
   unit a library of its own (Verilator's hierarchical mode, `make
@@ -637,12 +594,10 @@ Replica performance and synthesis:
   `cg_top` itself (reset and event synchronizers, dump queue, update
   routing and interrupt collection) has been checked only from random
   start states in Verilator (`make gate-reset-random`, above).
-- The whole engine has not been synthesized alone again since the step
-  dump moved the dump claim into pipeline stage S1. The pipeline part alone,
-  run through the flow steps of `make synth-cg_engine_pipe`, has its worst
-  slack of 81.3 ps on an output port (83.6 ps before) and 1,149.9 ps on its
-  worst register path (1,209.1 ps before), with 34,333 cells instead of
-  30,591. The stitched top of `make synth` uses the present parts.
+- The whole engine has not been synthesized alone since the dump claim
+  moved into pipeline stage S1, so its figure in the results table (`make
+  synth-cg_corr_engine`, +157 ps) comes from the design before. The
+  stitched top of `make synth` uses the present parts.
 
 Other:
 
@@ -663,14 +618,15 @@ Other:
   on it, so their figures in the results table come from the design before
   those changes.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
-  in CI's 120 minutes on two cores. A full run of the landed design took
-  8,947 processor seconds without `tb/loops_accuracy_levels` (see the
-  table under "Running the checks"). The two-level accuracy run needs
-  about 3,000 processor seconds with the specification's lock settings, and
-  `tb/replica_snr_loss` about 900, so both stay in `make regress`, and
-  `make test` does not measure the tracking-accuracy and SNR-loss targets,
-  against review finding C1. The short forms of the other closed-loop runs
-  (about 4,500 processor seconds together) are not in `make test` either.
+  in CI's 120 minutes on two cores. The last full run took 4,093
+  processor seconds, and an earlier one at a load of 10 to 15 from other
+  jobs took 8,947 (see "Running the checks"). The two-level accuracy run
+  (about 3,000 processor seconds) and `tb/replica_snr_loss` (about 900)
+  fit the first figure but not the second, so both stay in `make
+  regress`, and `make test` does not measure the tracking-accuracy and
+  SNR-loss targets, against review finding C1. The short forms of the
+  other closed-loop runs (about 4,500 processor seconds together) are not
+  in `make test` either.
   The top-level bench spends about 92 % of its time in the design itself
   (profile of `tb/loops_accuracy_levels` with its 40 twins running), 2.6 %
   in the Verilator runtime, 1.7 % in the harness, 1.7 % in the twins, 1.2 %
@@ -729,10 +685,8 @@ Other:
   layout's lines are counted as missed although two measurement records
   are written. The test plan lists the modules under 90 % and the tests
   left out with their cost. The figure of processor time varies by about
-  a quarter from run to run on a shared machine (824 and 1,059 for two
-  runs of nearly the same tests). `tb/fe_count_clear_short` was left out
-  while it failed. It passes now but has not been run on the coverage
-  build, and the figures do not include it.
+  a quarter from run to run on a shared machine. `tb/fe_count_clear_short`
+  is not in the coverage runs.
 - The proofs of the record writer are bounded (25 cycles for the whole
   writer and 13 for its burst engine). The writer proof reaches the first
   response and the cycle after it, but no pointer move or record of two
@@ -741,10 +695,9 @@ Other:
   with at least two read-clock edges between write-clock edges, and a
   stale sample that carries number zero would not be caught. The dump
   service bound is proved with the queue drained every fourth cycle, not
-  at the TLP's one dump per 64 cycles. At a load average of 13 to 15 the whole
-  `make formal` took 386 and 352 of its share of 400 processor seconds, and
-  442.6 in a full `.ci/run`, over its share, which the stage reports
-  without failing.
+  at the TLP's one dump per 64 cycles. The stage reports a run over its share of 400
+  processor seconds without failing, and at a load average of 13 to 15 it
+  has taken up to 442.6.
 - A 20 ms dump cannot saturate a 26-bit accumulator (a sample adds at most
   28), so the saturation test stops the code NCO to integrate for 1.3 M
   samples.
