@@ -1,23 +1,17 @@
 Design review
 =============
 
-The plan of the block was reviewed before any design work by reviewers who
-had only the requirements and the plan. They worked concrete cases through
-it and reported only faults they could show. A second reading of the plan
-against the requirements added the cases D1 to D5. Each finding below has
-its failing case, its severity, the fix now in the plan or the
-specification, and the test or run that covers it. A covering test that does
-not exist yet is marked as planned, and the feature it needs is listed in
-the known issues of the README. A review of the record writer's RTL added W1 and
-W2, the review of the revised acquisition engine added A1 to A5, and the
-front-end design added F1 to F6. The review of the closure revisions added
-C1 to C6. A second review of those revisions, made before their RTL was
-changed, added T1 to T4 on the time reference, C7 on the channel
-controller and I1 to I5 on the dump rule, the record buffer, the
-coefficient banks and the acquisition status. A review of the specification
-of the time-based lock indicators, read while their RTL was written, added
-L1 to L7. None of them is fixed yet, and each is listed in the known issues
-of the README.
+Each finding below gives its failing case, its severity, the fix and the
+test or run that covers it. A covering test or run that does not exist yet
+is marked as planned, and the README lists what it needs among the known
+issues. The letter of a finding names its area: R and D the architecture, W
+the record writer, A the acquisition engine, F the front end, T the time
+reference, I the dump rule, the record buffer, the coefficient banks and the
+acquisition status, and L the time-based lock indicators. The C findings
+cut across units: the CI tiers, host code steps, coefficient banks, the
+C/N0 scale, the pull-in bound, the time reference and the channel
+controller. L1 to L7 are not fixed, and the README lists each of them among
+the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -32,9 +26,10 @@ of the README.
      - Two TLP contexts with a latency of 1,024 cycles finish 40 dumps of
        one sample after 20,480 cycles, and 30 updates are late.
      - high
-     - TLP latency at most 256 cycles with four contexts in flight,
-       lock estimators and controller inside the budget, 3,072 cycles for
-       40 dumps against 5,120.
+     - TLP latency at most 256 cycles (111 with two contexts in flight,
+       measured by ``tlp_tb/stream_40`` in ``make test``), lock estimators
+       and controller inside the budget, 3,072 cycles for 40 dumps against
+       5,120.
      - top-level test ``loops_all40_latency``: 40 channels dump on one
        sample eight times, ``LATE_UPDATE`` must stay clear and the worst
        time from the dump sample's strobe to the update leaving the
@@ -106,8 +101,10 @@ of the README.
      - high
      - Windows start so that a coherent span stays inside one code period.
      - model test ``acq_trials_epoch_in_span`` (an overlay that flips at
-       every epoch, with the epoch in each millisecond, found 12 of 12); the
-       same trials on the RTL are planned
+       every epoch, with the epoch in each millisecond, found 12 of 12) and
+       whole-search test ``search_epoch_in_span`` (``make regress``), which
+       runs the same trials on the RTL and eight more with shorter blocks,
+       every one found and bit-exact
    * - R8
      - Pull-in settles at half a cycle and the overlay match never
        succeeds.
@@ -133,8 +130,10 @@ of the README.
    * - R10
      - The acquisition memory was undercounted.
      - major
-     - About 2.9 Mbit in about 45 macros.
-     - planned (acquisition engine not built)
+     - The memory plan counts every array, about 5.9 Mbit in all. A5 gives
+       the macro count.
+     - ``make synth-cg_acq`` and the memory plan in the acquisition unit
+       document (see A5)
    * - R11
      - Tracking-accuracy runs with overlay sync take 100 ms per level, too
        long for CI.
@@ -143,8 +142,9 @@ of the README.
        tested alone.
      - top-level tests ``loops_galileo_lock`` and ``loops_l1c_lock`` start
        from a handoff with the overlay index, overlay sync has its own tests
-       (above), and the two accuracy levels are the separate tests
-       ``loops_accuracy_45`` and ``loops_accuracy_35``, each printing the
+       (above), and the accuracy levels run as ``loops_accuracy_45``,
+       ``loops_accuracy_35_tracked`` (pulled in at 45 dB-Hz) and
+       ``loops_accuracy_levels`` (both levels in one run), each printing the
        simulation speed
    * - D1
      - A loop update in flight after a host handoff restores the old
@@ -162,8 +162,9 @@ of the README.
        buffer and places every block inside one code period.
      - model tests ``acq_selftest`` (block placement) and
        ``acq_trials_l1c_long`` (``M`` = 10 found 9 of 10, ``M`` = 4 with
-       ``N`` = 2 found 10 of 10); engine tests ``acq_top_tb/l1c_m10`` and
-       ``acq_top_tb/galileo_n2``, bit-exact with the model on seed 1; and
+       ``N`` = 2 found 10 of 10); engine tests ``l1c_m10`` and
+       ``galileo_n2`` of ``acq_top_tb``, which no make target runs,
+       bit-exact with the model on seed 1 when last run; and
        whole-search tests ``search_l1c_m10`` (9 of 10 found) and
        ``search_l1c_n2`` (10 of 10), bit-exact with the model on seeds 1 to
        10
@@ -227,12 +228,13 @@ of the README.
      - A candidate list of eight cells, neighbours within 4 samples and 2
        bins on one circular code phase, and the first three entries
        reported.
-     - model tests ``acq_selftest`` (list worked by hand) and
-       ``acq_trials_review_a1`` (45 and 48 dB-Hz beside a ``k`` boundary
-       and between bins, 8 of 8 found, second and third peaks apart and not
-       detected); whole-search tests ``search_review_a1`` (the same trials
-       on the RTL, 8 of 8 found, bit-exact) and ``search_peak_wrap`` (peak
-       0 beside the end and the start of the code period). The candidate
+     - model tests ``acq_selftest`` (list worked out from the
+       specification's rules) and ``acq_trials_review_a1`` (45 and 48
+       dB-Hz beside a ``k`` boundary and between bins, 8 of 8 found, second
+       and third peaks apart and not detected); whole-search tests
+       ``search_review_a1`` (the same trials on the RTL, 8 of 8 found,
+       bit-exact) and ``search_peak_wrap`` (peak 0 beside the end and the
+       start of the code period). The candidate
        list alone is covered by ``candidates`` in the acquisition testbench,
        which compares it with the model after each of 6,000 cells,
        clusters across the code period boundary included
@@ -264,8 +266,8 @@ of the README.
      - model test ``acq_selftest`` (an impulse lands on the sample that
        carries its date), every model and whole-search trial, which checks
        the code phase within one sample of the truth, and the top-level
-       trial ``tb/acq_handoff`` (peak 0 0.50 samples from the truth, and the
-       channel locks from its handoff)
+       trial ``tb/acq_handoff`` (peak 0 0.00 samples from the centre of the
+       reported quarter chip, and the channel locks from its handoff)
    * - A4
      - L1C with ``M`` = 1 and ``N`` = 21 has a span of 21, and the next
        window's FFT overwrites a bank that is still read.
@@ -597,8 +599,8 @@ of the README.
      - None yet. Forming the PLI from the rail sums of a whole code period in
        pull-in, or a pull-in threshold of its own, with the expected PLI at
        35 dB-Hz stated for each dump period, would remove it.
-     - planned: pull-in trials at 35 dB-Hz with the specification's lock
-       settings (``tb/loops_accuracy_35`` is a listed known failure)
+     - ``tb/pullin_trials_35`` and ``model/pullin_plan_35`` (``make
+       regress``), both listed known failures
    * - L2
      - On 20 ms track dumps a 20 ms C/N0 window closes on its second dump
        and spans 40 ms, as long as ``LOSS_MS`` 40, so one low estimate ends
@@ -661,7 +663,7 @@ of the README.
    * - L7
      - The interface specification does not define the TLP result's
        ``prompt_i``, ``prompt_q`` and ``exponent``, which the lock
-       estimators and the C/N0 scale use, so a verifier cannot tell which
+       estimators and the C/N0 scale use, so a test cannot tell which
        ``CN0_OFFSET`` row applies to a combined channel.
      - low
      - None yet. The TLP result record must be added to the interface
