@@ -330,6 +330,9 @@ Acquisition:
   and `search_strong` have been run again since the reset `ACQ_CFAR` and
   the target's definition changed. The top-level Galileo trial
   `tb/acq_handoff` has not been run again either.
+- `acq_top_tb` also accepts `galileo_m1`, `galileo_n2`, `l1c_n2` and
+  `l1c_m10`, but no make target runs them. They were bit-exact with the
+  model on seed 1 when last run.
 - The FFT flushes itself after eight idle cycles at a frame boundary. The decimator starts
   only on an exact match of the start sample.
 
@@ -451,9 +454,10 @@ Tracking loops:
   lock. No stated `LOSS_MS` both holds lock after an acquisition handoff
   and declares a half-cycle jump within 100 ms. The C/N0 window runs across
   reacquisition entries. A write of `TRACK_MS` in lock keeps the track set
-  of the old period. The lock study's lowest channel mean of 30.0 dB-Hz
-  needs rechecking. The TLP result record is not in the interface
-  specification. The accuracy runs that pass use 4 ms track dumps. A
+  of the old period, and the specification does not give the order of a
+  `TRACK_MS` write and a coefficient bank switch. The lock study's lowest
+  channel mean of 30.0 dB-Hz needs rechecking. The TLP result record is
+  not in the interface specification. The accuracy runs that pass use 4 ms track dumps. A
   revision of the lock rules for L1, L2, L4 and L6, built outside the
   repository, passed `model/loop_selftest`, `tb/loops_loss_reacq_short`
   and `tb/loops_accuracy_35_tracked` and lost no channel of the lock study
