@@ -811,8 +811,8 @@ figure is a port budget effect, because ``in_ready_o`` depends on
 of the period between the input and output budgets.
 
 The engine is still more than three times the 50,000 cells that the
-architecture assumed, and it is laid out as the parts listed in the engine
-layout plan below, none of which is over 40,000 cells.
+architecture assumed, and it is laid out as the parts described in "Engine split"
+below, none of which is over 40,000 cells.
 
 The TLP holds 10,263 flops, of which about 5,300 are the register files of
 its two contexts. Its worst
@@ -1127,226 +1127,85 @@ written. The cause has not been looked for. It can lie in the netlist of
 the front end or in the way the library wrappers of Verilator evaluate a
 unit with two clocks, and the RTL run of the same test passes.
 
-Engine layout plan
-------------------
+Engine split
+------------
 
-The engine is synthesized hierarchically, so ``make synth-cg_corr_engine``
-reports the cells of every part in ``synth_stat.txt``. The figures below
-are from that report, for the engine before the one-hot selects and the
-split were built. The figures of the built engine are in the next
-section.
-
-.. list-table:: Cells of one engine
-   :header-rows: 1
-
-   * - Part
-     - Cells
-     - Contents
-   * - ``u_acc_bank``, nine ``cg_engine_acc_lane``
-     - 56,133
-     - 6,237 per lane: the running and the finished accumulators of ten
-       slots (1,040 flops), their write enables and two slot selects
-   * - ``u_pipe`` with its sub-blocks
-     - 49,004
-     - slot state, the pipeline stages and seven slot selects (18,377)
-   * - ``u_regs``
-     - 40,841
-     - shadow settings, pending commands, register decode and four slot
-       selects for host reads (11,610)
-   * - ``u_replica``
-     - 34,559
-     - code windows and refill (30,735 in ``u_window``)
-   * - ``u_dump_buf``
-     - 17,963
-     - dump record fields of ten slots and their slot select (6,547)
-   * - ``u_meas``
-     - 16,818
-     - two measurement banks and their slot selects (5,940)
-   * - ``u_update``
-     - 6,055
-     - pending loop updates
-   * - glue
-     - 100
-     -
-
-Cheap reductions
-~~~~~~~~~~~~~~~~
-
-Slot selects take about 60,000 cells, 42,474 in the ``cg_engine_pick``
-instances and about 17,600 inside the lanes. ``cg_engine_pick`` indexes a
-padded array with the binary slot number, which the flow maps to about
-19 cells per bit. If the slot number is also kept as a one-hot register,
-which costs ten flops per sequencer, the select becomes an AND-OR of the
-ten rows with no decode per bit. A trial mapping of the 179-bit NCO select
-alone, run by hand with Yosys and the flow's ABC script rather than by a
-make target, gave 3,383 cells in the present form (the same as in the
-engine), 2,175 with the decode inside the select, and 1,264 with a
-registered one-hot select (five ``AO22`` and one ``OR5`` per bit). Applied to every select,
-this removes about 38,000 cells, and the select becomes two gate levels
-deep, so the clock gains margin rather than losing it. The write enables
-of the slot arrays can use the same one-hot register.
-
-The four selects of ``u_regs`` (11,610 cells) serve host reads only, and
-three of them read arrays that the pipeline already selects in every
-cycle. A host read of a slot can instead wait for that slot's turn in the
-rotation, at most ten cycles, and take the pipeline's value. The register
-bus already allows a unit to delay its answer, so no feature is lost. The
-interface specification would then state that a read returns the value
-at the slot's turn.
-
-Rotating slot state
-~~~~~~~~~~~~~~~~~~~
-
-The slot state could instead rotate through a ten-deep shift register, so
-that the slot in stage S0 is always at the head, which removes the
-selects and the write enables. The rotation then moves every row on every
-cycle. The state that the pipeline reads (419 bits per slot) and the
-running accumulators (468 bits per slot) give 8,870 flops that load a new
-value in every cycle, and because neighbouring slots hold unrelated phases
-and sums, about half of them toggle, some 4,400 flops per cycle. The
-addressed form writes one row per cycle, about 440 toggles, plus the
-switching inside the selects. The clock load is the same in both forms,
-because no clock gating is used. Rotation would therefore multiply the
-data switching of the slot state by about ten to save cells that the
-one-hot selects save at no power cost, so it is not recommended. It also
-needs a hold on every row, because the rotation stops while the pacer
-waits for a sample.
-
-Split for layout
-~~~~~~~~~~~~~~~~
-
-Every part below stays under 40,000 cells with the present RTL, and each
-is laid out alone and placed as a block in the engine. The parts exchange
-registered signals where possible. Where a select sits on the far side of
-a boundary, as the selects of the shadow settings, commands and updates
-do today (the pipeline takes the arrays of all ten slots as ports, 5,530
-wires), the select moves into the part that owns the array, so only the
-selected slot crosses.
-
-.. list-table:: Layout parts of one engine
-   :header-rows: 1
-
-   * - Part
-     - Contents
-     - Cells today
-   * - accumulators, pilot
-     - lanes 0 to 4 (VE, E, P, L, VL)
-     - 31,185
-   * - accumulators, BOC(6,1) and data
-     - lanes 5 to 8 and the saturation flags
-     - 24,948
-   * - pipeline
-     - ``u_pipe`` with the NCO, control and active set selects
-     - 38,549
-   * - settings and commands
-     - ``u_regs`` without its host-read selects
-     - 29,231
-   * - dump path
-     - ``u_dump_buf`` and ``u_update`` with the update select
-     - 27,365
-   * - measurements
-     - ``u_meas``
-     - 16,818
-   * - replica generator
-     - ``u_replica``
-     - 34,559
-   * - engine top
-     - glue, the host-read selects of ``u_regs`` and the shadow and
-       command selects
-     - 18,818
-
-The pipeline part is the closest to the limit. With the one-hot selects
-it falls to about 33,600 cells and the accumulator parts to about 25,000
-and 20,000. The paths that cross a part boundary need their own budgets
-in the SDC before the parts are laid out, because the default port
-budgets of 40 % in and 40 % out leave too little for a select between
-two parts.
-
-Built engine
-~~~~~~~~~~~~
-
-The one-hot selects and the split are built, and the rotation is not.
-Every ``cg_engine_pick`` now ORs the rows under a one-hot select, and an
-empty select reads zero as the padded index did. The sequencer keeps its
-slot as a one-hot register beside the binary number, and so does the last
-pipeline stage for the accumulator writes, so the seven pipeline selects,
-the accumulator reads and every accumulator write enable need no decode.
-The other selects decode their slot number once, with ``slot_select`` in
+The correlator engine is laid out as the parts below, each part alone.
+Every ``cg_engine_pick`` ORs its rows under a one-hot select, so an empty
+select reads zero. The sequencer keeps its slot as a one-hot register
+beside the binary number, and so does the last pipeline stage for the
+accumulator writes. The seven pipeline selects, the accumulator reads
+and every accumulator write enable therefore need no decode. The other
+selects decode their slot number once, with ``slot_select`` in
 ``cg_engine_pkg``. Assertions in the pipeline check that each one-hot
-register agrees with its slot number. The host-read selects of ``u_regs``
-were kept, because waiting for the slot's turn would change what a read
-returns, so the interface specification is unchanged.
+register agrees with its slot number.
 
-Two parts differ from the plan. The shadow, command and update selects
-sit in the engine top, which drives them from the sequencer's one-hot
-register, and the host-read selects stay in ``u_regs``, which still fits.
-The two accumulator parts each keep saturation flags over their own taps,
-and the engine ORs them, which gives exactly the flag of one bank over
-every tap.
+The shadow, command and update selects sit in the engine top, which drives
+them from the sequencer's one-hot register. The host-read selects sit in
+``u_regs`` and read the addressed slot directly. Each accumulator part
+keeps the saturation flags of its own taps, and the engine top ORs the two,
+which gives the flag of one bank over every tap.
 
-Every dump stayed bit-exact. The engine bench passed all 13 of its tests,
-the top-level bench passed ``open_loop_one``, ``open_loop_all40``,
-``replica_kinds``, ``dump_periods``, ``code_step_minus2``,
-``rotation_access`` and ``measurements`` with seed 1, and the nine planted
-faults of the engine were killed or proved equivalent as before.
-
-.. list-table:: Layout parts of the built engine, from ``make synth-cg_corr_engine``
+.. list-table:: Parts of one engine, from ``make synth-cg_corr_engine``
    :header-rows: 1
 
    * - Part
      - Module
+     - Contents
      - Cells
      - Area (µm²)
-     - Cells before
    * - accumulators, pilot
      - ``cg_engine_acc_pilot``
+     - lanes 0 to 4 (VE, E, P, L, VL)
      - 24,440
      - 3,882.4
-     - 31,185
    * - accumulators, BOC(6,1) and data
      - ``cg_engine_acc_boc6``
+     - lanes 5 to 8 (BOC(6,1) and data)
      - 19,552
      - 3,105.9
-     - 24,948
    * - pipeline
      - ``cg_engine_pipe``
+     - slot state, pipeline stages, NCO, control and active set selects
      - 33,849
      - 4,926.8
-     - 49,004
    * - settings and commands
      - ``cg_engine_regs``
+     - shadow settings, pending commands, register decode and host-read
+       selects
      - 34,227
      - 5,005.5
-     - 40,841
    * - dump path
      - ``cg_engine_dump_buf`` and ``cg_engine_update``
+     - dump record fields and pending loop updates
      - 20,107
      - 3,263.9
-     - 24,018
    * - measurements
      - ``cg_engine_meas``
+     - two measurement banks and their selects
      - 13,119
      - 2,086.5
-     - 16,818
    * - replica generator
      - ``cg_replica``
+     - code windows and refill
      - 34,332
      - 4,149.2
-     - 34,559
    * - engine top
-     - ``cg_corr_engine`` glue and its three selects
+     - ``cg_corr_engine``
+     - glue and the shadow, command and update selects
      - 4,553
      - 583.9
-     - 100
    * - total
+     -
      -
      - 184,179
      - 27,004.3
-     - 221,473
 
-The cells come from the hierarchical report of one engine, where a part
-is mapped on its own but with the engine's constants. The NCO select alone
-maps to 1,264 cells, as the trial predicted.
+The cells come from the hierarchical report of the engine before the step
+dump and the coefficient bank check, the ``cg_corr_engine`` row above,
+where each part is mapped on its own but with the engine's constants. The
+parts synthesized alone with their port budgets are given at the end of
+the next section.
 
 Port budgets between engine parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1665,9 +1524,9 @@ Note that it moves if ``cg_dump_meta_t`` is reordered.
 A registered output of the pipeline or the registers is given 30 %,
 because the pipeline's clock tree took 358 ps in layout, and one that
 passes through logic is given its measured depth with some margin. The
-shares were set from the paths of each part synthesized alone, timed with
-every port delay set to zero in a separate OpenSTA run on the netlist of
-``make synth-UNIT``. The paths that set them are listed below.
+shares were set from the paths below. Each part was synthesized alone with
+``make synth-UNIT``, and its netlist was then timed in OpenSTA with every
+port delay set to zero. No make target runs that timing.
 
 .. list-table:: Paths that set the shares, synthesized alone, WC, ideal clock
    :header-rows: 1
