@@ -488,8 +488,21 @@ only.
 Stitched top
 ~~~~~~~~~~~~
 
-``make synth`` on the present design gives the figures below, and no path
-fails.
+The figures below come from ``make synth`` on an earlier design, which
+lacks these later changes:
+
+- the lock indicators averaged over time, in the lock estimators and the
+  channel controller
+- the reacquisition pattern's start at entry 0 after a restart that
+  follows a dropped update, in the channel controller
+- the snapshot gap flag and ``ACQ_BLANK``, in the acquisition engine
+- the divider of the automatic blanker threshold, the committed notch
+  separation and the notch status copies, in the front end
+- the renamed record registers of the dump buffer, the TLP and the lock
+  estimators
+
+In that run the synchronizer exception also covered the paths into those
+record registers, so those paths were not timed. No timed path fails.
 
 .. list-table:: ``cg_top`` from ``make synth``
    :header-rows: 1
@@ -637,15 +650,25 @@ cells of its own (the three selects of the engine top). The blocks section
 of the report gives its parts, for example 34,333 cells for the pipeline
 and 32,014 for the settings and commands.
 The worst slack of the stitched top is that of a register path inside a
-unit, because no port budget applies between units, and the worst path
-between two units still has a third of the period to spare.
+unit, because no port budget applies between units. The worst path between
+two units has a third of the period to spare.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit synthesized and timed alone gives the figures below. The worst
 slack includes the port budgets above, and the register column gives the
-worst path between registers.
+worst path between registers. A row with a note comes from the design
+before the changes it names. The other rows are from the present sources
+of their units, except that the TLP's record register has been renamed
+since, with no change in logic. In the runs of ``cg_corr_engine``,
+``cg_tlp`` and ``cg_lock_est`` the synchronizer exception also covered the
+paths into the record registers of the dump buffer, the TLP and the lock
+estimators, so those paths were not timed.
+
+With the blanker's divider and before the notch changes, the front end
+gave 33,033 cells and a worst setup slack of +749.8 ps in
+``make synth-cg_frontend``.
 
 .. list-table::
    :header-rows: 1
@@ -657,21 +680,23 @@ worst path between registers.
      - Worst setup slack (ps)
      - Worst register path slack (ps)
      - Measured by
-   * - ``cg_frontend``
+   * - ``cg_frontend``, before the pacer's fixed start fill, the blanker's
+       divider and the notch changes
      - 31,951
      - 0
      - 4,206.9
      - 702.1
      - 702.1
      - ``make synth-cg_frontend``
-   * - ``cg_timebase``
+   * - ``cg_timebase``, before the event marks and the PPS output
      - 2,864
      - 0
      - 434.3
      - 826.5
      - 1580.8
      - ``make synth-cg_timebase``
-   * - ``cg_host_if``
+   * - ``cg_host_if``, before the reserved register blocks of the loop,
+       ring and acquisition units
      - 1,711
      - 0
      - 210.8
@@ -685,21 +710,23 @@ worst path between registers.
      - 1107.8
      - 1933.7
      - ``make synth-cg_code_mem``
-   * - ``cg_corr_engine``
+   * - ``cg_corr_engine``, before the step dump and the coefficient bank
+       check
      - 184,179
      - 0
      - 27,004.3
      - 157.0
      - 1239.6
      - ``make synth-cg_corr_engine``
-   * - ``cg_replica``
+   * - ``cg_replica``, before the overlay bit refetch
      - 33,119
      - 0
      - 4,064.8
      - 1134.1
      - 1281.7
      - ``make synth-cg_replica``
-   * - ``cg_dump_arb``
+   * - ``cg_dump_arb``, before the loop, state and overlay fields of the
+       dump record
      - 3,791
      - 0
      - 676.7
@@ -713,21 +740,22 @@ worst path between registers.
      - 166.0
      - 604.3
      - ``make synth-cg_tlp``
-   * - ``cg_lock_est``
+   * - ``cg_lock_est``, before the lock indicators were averaged over time
      - 68,283
      - 2
      - 12,980.9
      - 951.8
      - 951.8
      - ``make synth-cg_lock_est``
-   * - ``cg_chan_ctrl``
+   * - ``cg_chan_ctrl``, before the lock indicators were averaged over time
+       and the reacquisition restart
      - 37,511
      - 2
      - 7,866.2
      - 365.0
      - 381.6
      - ``make synth-cg_chan_ctrl CG_FILE_LIST=rtl/loop/ctrl_elab.f``
-   * - ``cg_acq_fft``
+   * - ``cg_acq_fft``, with 15 deep delay-line macros
      - 105,193
      - 15
      - 64,910.7
@@ -755,7 +783,7 @@ worst path between registers.
      - 605.8
      - 1,108.7
      - ``make synth-cg_acq_power``
-   * - ``cg_acq``
+   * - ``cg_acq``, before the snapshot gap flag and ``ACQ_BLANK``
      - 287,504
      - 95
      - 356,498.9
@@ -772,52 +800,42 @@ The acquisition units are read from ``rtl/acq/acq_unit.f``, which holds
 the engine and the wrappers it needs without the rest of the design. The
 engine (``cg_acq``) is synthesized hierarchically, as it is inside
 ``cg_top``, and its cells, macros and memory are given in the acquisition
-engine document. The FFT row was measured when its six macro delay lines
-took 15 deep macros, before stages 4 to 6 moved to one wide macro each,
-which leaves 9. Synthesized alone, the FFT's worst path is a port path from
-``valid_i`` through the step enable to ``valid_o``, which keeps only the
-20 % of the period that the port budgets leave. Inside the engine
+engine document. The present FFT holds the delay lines of stages 4 to 6 in
+one wide macro each, which leaves 9 macros. Synthesized alone, the FFT's
+worst path is a port path from ``valid_i`` through the step enable to
+``valid_o``, which keeps only the 20 % of the period that the port budgets
+leave. Inside the engine
 ``valid_i`` comes from a register, and the same step enable has 990.9 ps of
 slack. The engine's worst path is the register bus input against its 40 %
 input budget, and its worst register path runs from the search settings
 through the detection test's products.
 
-No path fails at synthesis. In an earlier whole-design run, one path of
-``cg_top`` was set aside as reset-driven: ``m_axi_req.bready`` was the
-synchronized core reset itself, so the output sat behind the reset net of
-the whole core (about 61,000 loads on one inverter before placement). The
-output now comes from its own flop, which rises one cycle after the core
-leaves reset, and the stitched top sets no path aside.
+No path fails in any of these runs. ``m_axi_req.bready`` comes from a flop
+in the record writer that rises one cycle after the core leaves reset, so
+no output of ``cg_top`` is driven by the core reset net.
 
 The whole design in one run (``make synth-whole``) has not completed on
-the connected design. Two earlier attempts were stopped after 55 and 16
-minutes on a machine shared with other jobs, which is why ``make synth``
-builds the top from its units. The rows of ``cg_frontend``,
-``cg_timebase``, ``cg_host_if``, ``cg_code_mem``, ``cg_corr_engine``,
-``cg_replica``, ``cg_dump_arb`` and ``cg_chan_ctrl`` are from earlier
-runs of their targets. The ``cg_tlp``, ``cg_lock_est`` and ``cg_acq`` rows
-were measured again with the present design.
+the connected design, so it has no figures.
 
-The tightest path of the engine is its command issue check (``u_regs``, 26
-cells from the register bus through the slot decode, the parameter select
-and the apply-sample subtraction to the pending command registers). It had
-390.9 ps of slack with the binary selects and has 157.0 ps with the one-hot
-ones, because the host slot must now be decoded before the select, and it
-will lose more to wires after placement. The worst register path of the
-engine moved from the accumulator saturation flags to the replica window
-refill request (``u_replica``, 24 cells, 1239.6 ps). The dump arbiter's low
-figure is a port budget effect, because ``in_ready_o`` depends on
+In the ``cg_corr_engine`` row, the tightest path is the command issue
+check (``u_regs``, 26 cells from the register bus through the slot decode,
+the parameter select and the apply-sample subtraction to the pending
+command registers). It has 157.0 ps of slack, because the host slot is
+decoded before the one-hot select, and it will lose more to wires after
+placement. The worst register path of the engine is the replica window
+refill request (``u_replica``, 24 cells, 1239.6 ps). The dump arbiter's
+low figure is a port budget effect, because ``in_ready_o`` depends on
 ``in_valid_i`` through the round-robin grant and such a path keeps only 20 %
 of the period between the input and output budgets.
 
-The engine is still more than three times the 50,000 cells that the
-architecture assumed, and it is laid out as the parts described in "Engine split"
-below, none of which is over 40,000 cells.
+The engine is more than three times the 50,000 cells that the architecture
+assumed, so it is laid out as the parts described in "Engine split" below,
+none of which is over 40,000 cells.
 
-The TLP holds 10,263 flops, of which about 5,300 are the register files of
-its two contexts. Its worst
-path is the port path from ``dump_i.channel`` through the channel check to
-``dump_ready_o``, a port budget effect like the dump arbiter's. Its worst
+The TLP holds 10,506 flops, of which about 5,300 are the register files
+of its two contexts. Its worst path is the port path from
+``dump_i.channel`` through the channel check to ``dump_ready_o``, a port
+budget effect like the dump arbiter's. Its worst
 register path (``u_alu``, 31 cells) is the rounding shift of the ALU. The
 micro-program is decoded from constant columns rather than read from a
 table, because a 64 × 121-bit table is inferred as a ROM above the flow's
@@ -946,6 +964,12 @@ and renames the escaped module names that Yosys gave them. The testbench is
 then built on the glue netlist of ``cg_top`` and the wrappers of the unit
 libraries. Every library runs under the limits of the build, and a library
 that does not build fails the target.
+
+The figures below and the two checks that follow use a netlist in which the
+channel controller, the lock estimators, the record writer, the
+acquisition engine and the glue were synthesized again after the stitched
+run above. Its sources predate ``ACQ_BLANK``, the front end's divider and
+notch changes and the renamed record registers.
 
 Each library takes 5 to 8 ms of processor time per cell at ``-O0``. A higher
 optimization level makes the compile slower, so the default is ``-O0``,
