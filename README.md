@@ -245,7 +245,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Cells (macros) in the stitched top | each engine 185,159 to 185,720 (none), `cg_acq` 287,504 (95, architecture estimate about 95), `cg_tlp` 92,154 (2), `cg_lock_est` 68,283 (2), `cg_chan_ctrl` 37,511 (2), `cg_frontend` 32,236, `cg_rec_writer` 16,271 (3), each code memory 1,748 (4) | `make synth` |
 | Verilator build of the stitched netlist, 41 unit libraries and the testbench at `-O0` | 5,177 processor s, largest process 2.52 GB (limit 6 GB) | `make gate-build` |
 | Reset from X in Icarus, each unit netlist of an earlier stitched top alone (ten units and the four engines with their parts), five of its builds older than their sources | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
-| Worst setup slack of units alone, with the port budgets | engine +157 ps, `cg_tlp` +166 ps, `cg_lock_est` +952 ps, `cg_chan_ctrl` +365 ps, `cg_rec_writer` +170 ps, `cg_frontend` +749.8 ps (with the blanker's divider, before the notch changes), `cg_acq_fft` +28 ps, `cg_acq` +631.2 ps | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
+| Worst setup slack of units alone, with the port budgets | engine +157 ps (before the step dump), `cg_tlp` +166 ps, `cg_lock_est` +952 ps and `cg_chan_ctrl` +365 ps (both before the time-averaged lock indicators), `cg_rec_writer` +170 ps, `cg_frontend` +749.8 ps (with the blanker's divider, before the notch changes), `cg_acq_fft` +28 ps (15 deep delay-line macros), `cg_acq` +631.2 ps (before the gap flag and `ACQ_BLANK`); the record registers of the engine, TLP and lock estimators were not timed in these runs | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
 | Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
@@ -511,11 +511,14 @@ Replica performance and synthesis:
   checked only through the code error.
 - `make synth` times the whole design before placement only, on data
   pins at the WC corner, from netlists synthesized unit by unit. It has
-  not been run since the blanker's divider, the notch's committed
-  separation and the renamed record registers were built. In the run that
-  gave the figures above, the synchronizer exception also took the paths
-  into the record registers of the dump buffer, the tracking loop
-  processor and the lock estimators, so those paths were not timed. The
+  not been run since the lock indicators were averaged over time, the
+  reacquisition restart after a dropped update was mended, the snapshot
+  gap flag and `ACQ_BLANK` were added, and the blanker's divider, the
+  notch's committed separation and status copies and the renamed record
+  registers were built. In that run, and in the unit runs of the engine,
+  the TLP and the lock estimators, the synchronizer exception also took
+  the paths into the record registers of the dump buffer, the TLP and the
+  lock estimators, so those paths were not timed. The
   front end alone met 409.2 MHz before placement with the divider and
   before the two notch changes (`make synth-cg_frontend`, 33,033 cells,
   worst setup slack +749.8 ps). The
