@@ -435,7 +435,9 @@ searches the held snapshot again and measures the time from the
 applies to. You build it
 with ``make -f dv/acq_top_tb/build.mk acq_top_tb`` and run one test with
 its name and a seed. ``make test`` runs ``refusals``, ``reset``,
-``preload``, ``gap_edges``, ``galileo`` and ``l1c`` with seed 1.
+``preload``, ``gap_edges``, ``blank_regs``, ``galileo`` and ``l1c`` with
+seed 1. No make target runs ``galileo_m1``, ``galileo_n2``, ``l1c_n2`` or
+``l1c_m10``.
 
 .. list-table::
    :header-rows: 1
@@ -468,13 +470,19 @@ its name and a seed. ``make test`` runs ``refusals``, ``reset``,
      - the pilot alone at 42 dB-Hz with the data at its split, ``M`` = 4,
        ``N`` = 1, seeded like the model trials
      - model result registers, bit for bit, and the 20 ms target
+   * - ``blank_regs``
+     - 40 writes to ``ACQ_BLANK_LO`` and ``ACQ_BLANK_HI``, five fixed words
+       to the high half and then random words to either half, each followed
+       by a read of both halves, then a core reset
+     - the register rule of the specification, in which the high half keeps
+       bit 0 alone, and a cleared mask after the reset
    * - ``galileo_m1``, ``galileo_n2``, ``l1c_n2``, ``l1c_m10``
      - other coherent lengths and block counts
      - model result registers, bit for bit
 
 A copy of the decimator that compares the gap count from before the
 window's last sample fails ``gap_edges`` in its first and third captures.
-It was tried once by hand and is not part of ``make mutants``.
+It was tried once outside ``make mutants`` and is not part of it.
 
 Every trial of this testbench sets the pilot alone to 42 dB-Hz and adds the
 data at its signal's power split. Seeds 1 to 10 of ``galileo`` and ``l1c``
@@ -653,7 +661,8 @@ time.
      - the short ones refused with nothing changed, the exact one accepted
    * - ``search_silent``
      - an all-zero tap
-     - the hand-worked peaks, ``e_max`` of 1 and a noise sum of 0
+     - the peaks of the model self-test's silent case, ``e_max`` of 1 and a
+       noise sum of 0
    * - ``search_reset_mid_capture``, ``search_reset_mid_search``
      - core reset halfway through a capture, and 500,000 cycles into a
        search, then ``ACQ_START`` in the first cycle after the reset

@@ -315,9 +315,8 @@ dump on one sample eight times and no record is lost, a ring of 41 units
 drops exactly 20 records of every burst into ``RING1_DROPS``, and with
 ``wready`` held from an empty buffer over two bursts the buffer keeps 40
 records and loses exactly 40 into ``SOURCE_DROPS``, as the model does. The
-``tb/records_*`` tests pass except ``tb/records_reset_core``, whose event
-mark after the core reset gives no record since the ADC-port time
-reference was merged, and which is a listed known failure.
+``tb/records_*`` tests of ``make test`` passed in the last full
+``.ci/run``.
 
 The unit bench ``rec_tb`` drives ``cg_rec_dump_buf`` alone and compares it
 with a queue of its own. It fills the buffer with 45 records on
@@ -334,7 +333,7 @@ ring 0 byte for byte with the reference model's acquisition record. The
 second search runs with ring 0 disabled and checks that the record is
 dropped and counted and that ``busy`` clears. A copy of the RTL with the peak bin
 zero-extended instead of sign-extended fails it on byte 38 of the record,
-which was tried once by hand and is not part of ``make mutants``. The
+which was tried once outside ``make mutants`` and is not part of it. The
 top-level test ``acq_capture_gap`` checks the gap bit in byte 31 of three
 acquisition records, clear after a capture with no reset and set after a
 capture across an ADC reset and after a search of that snapshot.

@@ -376,7 +376,7 @@ struct Recorded : acq::InputStream {
 };
 
 
-// Cells worked by hand through the list rules
+// Check cells worked out from the list rules
 void test_candidate_list() {
   acq::CandidateList list(16368);
   list.offer({100, 1, 0});
