@@ -71,10 +71,8 @@ within 150 ms of the handoff and within 5 ms of the drop. It measures
 both levels at the cost of one pull-in. With the lock indicators on a time
 base it keeps the specification's lock settings (a 20 ms C/N0 window and a
 16 ms PLI), so lock comes later than with the short tests' settings. A
-partial run in a full ``.ci/run`` had reached 12 M core cycles with no
-channel in lock yet, at about 11,800 core cycles per processor second on a
-loaded machine, which put the whole run near 3,000 processor seconds, so
-it moved to ``make regress`` with the two separate accuracy runs.
+run with these settings is estimated at about 3,000 processor seconds, so
+it runs in ``make regress`` with the two separate accuracy runs.
 
 The test prints ``part 45_dBHz`` and ``part 35_dBHz`` with the errors of
 each level. A known issue can name one part (``suite/test:part`` in
@@ -144,7 +142,7 @@ Suites
      - Stimulus
    * - ``model``
      - the reference model itself
-     - values worked by hand from the specification
+     - values worked out from the specification
    * - ``engine_tb``
      - one correlator engine with its code memory
      - strobes with random gaps of 10 to 14 cycles, register bus with random
@@ -160,7 +158,7 @@ Suites
        with random backpressure
    * - ``ctrl_tb``
      - the channel controller on its own
-     - hand-worked lock estimator results, register bus, update sink with
+     - lock estimator results set by the test, register bus, update sink with
        random backpressure
    * - ``lock_tb``
      - the lock estimators (``cg_lock_est``) alone
@@ -404,7 +402,8 @@ Tests
        the notch figures of the specification on the model and its twin,
        the two CWs of ``tb/fe_notch_two_cw`` on three noise seeds, and the
        automatic blanker threshold against a separate implementation of the
-       blanker rule and hand-worked values: fully blanked windows from 1,000
+       blanker rule and values worked out from the specification: fully blanked
+       windows from 1,000
        and from 0, the start at 150 and the burst of
        ``tb/fe_blank_auto_low_start`` and ``tb/fe_blank_auto_burst`` on
        three noise seeds, and the committed sample of
@@ -562,9 +561,7 @@ Tests
        once a beat of the burst has arrived
    * - ``tb/records_reset_core``
      - core reset in the middle of a burst with the memory reset too, ring
-       registers read in the first cycle after it, then the next record. A
-       known failure since the ADC-port time reference was merged, because
-       the event mark after the reset gives no record
+       registers read in the first cycle after it, then the next record
    * - ``tb/records_irq_quiet``
      - ``RECORD_DROP`` and the ``irq`` pin stay clear after the power-on
        reset and after a core reset while no ring is enabled
@@ -593,7 +590,8 @@ Tests
      - as ``tb/records_tracking_one`` with 40 channels on eight satellites
        for eleven epochs in pull-in, long enough for the first C/N0 value
    * - ``tlp_model/selftest``
-     - the TLP model against values worked by hand: CORDIC, divider,
+     - the TLP model against values worked out from the specification:
+       CORDIC, divider,
        normalization, rounding, loop filters, restart
    * - ``tlp_tb/coef_regs``
      - coefficient words of several channels, banks and sets, ``COEF_STATUS``,
@@ -644,8 +642,8 @@ Tests
        dump period staged in lock for four ``TRACK_MS`` and code period
        pairs, results without an update, the interval and latency of the
        controller and of the lock estimators, and a reset during a pass. Its expected
-       values are worked by hand, and the controller's model tests are
-       written separately.
+       values are worked out from the specification, and the controller's
+       model tests are written separately.
    * - ``lock_tb/random``
      - 19,200 dumps over 40 channels in eight rounds of random settings
        (``cn0_ms`` 1 to 80, PLI shift 0 to 8, random thresholds and
@@ -848,187 +846,138 @@ lock on a residual frequency error that the 5 Hz loop absorbs.
 Loop results
 ~~~~~~~~~~~~
 
-The figures below were measured with ``cg_tb TEST 1`` from the
-``dv/tb/Makefile`` build, on a machine shared with other jobs (load about
-25 on 8 cores), so the simulation speeds are far below the idle figures.
-The model's own closed-loop figures are given in `Closed-loop model
+The table gives the latest result of each closed-loop top-level test on
+seed 1. The runs marked "bench" were made with the bench binary as
+``cg_tb TEST 1``, outside any make target, and the others by a full
+``.ci/run`` in which these tests were still in ``make test``. ``cg_tb TEST
+1`` is the test and seed that ``make regress TESTS='^tb/TEST$'`` runs
+(``make test`` for ``tb/loops_all40_latency``, ``tb/loops_stale_lost`` and
+``tb/records_tracking_all40``). Every run shared the machine with other
+jobs, so the times are well above those of an idle core. The runs marked
+"time-based" were made on the design with the lock indicators on a time
+base, and the others on the design before it, whose lock indicators counted
+dumps. The model's own closed-loop figures are given in `Closed-loop model
 self-tests`_.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - ``tb/loops_all40_latency``
-     - pass: 320 dumps, 319 TLP results and 318 updates bit-exact,
-       ``LATE_UPDATE`` clear, worst dump-to-update time 2,710 core cycles
-       (6.6 us) against 5,120, 6,127 core cycles/s
-   * - ``tb/loops_accuracy_45``
-     - pass: worst of 40 channels 0.00098 chip and 0.00093 cycle RMS from
-       the twin over 50 ms (500 points each), 1,560 dumps, TLP results and
-       updates bit-exact, worst dump-to-update time 2,704 core cycles,
-       35.8 M core cycles in 1,803 s (19,834 core cycles/s)
-   * - ``tb/loops_mode_change``
-     - pass: the first dump with the new set gives the new set's candidate
-       (``code_error`` -34,684, against -6,931 for the old set)
-   * - ``tb/loops_galileo_lock``
-     - pass: overlay sync at sample 942,934 and lock at sample 1,474,893,
-       31 TLP results and updates bit-exact, worst dump-to-update time 226
-       core cycles, 26.2 M core cycles in 4,136 s at load 20 to 33. This
-       run tracked four dumps after lock, before the test was cut to two.
-   * - ``tb/loops_large_doppler``
-     - pass: handoff at 3,212.5 Hz, first update 0.01 Hz from the handoff
-       word, lock at sample 1,474,892, 29 TLP results and updates
-       bit-exact, 22.9 M core cycles in 3,658 s wall and 908 s of
-       processor time. This run tracked three dumps after lock.
-   * - ``tb/loops_half_cycle``
-     - pass on the profile-fed build: lock at sample 1,474,893 with the
-       half cycle found, the update's carrier step -2,136,186,039 being the
-       TLP's 11,297,609 plus 2^31, 28 TLP results and updates bit-exact,
-       19.7 M core cycles in 1,069 s at load 14 to 23
-   * - ``tb/loops_overlay_search``
-     - pass on the profile-fed build: the search decided rotation 4 and
-       lock at sample 2,784,332, 36 TLP results and updates bit-exact,
-       31.1 M core cycles in 1,412 s
-   * - ``tb/loops_l1c_lock`` (partial, earlier run)
-     - lock at sample 2,457,307, 60 ms after the handoff as in the model
-       self-test, every record bit-exact
-   * - ``tb/loops_galileo_lock_short``
-     - pass: overlay sync at sample 288,215 and lock at sample 656,495
-       (against 942,934 and 1,474,893 in the long run), 12 TLP results and
-       updates bit-exact, 9.85 M core cycles in 326 s of processor time
-       (19.7 M for the long run)
-   * - ``tb/loops_overlay_search_short``
-     - pass: the search decided rotation 2, lock at sample 1,147,536, 14.75 M
-       core cycles in 518 s of processor time (31.1 M for the long run)
-
-A full ``.ci/run`` on a clean checkout, with the long tests on the
-profile-fed build and eight jobs side by side, gave the results below
-(seed 1). The times are the wall times in that run.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Result
-     - Core cycles, wall time
+     - Core cycles, time
+     - Run
    * - ``tb/loops_galileo_lock``
      - pass, 29 TLP results and updates bit-exact
-     - 19.7 M, 1,135 s
+     - 19.7 M, 1,135 s wall
+     - ``.ci/run``
    * - ``tb/loops_l1c_lock``
      - pass, 35 TLP results and updates bit-exact
-     - 36.8 M, 2,006 s
+     - 36.8 M, 2,006 s wall
+     - ``.ci/run``
    * - ``tb/loops_large_doppler``
      - pass, first update 0.12 Hz from the handoff word
-     - 19.7 M, 1,156 s
+     - 19.7 M, 1,156 s wall
+     - ``.ci/run``
    * - ``tb/loops_half_cycle``
      - pass, lock entered with the half cycle found
-     - 19.7 M, 969 s
+     - 19.7 M, 969 s wall
+     - ``.ci/run``
    * - ``tb/loops_overlay_search``
      - pass, the search decided rotation 4
-     - 31.1 M, 1,654 s
+     - 31.1 M, 1,654 s wall
+     - ``.ci/run``
    * - ``tb/loops_bump_jump``
      - pass, a bump-jump step of -32/64 chip
-     - 22.9 M, 1,122 s
+     - 22.9 M, 1,122 s wall
+     - ``.ci/run``
    * - ``tb/loops_loss_reacq``
-     - pass, 93 TLP results and 91 updates bit-exact through loss of
-       lock and reacquisition
-     - 28.7 M, 1,541 s
-   * - ``tb/loops_all40_latency``
-     - pass, worst dump-to-update time 2,722 core cycles (6.65 us)
-     - 3.4 M, 286 s
-   * - ``tb/loops_accuracy_45``
-     - pass, worst of 40 channels 0.00091 chip and 0.00056 cycle RMS
-     - 35.8 M, 1,784 processor seconds
-   * - ``tb/loops_accuracy_35_tracked``
-     - fail, 30 of 40 channels leave lock after the drop to 35 dB-Hz in
-       the last run (20 in the run before); worst channel 0.00514 chip and
-       0.02088 cycle RMS, lost channels included
-     - 37.4 M, 2,317 s
+     - pass, 93 TLP results and 91 updates bit-exact through loss of lock
+       and reacquisition
+     - 28.7 M, 1,541 s wall
+     - ``.ci/run``
    * - ``tb/loops_accuracy_35``
-     - stopped by the runner's 3,600 s limit
-     - 3,600 s
+     - stopped by the runner's cap, which was 3,600 s in that run
+     - 3,600 s wall
+     - ``.ci/run``
+   * - ``tb/loops_mode_change``
+     - pass, the first dump with the new set gives the new set's candidate
+       (``code_error`` -34,684, against -6,931 for the old set)
+     - not recorded
+     - bench
+   * - ``tb/loops_overlay_search_short``
+     - pass, the search decided rotation 2, lock at sample 1,147,536
+     - 14.75 M, 518 processor s
+     - bench
+   * - ``tb/loops_accuracy_levels``
+     - every channel beside its twin by core cycle 8.1 M. Part
+       ``45_dBHz`` passes with the worst channel 0.00049 chip and 0.00137
+       cycle RMS from its twin and no channel out of lock. Part ``35_dBHz``
+       fails as listed, with 30 of 40 channels out of lock and the worst
+       channel 0.00550 chip and 0.02002 cycle RMS, the lost ones included.
+       1,735 TLP results and updates bit-exact, worst dump-to-update time
+       2,712 core cycles
+     - 48.5 M, 2,031 processor s
+     - bench
+   * - ``tb/loops_accuracy_35_tracked``
+     - pass, every channel in lock at sample 2,144,162 and none out of lock
+       after the drop to 35 dB-Hz, worst of 40 channels 0.00118 chip and
+       0.00310 cycle RMS from the twin, 2,200 TLP results and updates
+       bit-exact, worst dump-to-update time 2,713 core cycles
+     - 42.3 M, 2,909 processor s
+     - bench, time-based
+   * - ``tb/loops_accuracy_45``
+     - pass, worst of 40 channels 0.00027 chip and 0.00120 cycle RMS,
+       2,200 TLP results and updates bit-exact
+     - 42.3 M, 1,605 processor s
+     - bench, time-based
+   * - ``tb/loops_all40_latency``
+     - pass, 320 dumps bit-exact
+     - 3.4 M
+     - bench, time-based
+   * - ``tb/loops_galileo_lock_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 406 processor s
+     - bench, time-based
+   * - ``tb/loops_half_cycle_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 466 processor s
+     - bench, time-based
+   * - ``tb/loops_large_doppler_short``
+     - pass, 12 dumps bit-exact
+     - 9.8 M, 434 processor s
+     - bench, time-based
+   * - ``tb/records_tracking_all40``
+     - pass, 200 dumps bit-exact
+     - 2.1 M, 110 processor s
+     - bench, time-based
+   * - ``tb/records_tracking_one``
+     - pass, 8 dumps bit-exact
+     - 4.3 M, 199 processor s
+     - bench, time-based
+   * - ``tb/loops_stale_lost``
+     - pass in ``make test``
+     - not recorded
+     - the last full ``.ci/run``, time-based
 
-``tb/loops_accuracy_levels`` was run alone on the profile-fed build
-(``cg_tb loops_accuracy_levels 1``). Every channel was beside its twin by
-core cycle 8.1 M. At 45 dB-Hz the worst channel was 0.00049 chip and
-0.00137 cycle RMS from its twin (targets 0.002 and 0.005) and no channel
-left lock, so that part passed. After the drop to 35 dB-Hz, 30 of the 40
-channels left lock during the comparison, and the worst channel was
-0.00550 chip and 0.02002 cycle RMS with the lost ones included, so that
-part failed as listed. All 1,735 TLP results and updates were bit-exact,
-the worst dump-to-update time was 2,712 core cycles, and the run took
-48.5 M core cycles and 2,031 processor seconds.
+No result is recorded here for ``tb/loops_l1c_lock_short`` and
+``tb/loops_bump_jump_short``, and ``tb/loops_loss_reacq_short`` is a listed
+known failure. The worst dump-to-update time of ``tb/loops_all40_latency``,
+2,722 core cycles (6.65 us) against 5,120, was measured by the same
+``.ci/run`` as the long closed-loop runs.
 
-The accuracy tests run for about 36 M core cycles at 45 dB-Hz: the 40
-channels reach lock by core cycle 16.1 M, and each then spends 51 ms beside
-its twin. With 40 channels the bench runs at about 20,000 core cycles/s with
-other jobs on the machine (load 11 to 14) and at 9,200 core cycles/s at load
-17 and above, which is 1,800 to 3,900 s for one run. That is longer than the
-runner's default limit of 1,200 s, which stopped every closed-loop test but
-the two short ones in a full ``make test``. The runner therefore gives a test
-four times its estimate, capped at 3,600 s (see `Run time of the checks`_),
-which is three times the accuracy run on an idle core and leaves room for
-the planted test bugs that CI runs beside the tests, and the watchdog of
-110 M core cycles leaves three times the run.
-The single-channel tests run at 22,000 to 23,000 core cycles/s under the same
-load, and at 9,700 core cycles/s in a full ``make test``.
+The records tracking tests use a 4 ms PLI, as the short closed-loop tests
+do, so pull-in ends within their 22 epochs. The accuracy runs take 42.3 M
+core cycles, because pull-in waits for a first 20 ms C/N0 window, and each
+channel then spends 51 ms beside its twin. That is longer than the runner's
+default limit of 1,200 s on a shared machine, so the runner gives a test
+four times its expected run time, capped at ``TEST_TIMEOUT_CAP`` (5,400 s,
+see `Run time of the checks`_). The watchdog of 110 M core cycles leaves
+about two and a half times the run.
 
 The model self-test measures the model against the twin. The design
 matches the model bit for bit wherever the top-level tests have compared
 them, so its figures stand for the design only as far as those tests have
 run.
-
-Runs with the time-based lock indicators
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs were made with ``cg_tb TEST 1`` on the profile-fed build after
-the lock indicators were put on a time base, at a load of 21 to 32 on 8
-cores. The other closed-loop tests of ``make regress`` were not run again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Core cycles, processor time
-   * - ``tb/loops_accuracy_35_tracked``
-     - pass: every channel in lock at sample 2,144,162, no channel leaves
-       lock after the drop to 35 dB-Hz, worst of 40 channels 0.00118 chip
-       and 0.00310 cycle RMS from the twin, 2,200 TLP results and updates
-       bit-exact, worst dump-to-update time 2,713 core cycles
-     - 42.3 M, 2,909 s
-   * - ``tb/loops_accuracy_45``
-     - pass: worst of 40 channels 0.00027 chip and 0.00120 cycle RMS,
-       2,200 TLP results and updates bit-exact
-     - 42.3 M, 1,605 s
-   * - ``tb/loops_all40_latency``
-     - pass, 320 dumps bit-exact
-     - 3.4 M
-   * - ``tb/loops_galileo_lock_short``
-     - pass, 12 dumps bit-exact
-     - 9.8 M, 406 s
-   * - ``tb/records_tracking_all40``
-     - pass, 200 dumps bit-exact
-     - 2.1 M, 110 s
-   * - ``tb/loops_half_cycle_short``
-     - pass, 12 dumps bit-exact
-     - 9.8 M, 466 s
-   * - ``tb/loops_large_doppler_short``
-     - pass, 12 dumps bit-exact
-     - 9.8 M, 434 s
-   * - ``tb/records_tracking_one``
-     - pass, 8 dumps bit-exact, on the 4 ms PLI described below
-     - 4.3 M, 199 s
-   * - ``tb/loops_stale_lost``
-     - fail as listed (``code_step`` 16 in the design, 0 in the model)
-     - 1.0 M
-
-The accuracy runs now take 42.3 M core cycles instead of 35.8 M, because
-pull-in waits for a first 20 ms C/N0 window instead of a 4 ms one.
-``tb/records_tracking_one`` first failed with the 16 ms PLI, because pull-in
-did not end within its 22 epochs, so the records tracking tests now use a
-4 ms PLI as the short closed-loop tests do, and it then passed.
 
 Closed-loop model self-tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1289,14 +1238,18 @@ deviations either side. A noise sample lies above that threshold about once
 in 40,000, so a window on noise blanks nothing or a peak or two with their
 holds of 20, at most 42 samples.
 
-The figures below were measured with ``cg_tb TEST 1`` from the
-``dv/tb/Makefile`` build and with the ``fe-model-selftest`` target of
-``dv/model/Makefile.inc``. The top-level runs shared the machine with other
-jobs and ran at 3,900 to 15,000 core cycles/s, about 1 M core cycles and
-70 to 250 s each. The rows of the ``tb/fe_blank_*`` tests on seed 1 and
+The model rows below come from the ``fe-model-selftest`` target of
+``dv/model/Makefile.inc``. The top-level rows on seed 1 were measured with
+the bench binary of the default ``dv/tb/Makefile`` build as ``cg_tb TEST
+1``, outside any make target, and ``make test TESTS='^tb/TEST$'`` runs the
+same test and seed. The rows of the ``tb/fe_blank_*`` tests on seed 1 and
 their processor times come from ``make test TESTS='^tb/fe_' JOBS=2`` at a
-load average of about 12 on 8 cores, and their other seeds from
-``cg_tb TEST SEED``.
+load average of about 12 on 8 cores. The other seeds were run with the
+bench binary as ``cg_tb TEST SEED``. Of them, ``make regress`` also runs
+seeds 2 and 3 of ``tb/fe_notch_two_cw`` and ``tb/fe_commit_random``, and
+``make test`` runs seed 10 of ``tb/fe_commit_random``. The top-level runs
+shared the machine with other jobs and ran at 3,900 to 15,000 core
+cycles/s, about 1 M core cycles and 70 to 250 s each.
 
 .. list-table:: Front-end results
    :header-rows: 1
@@ -2076,10 +2029,10 @@ budget on a coverage build.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage JOBS=2`` in a new
-build folder, with an empty compiler cache, at a load average of 20 to 29
-on 8 cores. ``make coverage`` prints the same table per
-file as well.
+In the last full ``.ci/run``, ``make coverage`` gave the figures below in
+462 processor seconds, against its budget of 1,200. The figures are with
+the exclusions out unless the row says otherwise. ``make coverage`` prints
+the same figures for every unit and file.
 
 .. list-table::
    :header-rows: 1
@@ -2087,111 +2040,59 @@ file as well.
    * - Unit
      - Lines
      - Branches
-     - Lines, exclusions out
-     - Branches, exclusions out
-   * - ``rtl/acq``
-     - 93.3 % (631 of 676)
-     - 95.0 % (433 of 456)
-     - 98.0 % (623 of 636)
-     - 96.2 % (433 of 450)
-   * - ``rtl/code_mem``
-     - 97.1 % (66 of 68)
-     - 100.0 % (48 of 48)
-     - 97.1 % (66 of 68)
-     - 100.0 % (48 of 48)
-   * - ``rtl/common``
-     - 100.0 % (36 of 36)
-     - 100.0 % (28 of 28)
-     - 100.0 % (36 of 36)
-     - 100.0 % (28 of 28)
-   * - ``rtl/engine``
-     - 99.8 % (419 of 420)
-     - 97.7 % (217 of 222)
-     - 99.8 % (419 of 420)
-     - 97.7 % (217 of 222)
    * - ``rtl/frontend``
-     - 94.1 % (337 of 358)
-     - 94.6 % (193 of 204)
-     - 94.1 % (337 of 358)
-     - 94.6 % (193 of 204)
-   * - ``rtl/host``
-     - 98.9 % (86 of 87)
-     - 100.0 % (48 of 48)
-     - 100.0 % (86 of 86)
-     - 100.0 % (48 of 48)
-   * - ``rtl/loop``
-     - 96.8 % (509 of 526)
-     - 97.5 % (197 of 202)
-     - 98.1 % (509 of 519)
-     - 97.5 % (197 of 202)
+     - 95.4 %
+     - 95.5 %
    * - ``rtl/record``
-     - 86.7 % (247 of 285)
-     - 95.0 % (152 of 160)
-     - 86.7 % (247 of 285)
-     - 95.0 % (152 of 160)
-   * - ``rtl/replica``
-     - 97.8 % (177 of 181)
-     - 100.0 % (82 of 82)
-     - 97.8 % (177 of 181)
-     - 100.0 % (82 of 82)
+     - 86.7 %
+     - 95.0 %
    * - ``rtl/timebase``
-     - 100.0 % (101 of 101)
-     - 95.0 % (95 of 100)
-     - 100.0 % (101 of 101)
-     - 95.0 % (95 of 100)
-   * - ``rtl/tlp``
-     - 77.7 % (404 of 520)
-     - 92.3 % (168 of 182)
-     - 96.9 % (378 of 390)
-     - 98.2 % (161 of 164)
+     - 100 %
+     - 95.0 %
    * - ``rtl/top``
-     - 100.0 % (45 of 45)
-     - 100.0 % (24 of 24)
-     - 100.0 % (45 of 45)
-     - 100.0 % (24 of 24)
+     - 100 %
+     - 100 %
    * - all of ``rtl``
-     - 92.6 % (3,058 of 3,303)
-     - 96.0 % (1,685 of 1,756)
-     - 96.8 % (3,024 of 3,125)
-     - 96.9 % (1,678 of 1,732)
+     - 96.9 %
+     - 97.0 %
+   * - all of ``rtl``, every point in
+     - 92.9 %
+     - 96.1 %
 
-Both targets are met with the exclusions out (96.8 % of lines and 96.9 % of
-branches), and with every point in (92.6 % and 96.0 %). All 13 cover points
-are hit. The front end outside the notch (94.1 % of lines and 94.6 % of
-branches for ``rtl/frontend``), the dump arbiter and queue (100 % of
-``rtl/top``) and the record path's branches are now above 90 %, through
-``tb/fe_stages_short`` and ``tb/dump_burst_short``, and so are the
-timebase's branches (95.0 %), through ``tb/time_ref_adc_window`` and
+Both targets are met, with the exclusions out and with every point in.
+All 13 cover points are hit. The front end outside the notch, the dump
+arbiter and queue (``rtl/top``) and the record path's branches reach 90 %
+through ``tb/fe_stages_short`` and ``tb/dump_burst_short``, and the
+timebase's branches through ``tb/time_ref_adc_window`` and
 ``tb/time_ref_pps_lead``.
 
+The figures of the other units were not kept from that run. In an earlier
+run of ``make coverage JOBS=2`` at a load average of 20 to 29 on 8 cores,
+``rtl/acq``, ``rtl/code_mem``, ``rtl/common``, ``rtl/engine``,
+``rtl/host``, ``rtl/loop``, ``rtl/replica`` and ``rtl/tlp`` each reached
+at least 96.2 % of lines and of branches with the exclusions out.
+``rtl/tlp`` holds the most excluded points, with 77.7 % of its lines
+covered when every point is in.
+
 One unit stays below 90 % with the exclusions out. The lines of
-``rtl/record`` reach 86.7 %, and ``cg_rec_build`` is at 73.0 %, because the
-acquisition record layout needs a search at the top level
-(``tb/records_acq``, 64 s on an idle core without coverage, several times
-that on the coverage build). The lines of the measurement record layout are
-not hit either, although ``tb/records_stall_state`` writes two measurement
-records that match the model. Why Verilator counts those lines as missed
-was not looked into. ``time_tb`` and ``rec_tb`` are not coverage suites.
+``rtl/record`` reach 86.7 %, because the acquisition record layout needs a
+search at the top level (``tb/records_acq``, 64 s on an idle core without
+coverage, several times that on the coverage build). The lines of the
+measurement record layout are not hit either, although
+``tb/records_stall_state`` writes two measurement records that match the
+model. Why Verilator counts those lines as missed was not looked into.
+``time_tb`` and ``rec_tb`` are not coverage suites.
 
-Within the units, ``cg_acq_plan`` and ``cg_acq_queue`` (the unmeasured
-search trials), ``cg_acq_store`` and ``cg_engine_acc_lane`` branches,
-``cg_fe_dc`` and ``cg_fe_requant`` lines (the saturation of the DC
-estimate and of the requantizer input) and ``cg_rec_regs`` branches stay
-below 90 % on their own.
-``build/coverage/missed.txt`` lists every point that was not hit.
+In the earlier run, ``cg_rec_build`` reached 73.0 % of its lines, and
+``cg_acq_plan`` and ``cg_acq_queue`` (the unmeasured search trials), the
+branches of ``cg_acq_store`` and ``cg_engine_acc_lane``, the lines of
+``cg_fe_dc`` and ``cg_fe_requant`` (the saturation of the DC estimate and
+of the requantizer input) and the branches of ``cg_rec_regs`` stayed below
+90 % on their own. ``build/coverage/missed.txt`` lists every point that
+was not hit.
 
-The whole run took 824 processor seconds (``/usr/bin/time`` around
-``make coverage``), against the budget of 1,200, and 765 s of wall time.
-The builds took 647 of them. The run before it, without the two
-``time_ref`` tests and otherwise the same, took 1,059 processor seconds at
-a load average of 20 to 26, of which 827 in the builds, so the figure
-varies by about a quarter from run to run on this shared machine. An earlier
-run that also held
-``engine_tb/code_step_window``, ``engine_tb/all_slots_same_sample``,
-``engine_tb/update_overrun``, ``tb/records_error_restart`` and
-``acq_search/search_start_checks``, but not the three step tests, took
-1,300 processor seconds at a load average of 27 to 36, so those five were
-left out.
+The builds take most of the processor time. The table gives the split of
+the earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -2227,14 +2128,14 @@ left out.
      - 38
      - 10
 
-``engine_tb/saturation_stopped_code`` takes 53 of the 96 processor seconds
+``engine_tb/saturation_stopped_code`` took 53 of the 96 processor seconds
 of its suite, because the saturation needs about 1.2 M samples of 10 core
 cycles each.
 
-A first top-level coverage build, without the checkers and with the C++
-optimization of ``make test``, took 714 processor seconds, and the same
-build with the run-once code at ``-O0`` took 406. The builds share the
-compiler cache of the build folder, and 47 of the 331 compiles of the run
+Without the checkers, the top-level coverage build took 714 processor
+seconds with the C++ optimization of ``make test`` and 406 with the
+run-once code at ``-O0``. The builds share the compiler cache of the build
+folder, and 47 of the 331 compiles of the earlier run
 (the Verilator runtime and the model sources that several suites use) came
 from it.
 
@@ -2246,14 +2147,15 @@ You can build and run a subset of the suites with ``SUITES`` (for example
 counts every unit of the other suites as missed and fails its targets, so
 only its per-line results are of use.
 
-The lines of the ``ACQ_BLANK`` mask were checked with that run at ``JOBS=1``.
+The lines of the ``ACQ_BLANK`` mask were checked with that example at
+``JOBS=1``.
 Every line and branch of the code generator (``cg_acq_code``, 40 lines and
 24 branches) was hit by the ``acq_tb`` tests, among them both arms of the
 mask position wrap and of the chip zeroing. The write and read lines of
 ``ACQ_BLANK_LO`` and ``ACQ_BLANK_HI`` in ``cg_acq`` were hit only by
 ``acq_top_tb/blank_regs``, because neither ``refusals`` nor ``preload``
-accesses the mask. The full ``make coverage`` has not been run with
-``blank_regs`` in it.
+accesses the mask. ``make coverage`` runs ``blank_regs`` as well, and the
+figures under Results include it.
 
 Planted test bugs
 -----------------
@@ -2263,7 +2165,7 @@ faults drawn with ``shuf`` by ``scripts/mutants_draw.sh``, each with its fault
 from a fixed operator list. The first 30 rows were drawn over the shipped RTL
 and the tracking-loop processor (15 from control lines, 15 from datapath
 lines), rows M31 to M64 over the units added later, and rows M65 to M69 were
-taken by hand over the ``ACQ_BLANK`` mask. The front-end
+chosen over the ``ACQ_BLANK`` mask. The front-end
 register lines of M02 and M04 were replaced when the cleaning chain moved the
 registers to ``cg_fe_regs``, so both rows now carry the same fault (an AND of
 the write decode made an OR) on the matching lines of ``cg_fe_regs``, and
@@ -2584,7 +2486,7 @@ never pass a value that the original argument would cut.
 Rows of the blank mask
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Rows M65 to M69 were taken by hand over the ``ACQ_BLANK`` mask rather than
+Rows M65 to M69 were chosen over the ``ACQ_BLANK`` mask rather than
 drawn, because the keyword split of the draw script finds no control line
 in it. Each row carries the first fault of the fixed operator list that its
 line holds, and its class follows the role of the line. The write and read
@@ -2648,9 +2550,9 @@ rows marked for CI. ``make mutants MUTANTS=all`` runs every row, and
 
 None of the five rows runs in CI. ``.ci/run`` fails only on the total of
 10,000 processor seconds, and the share of each stage is set in the CI
-budget table (see `Run time of the checks`_). The mutation stage already
-takes 1,952 processor seconds of its 1,500 share there, and these rows
-would add to it. M65 adds one run of about 5 s on the shared
+budget table (see `Run time of the checks`_). The mutation stage took 763
+processor seconds of its 1,500 share in the last full ``.ci/run``, and
+these rows would add to it. M65 adds one run of about 5 s on the shared
 ``acq_tb`` copy that CI builds for M45 to M47. M66 and M67 sit on continued
 lines that cannot carry a select, so each needs an ``acq_tb`` build of its
 own (201 s and 135 s of wall time with one compile job under that load).
@@ -2661,26 +2563,23 @@ target. The whole table with the new rows has not been run.
 Run time of the table
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole table was last run with ``make mutants JOBS=7`` on a clean
-checkout, on a machine with one other simulation running. All 64 rows
-passed (52 killed, 10 proved equivalent, 2 waived) in 439 s of wall time.
-The longest proofs were M15 (218 s) and M60 (245 s).
+In the last full ``.ci/run``, ``make mutants`` ran the 64 rows marked for
+CI on two jobs beside the tests. Every row passed (52 killed, 10 proved
+equivalent, 2 waived) in 763 processor seconds and 269 s of wall time. In
+a run of ``make mutants JOBS=7`` on a clean checkout the longest proofs
+were M15 (218 s) and M60 (245 s).
 
 A proof is limited to 1,200 s of processor time (``PROVE_CPU_LIMIT``)
 rather than to wall time, with a wall-clock backstop of 6,000 s
 (``PROVE_TIMEOUT``). In CI the mutation stage runs beside the tests at a
-lower priority, and in a full ``.ci/run`` under a 600 s and 1,200 s wall
-limit, M19 and M60 ran out of time undecided and were counted as survivors.
-That run also showed that M45 to M47 survived because the acquisition
-testbench was built from the checkout instead of the copy that held the
-planted fault. Both are fixed, and the run above is after the fixes.
+lower priority, where a wall-clock limit can stop a proof undecided, and an
+undecided proof counts as a survivor.
 
-Against the earlier table, the rows M31 to M34 and M57 to M64 add two shared
-builds (``lock_tb`` and ``acq_top_tb``, 180 s and 276 s with one compile job
-under that load), seven ``acq_top_tb`` runs of 0 to 66 s, and two proofs
-(M31 in 43 s and M60 in about four minutes of one core). The proofs now
-start beside the builds, because they need no testbench, so they no longer
-wait for the last build.
+The rows M31 to M34 and M57 to M64 add two shared builds (``lock_tb`` and
+``acq_top_tb``, 180 s and 276 s with one compile job on a loaded
+machine), seven ``acq_top_tb`` runs of 0 to 66 s, and two proofs (M31 in
+43 s and M60 in about four minutes of one core). The proofs start beside
+the builds, because they need no testbench.
 
 Record checks
 -------------
@@ -2735,7 +2634,8 @@ every case that is not a trial.
        against their rule and response, requantizer rounding, snapshot dating
        and RAM layout, code samples, block placement and the start checks
        (span 20 accepted and 21 refused), rotor and exponent rules, the
-       candidate list worked by hand, and a silent snapshot with its peaks
+       candidate list against cells worked out from its rules, and a silent
+       snapshot with its peaks
        in output order
    * - ``model/acq_trials_galileo_42``, ``model/acq_trials_l1c_42``
      - the detection target, seeds 1 to 10 with ``M`` = 4 and ``N`` = 1,
@@ -2794,14 +2694,8 @@ trials, ``acq_search/search_trials_*_42``, the ``acq_top_tb`` trials and
 trials set the whole signal, pilot and data together, to their C/N0, as
 every tracking test does.
 
-The target trials keep their names, but two things changed. They used to
-set the whole signal to 42 dB-Hz, which put the Galileo pilot at 39.0 dB-Hz
-and the L1C pilot at 40.75 dB-Hz, 3.0 and 1.25 dB under the target. They
-also compared the bare quarter-chip index ``phase`` with the truth instead
-of the centre of the quarter chip, so a peak on the quarter chip just below
-the truth counted as more than one sample off. On seeds 11 to 60 of the
-Galileo pilot this alone turned five peaks that were 0.50 to 0.64 samples
-from the truth into misses.
+A trial compares the centre of the reported quarter chip (``phase`` plus
+half a sample) with the truth, not the bare index ``phase``.
 
 Results of the model
 ~~~~~~~~~~~~~~~~~~~~
@@ -3043,7 +2937,7 @@ with the model. The checks below are required of them and of the top level.
      - every register at its reset value, no interrupt and no record, and
        a start in the first cycle after the reset handled like any other
    * - silent snapshot
-     - the three peaks of the model's hand-worked case
+     - the three peaks of the model self-test's silent case
    * - top level, one trial per signal from the ADC port
      - capture, search, result and acquisition record bit-exact with the
        model, then a handoff from the reported code phase and bin that the
@@ -3054,15 +2948,19 @@ the search time, the start checks, a reset during a search, a search of a
 snapshot written through the preload hook with ``ACQ_CTRL.record`` set
 during it (``preload``), the gap flag of a snapshot with gaps placed at
 both edges of its filter windows (``gap_edges``), the ``ACQ_BLANK`` registers
-(``blank_regs``), and single trials at seed 1 (Galileo and L1C with
-``M`` = 4 and ``N`` = 1, Galileo with ``M`` = 1 and with ``N`` = 2, L1C with
-``M`` = 10 and with ``N`` = 2), each bit-exact with the model. The
+(``blank_regs``), and single trials of Galileo and L1C with ``M`` = 4 and
+``N`` = 1 (``galileo`` and ``l1c``), each bit-exact with the model.
+``make test`` runs these tests on seed 1. The bench binary
+(``Vtb_acq_top``) also accepts the trials ``galileo_m1``, ``galileo_n2``,
+``l1c_m10`` and ``l1c_n2`` (Galileo with ``M`` = 1 and with ``N`` = 2, L1C
+with ``M`` = 10 and with ``N`` = 2), which no make target runs. The
 acquisition record in ring 0 is covered at the top level by
-``tb/records_acq`` and ``tb/acq_capture_gap``. The ten seeded trials per signal were run by hand with
-seeds 1 to 10 on the pilot definition and are bit-exact, with 10 of 10
-found for Galileo and 9 of 10 for L1C (seed 1 missed, as in the model).
-``make test`` runs seed 1 only. The review trials, the silent snapshot and a reset
-during a capture are run by the whole-search tests.
+``tb/records_acq`` and ``tb/acq_capture_gap``. The ten seeded trials per
+signal were run with the bench binary on seeds 1 to 10, one seed at a
+time, outside any make target. They are bit-exact on the pilot
+definition, with 10 of 10 found for Galileo and 9 of 10 for L1C (seed 1
+missed, as in the model). The review trials, the silent snapshot and a
+reset during a capture are run by the whole-search tests.
 ``blank_regs`` writes 40 words to ``ACQ_BLANK_LO`` and ``ACQ_BLANK_HI`` (five
 fixed words to the high half, then random words to either half) and reads
 both halves back after every write. The expected values follow the register
@@ -3110,10 +3008,12 @@ Ring 0 is enabled during the search, and the memory holds ``awready`` low
 until the model has offered its acquisition record, so the record that the
 writer puts in ring 0 is compared byte for byte with the model's record.
 
-The results below were measured with ``cg_tb acq_handoff 1`` from the
-default build of ``make -f dv/tb/Makefile build`` (not the fast build), on a
-machine loaded with other jobs, where the bench ran 14,000 to 19,000 core
-cycles per second.
+The results below were measured with the bench binary of the default
+build (``make -f dv/tb/Makefile build``, not the fast build) as ``cg_tb
+acq_handoff 1``, outside any make target. It is the test and seed that
+``make regress TESTS='^tb/acq_handoff$'`` runs on the profile-fed build.
+The machine was loaded with other jobs, and the bench ran 14,000 to 19,000
+core cycles per second.
 
 .. list-table::
    :header-rows: 1
@@ -3146,17 +3046,17 @@ cycles per second.
      - bit-exact with the model
      - 85 of each, worst dump-to-update time 232 core cycles
 
-The run took 52.5 M core cycles. At the 41,000 core cycles per second of
-the fast build this is about 21 minutes, over the 15 minutes aimed at for
-one test, mostly because pull-in and the overlay search take 104 ms of
-signal. The record comparison was repeated on the build with the record
-writer, and that run was stopped after it. The run has not been repeated
-since the reset ``ACQ_CFAR`` changed to 314.
+The run took 52.5 M core cycles, about 21 minutes at the 41,000 core
+cycles per second of the fast build, mostly because pull-in and the overlay
+search take 104 ms of signal. The comparison of the record in ring 0 comes
+from a later run on the build with the record writer, which was stopped
+once the record had been compared. The test has not been run since the
+reset ``ACQ_CFAR`` changed to 314.
 
 ``tb/acq_handoff_l1c`` runs the same steps on the L1C detection target and
 belongs to ``make regress``, because it takes over an hour on a loaded
-machine. ``make test`` leaves it out, and you run it with ``cg_tb
-acq_handoff_l1c 1`` from the fast build. It differs from the Galileo trial as follows:
+machine. You run it with ``make regress TESTS='^tb/acq_handoff_l1c$'``.
+It differs from the Galileo trial as follows:
 
 1. The synthesizer drives the L1C pilot alone at 42 dB-Hz, with the data at
    its split, at -1,830 Hz (bin -14.64) and with the full 1,800-bit
@@ -3169,10 +3069,12 @@ acq_handoff_l1c 1`` from the fast build. It differs from the Galileo trial as fo
 4. The lock estimator takes five dumps per C/N0, and the track dumps are
    20 ms. The overlay step of the lock decision must be 0.
 
-The results below were measured with ``cg_tb acq_handoff_l1c 1`` from
-``make -f dv/tb/Makefile build VARIANT=fast`` without profile feedback, on a
-machine loaded with other jobs, where the bench ran 12,041 core cycles per
-second.
+The results below were measured with the bench binary of ``make -f
+dv/tb/Makefile build VARIANT=fast`` (without profile feedback) as ``cg_tb
+acq_handoff_l1c 1``, outside any make target. It is the test and seed that
+``make regress TESTS='^tb/acq_handoff_l1c$'`` runs on the profile-fed
+build. The machine was loaded with other jobs, and the bench ran 12,041
+core cycles per second.
 
 .. list-table::
    :header-rows: 1
@@ -3207,7 +3109,8 @@ second.
 
 The run took 70.0 M core cycles in 5,810 s, or about
 28 minutes at the 41,000 core cycles per second of the fast build with
-profile feedback.
+profile feedback. On a machine as loaded as in that run, the runner's cap
+of 5,400 s would stop the test before its end.
 
 Pull-in from a search result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3441,8 +3344,9 @@ about 0.47 against ``pli_thresh`` 0.5. The run did not log the PLI, so this
 cause has not been measured. The two model runs took 494 and 479 processor
 seconds beside other jobs.
 
-Both top-level trials were started with ``cg_tb TEST 1`` on the
-profile-fed build and stopped by hand. ``tb/pullin_trials_45`` ran 42.8 M
+Both top-level trials were run with the bench binary of the profile-fed
+build as ``cg_tb TEST 1``, outside any make target, and stopped before
+their end. ``tb/pullin_trials_45`` ran 42.8 M
 core cycles (104 ms after the handoff) in 2,028 processor seconds, 21,100
 core cycles per processor second, from a build that did not yet print the
 trial table. By then channels 13, 14, 32, 33 and 38 had reached overlay
@@ -3471,13 +3375,14 @@ model's value for that window. The mean of the read values of each signal
 and replica must lie within 2 dB of 35 dB-Hz, and no channel may leave
 lock. The test prints a part for each signal and replica.
 
-The results below were measured with ``cg_tb cn0_report_short 1`` on the
-profile-fed build, beside other jobs (the final build also prints the
-reads as they go). Every channel was in lock 50.0 ms after the handoff,
-and the 108 values were read over the 80.0 ms after the drop. Each read
-equalled the model's value for its window, and every dump, TLP result and
-update was bit-exact (1,620 of each, worst dump-to-update time 2,457 core
-cycles).
+The results below were measured with the bench binary of the profile-fed
+build as ``cg_tb cn0_report_short 1``, outside any make target, beside other
+jobs. It is the test and seed that ``make regress
+TESTS='^tb/cn0_report_short$'`` runs. Every channel was in lock 50.0 ms
+after the handoff, and the 108 values were read over the 80.0 ms after the
+drop. Each read equalled the model's value for its window, and every dump,
+TLP result and update was bit-exact (1,620 of each, worst dump-to-update
+time 2,457 core cycles).
 
 .. list-table:: ``tb/cn0_report_short``, seed 1, set 35 dB-Hz
    :header-rows: 1
@@ -3539,8 +3444,9 @@ reads across resets, dumps, shared samples, refused commands, TLP results,
 ring pointer moves, drops and stops, and records of several bursts. ``make formal`` runs the
 bench first and then each proof under its own processor-time limit (the
 ``# cpu limit`` line of its ``.sby`` file). A proof that ends in anything
-but a pass, a time-out included, fails the target, as does a missing tool
-or a total over 400 processor seconds.
+but a pass, a time-out included, fails the target, as does a missing tool.
+A total over the stage's share of 400 processor seconds is reported and
+does not fail, because ``.ci/run`` fails on the budget of the whole run.
 
 Properties
 ~~~~~~~~~~
@@ -3625,17 +3531,13 @@ holds no bank for an active set.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal`` at a load average of
-13 to 15 on the shared machine, which raises processor time. The bench was
-rebuilt through the shared compiler cache. A second run at the same load
-took 351.9 processor seconds in all, with a bench that did not need a
-rebuild. Across these and earlier runs the three long proofs took 18 to
-31 s (``dump``), 77 to 139 s (``fifo``) and 103 to 168 s (``tlp``), and
-``rec`` took 34 to 44 s. On a busy machine, or with a bench built without
-a compiler cache, the total can therefore pass the stage's share of 400 s.
-In a full ``.ci/run`` on a clean checkout it took 442.6 s (``tlp`` 183.4 s).
-A stage over its share is reported and does not fail, because ``.ci/run``
-fails on the budget of the whole run.
+``make formal`` took 219.9 processor seconds of its 400 in the last full
+``.ci/run``, with the bench and every proof passing. The processor seconds
+of each proof in the table come from a separate run of ``make formal`` at a
+load average of 13 to 15 on the shared machine, which raises processor
+time, with the bench rebuilt through the shared compiler cache. On a busy
+machine, or with a bench built without a compiler cache, the total can
+pass the stage's share.
 
 .. list-table::
    :header-rows: 1
@@ -3685,7 +3587,7 @@ fails on the budget of the whole run.
      - bounded, 25 cycles
      - pass
      - 44.3
-   * - total
+   * - total of that run
      -
      -
      - pass
@@ -3774,7 +3676,7 @@ seconds, and ``.ci/run`` fails above that and names the largest stages. On
 fewer than six cores the stages run one after another on every core, with
 lint and elab side by side. On six or more, ``make test`` takes all cores
 but two and the other stages run beside it on two jobs at a lower priority
-(``nice -n 10``), because the accuracy runs make up the longest path. Each
+(``nice -n 10``), because the tests make up the longest path. Each
 stage prints its lines with its name in front, and the run ends with a
 table of the wall time and processor time of every stage. Every build
 caches its compiled objects with ccache in the build folder
@@ -3790,53 +3692,42 @@ caches its compiled objects with ccache in the build folder
      - Measured by
    * - lint and elab
      - 500
-     - 69 and 49
-     - 867 and 831
+     - 28 and 21
+     - 101 and 22
      - ``.ci/run``
    * - test
      - 5,500
-     - 5,406 (1,611 in builds, 3,772 in tests)
-     - 1,985
+     - 2,599 (651 in builds, 1,941 in tests)
+     - 474
      - ``.ci/run``
    * - coverage
      - 1,200
-     - 1,069
-     - 728
+     - 462
+     - 504
      - ``.ci/run``
    * - formal
      - 400
-     - 402
-     - 377
+     - 220
+     - 210
      - ``.ci/run``
    * - mutants
      - 1,500
-     - 1,952
-     - 808
+     - 763
+     - 269
      - ``.ci/run``
    * - whole run
      - 10,000
-     - 8,947, about 75 minutes on two cores
-     - 3,611
+     - 4,093, about 35 minutes on two cores
+     - 1,106
      - ``.ci/run``
 
-The ``.ci/run`` rows come from one full run of the landed design on a
-clean checkout with an empty compiler cache and an empty ``HOME``, on 8
-cores, with other jobs at a load average of 10 to 15 during the first half
-of the test stage. Lint and elab ran at the lower priority of the second
-lane, beside the builds of the tests. In that run
-``tb/loops_accuracy_levels`` was still in ``make test``. It was stopped
-after 1,129 s with its processor time left out of the test row, and it
-then moved to ``make regress``, because with the specification's lock
-settings (a 20 ms C/N0 window and a 16 ms PLI) it had reached 12 M core
-cycles with no channel in lock, at about 11,800 core cycles per processor
-second, which put it near 3,000 processor seconds. All 64 planted bugs
-passed in that run (52 killed, 10 proved equivalent, 2 waived). In an
-earlier run of ``make mutants JOBS=2`` alone at a load average of about
-22 the stage took 2,004 processor seconds, its
-builds ended at 909 s, and the compiler cache answered 92 of their 285
-compiles. The shared ``tb`` copy took 604 s of wall time to build, and the
-faults M12, M18, M36 and M37 were built alone because their lines cannot
-carry a select.
+The ``.ci/run`` rows come from one full run on a clean checkout, so with an
+empty compiler cache, and an empty ``HOME``, on 8 cores while two layouts
+ran on six cores beside it. Lint and elab ran at the lower priority of the
+second lane, beside the builds of the tests. In that run the 156 tests of
+``make test`` passed and the listed part ``model/loop_selftest:galileo_35``
+failed as listed, and the 64 planted bugs gave 52 killed, 10 proved
+equivalent and 2 waived.
 
 ``tb/replica_snr_loss`` (900 processor seconds in a full run), the
 two-level accuracy run and the short closed-loop runs (about 4,500
@@ -3888,11 +3779,6 @@ processor seconds at ``-O2`` and 125 at ``-O3`` with the profile
 instrumentation. Their code takes about 4 % of a run (see `Where the time
 goes`_), so the profile feedback is kept for the design.
 
-Two tests joined ``make test`` after those runs and have not been through
-a full ``.ci/run``. ``tb/acq_capture_gap`` (3.93 M core cycles) took 208
-processor seconds on the default top-level bench at a load average of 28,
-and ``acq_top_tb/gap_edges`` took 8.5.
-
 ``make test`` starts every build of its tier at once and queues the tests
 of a suite as soon as its own build is done, so the model and the unit
 testbenches run their tests while the top-level bench is still compiling.
@@ -3918,9 +3804,7 @@ Every test is stopped after ``TEST_TIMEOUT`` seconds (1,200 by default) or
 four times its expected run time (``TEST_TIMEOUT_FACTOR``), whichever is
 longer, but never after more than ``TEST_TIMEOUT_CAP`` seconds (5,400 by
 default), and a test that is stopped fails. The cap keeps a closed-loop run
-that never ends on its own inside the budget. It was 3,600 s until
-``tb/loops_accuracy_levels`` joined ``make test``, which took 3,209 s of
-wall time at a load average of 20 to 30. ``loops_accuracy_35`` (in
+that never ends on its own inside the budget. ``loops_accuracy_35`` (in
 ``make regress``) stops by itself as soon as a channel that is not yet in
 lock could no longer get its 51 ms beside the twin before the 260 ms limit,
 which gives the verdict of the limit at 85 M instead of 106 M core cycles.
@@ -3949,9 +3833,8 @@ Measured build times
 
 The figures below were measured one build at a time beside other jobs, at
 a load average of 25 to 33 on 8 cores, so the wall times are well above
-those of an idle machine. No full ``make test``
-or ``.ci/run`` was run after the changes of this section, so their effect
-on the CI time is not measured.
+those of an idle machine. The last full ``.ci/run`` spent 651 processor
+seconds in the builds of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -4010,13 +3893,10 @@ on the CI time is not measured.
      - 6 s
      - 5 s
 
-Before this change the profile-fed build ran only after every other build
-had finished (249 s in the last CI run), Verilator ran twice in it, and
-every ``make test`` compiled it again. A run of the runner with the suites
-already built (``JOBS=3`` and a ``TESTS`` subset of 13 tests from every
-suite) started its first test 2 s after the start. With the model build
-forced to run again, the top-level tests ran from 2 s while that build
-ended at 17 s.
+A run of the runner with the suites already built (``JOBS=3`` and a
+``TESTS`` subset of 13 tests from every suite) started its first test 2 s
+after the start. With the model build forced to run again, the top-level
+tests ran from 2 s while that build ended at 17 s.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
