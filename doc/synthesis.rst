@@ -1718,13 +1718,12 @@ and the front end, which had three.
      - failed, stopped in clock-tree synthesis
      - 2
    * - ``cg_frontend``
-     - passed at 30 % utilization with the automatic blanker threshold's
-       divider and the committed separation, before the second notch took
-       copies of ``z`` and the band power for its status registers. The run
-       with those copies was stopped before detailed routing. A first run
-       was stopped in detailed placement when the machine was needed, and
-       a second was stopped by the machine's memory limit in detailed
-       routing
+     - passed at 30 % utilization, with its detailed routing run again
+       from the saved global route after the first was stopped to free
+       memory. A run on the design before the second notch took its status
+       copies also passed. Of two earlier runs, one was stopped in detailed
+       placement when the machine was needed and one by the machine's
+       memory limit in detailed routing
      - 4
    * - ``cg_replica``
      - stopped by the machine's memory limit in detailed routing, at
@@ -1860,16 +1859,16 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:49:47
      - ``make pnr-cg_engine_meas``, ``make retime-cg_engine_meas``
-   * - ``cg_frontend``, before the second notch's status copies
-     - 36,923
-     - 4,566.4
-     - 31.6 %
-     - +347.6
-     - +1,048.0
-     - +41.1
-     - +26.0
+   * - ``cg_frontend``
+     - 37,177
+     - 4,607.2
+     - 31.7 %
+     - +332.1
+     - +1,053.7
+     - +65.2
+     - +24.5
      - 0
-     - 1:07:27
+     - 0:36:35
      - ``make pnr-cg_frontend``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
