@@ -222,7 +222,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Reported against set whole-signal C/N0, model, six channels for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination | at 35 dB-Hz from 1.79 dB low to 1.04 dB high (tolerance 2 dB); at 45 dB-Hz from 3.21 to 0.79 dB low (parts `galileo_tm61` and `galileo_combination` fail, the other four pass) | `make regress` (`model/loop_scale_35`, `model/loop_scale_45`) |
 | Pull-in from 0.25 chip and 125 Hz, model alone, 40 channels on both pilots and every prompt replica, corners and seeded points, reset lock settings | at 45 dB-Hz 33 of 40 pass, BOC(1,1) and combination channels in lock 120 to 220 ms after the handoff, TM61 fails from 0.25 chip (4 never lock, 3 lock 0.23 to 0.25 chip off); at 35 dB-Hz 0 of 40 leave pull-in within 2,000 ms | `make regress` (`model/pullin_plan_45`, `model/pullin_plan_35`) |
 | Reported whole-signal C/N0 at the top level through `LOCK_STATUS`, 36 channels, six for each of Galileo and L1C with the BOC(1,1) prompt, TM61 and the dual combination, set 35 dB-Hz | every read equal to the model's value; means from 0.83 to 0.22 dB low (tolerance 2 dB), 53.4 M core cycles at 20,400 core cycles per processor second | `make regress` (`tb/cn0_report_short`) |
-| Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz, with the lock indicators counted in dumps (not run since they moved to a time base) | 45 dB-Hz: worst channel 0.00049 chip and 0.00137 cycle RMS (targets 0.002 and 0.005), no channel left lock; 35 dB-Hz: 30 of 40 channels left lock, worst channel 0.00550 chip and 0.02002 cycle RMS with the lost ones included (known failure); 1,735 TLP results and updates bit-exact, 48.5 M core cycles | `make regress` (`tb/loops_accuracy_levels`) |
+| Tracking accuracy against the twin, 40 channels in one run, 50 ms after lock at 45 dB-Hz, then 50 ms after a drop to 35 dB-Hz | 45 dB-Hz: worst channel 0.00090 chip and 0.00078 cycle RMS; 35 dB-Hz: worst channel 0.00141 chip and 0.00276 cycle RMS (targets 0.002 and 0.005); no channel left lock, 2,040 TLP results and updates bit-exact, worst dump-to-update time 2,713 core cycles, 55.0 M core cycles in 979 processor seconds | `make regress` (`tb/loops_accuracy_levels`) |
 | Replica SNR loss, every pure replica against the matched composite, both pilots, with and without blanking | every loss within 0.022 dB of the model's value (target 0.3 dB), largest standard error 0.019 dB | `make regress` (`tb/replica_snr_loss`) |
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
@@ -378,11 +378,13 @@ Front end:
 
 Tracking loops:
 
-- `tb/loops_accuracy_35`, which pulls in at 35 dB-Hz, ran to the runner's
-  time limit with the dump-counted lock indicators, because a 35 dB-Hz
-  pilot on 1 ms dumps did not hold its lock flags, and it has not been run
-  with the time-based ones. `tb/loops_accuracy_35_tracked`, which pulls in at
-  45 dB-Hz, measures the tracking at 35 dB-Hz and passes. On 20 ms dumps
+- `tb/loops_accuracy_35` (`make regress`), which pulls 40 channels in at
+  35 dB-Hz, fails: none of them reached lock, and the run stopped at core
+  cycle 85,195,974 with 8,280 dumps compared bit-exact. On 1 ms pull-in
+  dumps at 35 dB-Hz the PLI averages about 0.47 against `pli_thresh` 0.5
+  (design review, L1). `tb/loops_accuracy_35_tracked` and
+  `tb/loops_accuracy_levels`, which pull in at 45 dB-Hz, measure the
+  tracking at 35 dB-Hz and pass. On 20 ms dumps
   the model's carrier phase stays 0.0064 cycle RMS from the twin (target
   0.005, `model/loop_selftest:galileo_35`, the only part of that test that
   is listed). The 16-phase carrier wipeoff table causes it (see the next
