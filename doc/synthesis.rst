@@ -1736,9 +1736,9 @@ and the front end, which had three.
        not recorded here
      - 3
    * - ``cg_engine_dump_buf``
-     - passed with the connection table, from the source before its
-       record register was renamed, which changes no logic
-     - 1
+     - passed with the connection table. A first run, from the source
+       before its record register was renamed, also passed
+     - 2
    * - ``cg_engine_regs``
      - passed with the connection table at 20 % utilization, after a first
        run at 30 % stopped at pin placement because its 6,490 ports need a
@@ -1827,15 +1827,15 @@ metrics, tap cells included and fillers left out.
      - 1:03:24
      - ``make pnr-cg_engine_pipe``
    * - ``cg_engine_dump_buf``
-     - 17,321
-     - 2,533.3
-     - 32.8 %
-     - +36.4
-     - +163.4
-     - +46.4
-     - +38.4
+     - 17,303
+     - 2,524.8
+     - 32.7 %
+     - +45.0
+     - +167.1
+     - +45.4
+     - +37.2
      - 0
-     - 0:35:42
+     - 0:42:34
      - ``make pnr-cg_engine_dump_buf``
    * - ``cg_engine_regs``
      - 47,411

@@ -251,7 +251,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
 | Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
 | Layout of `cg_engine_pipe` at 30 % utilization, budgets of the connection table | 49,275 cells, 6,123.2 um2, 35.9 % utilization, every net routed, 0 router DRC violations, worst setup slack +3.0 ps WC (dump claim to `meta_valid_o`) and +119.6 ps BC, worst hold slack +33.1 ps WC and +20.2 ps BC, 1:03:24 | `make pnr-cg_engine_pipe`, `make pnr-table` |
-| Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,321 cells, 2,533.3 um2, 32.8 % utilization, every net routed, 0 router DRC violations, worst setup slack +36.4 ps WC and +163.4 ps BC, worst hold slack +46.4 ps WC and +38.4 ps BC, 0:35:42 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
+| Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,303 cells, 2,524.8 um2, 32.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +45.0 ps WC (`pop_i` to `claim_ok_o`) and +167.1 ps BC, worst hold slack +45.4 ps WC and +37.2 ps BC, 0:42:34 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
 | Layout of `cg_engine_regs` at 20 % utilization, budgets of the connection table | 47,411 cells, 5,778.7 um2, 24.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +15.8 ps WC (`reg_req_i` to `cmd_o`) and +112.5 ps BC, worst hold slack +83.0 ps WC and +37.2 ps BC, 1:38:57 | `make pnr-cg_engine_regs`, `make pnr-table` |
 | Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
 | Layout of `cg_frontend` at 30 % utilization | 37,177 cells, 4,607.2 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +332.1 ps WC (notch 1 step to `z`) and +1,053.7 ps BC, worst hold slack +65.2 ps WC and +24.5 ps BC | `make pnr-cg_frontend`, `make pnr-table` |
@@ -563,9 +563,7 @@ Replica performance and synthesis:
   of the period and missed setup there by 2.6 ps at WC, so that share
   moved to 73 %. `cg_frontend` passes at 30 % utilization. The layout of `cg_replica` was stopped by the
   machine's memory limit in detailed routing at 10.4 GB while three other
-  layouts ran. `cg_engine_dump_buf` was laid out from the source before
-  its record register was renamed, which changes no logic, and it keeps
-  the budgets of the present table. The pipeline passes with 3.0 ps of
+  layouts ran. The pipeline passes with 3.0 ps of
   setup slack at WC on the dump claim (`claim_ok_i` to `meta_valid_o`).
   The TLP, lock estimators, channel controller, record writer,
   acquisition engine and the glue of `cg_top` and of the engine top are
