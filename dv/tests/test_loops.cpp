@@ -483,7 +483,10 @@ void test_loops_loss_reacq(Harness &h) {
   h.sync_model();
   h.check(find_trace(h, 6, recovered) != nullptr, "channel 6 was not recovered");
   for (int channel : {5, 6}) h.read(cg::ctrl_address(channel, cg::kRegStateEntries));
-  run_dumps(h, 6, 3);
+
+  // Wait for dumps of the overlay sync or track period, because channel 6
+  // recovers long before channel 5 is lost and is past pull-in by then
+  run_track_dumps(h, 6, 3);
   report_loops(h);
 }
 
