@@ -265,21 +265,51 @@ hold counter is cleared while the blanker is off.
 With ``FE_STAGE.blank_auto`` set, ``t`` follows the samples that the blanker
 passes. Over each window of the AGC statistics (see
 `AGC statistics and gain loop`_) the blanker adds the magnitudes ``m`` of the
-samples it passes (not blanked) into ``s`` and counts those samples in ``c``.
-While ``FE_STAGE.blank`` is clear, every sample counts as passed. At the end
-of the window it forms the new threshold:
+samples it passes (not blanked) into ``s``, counts those samples in ``c`` and
+those of them with ``m > 0`` in ``z``. While ``FE_STAGE.blank`` is clear,
+every sample counts as passed. At the end of the window of ``n = 2^W``
+samples it forms the new threshold:
 
 .. code-block:: text
 
-   if c > 0:   t = min(4095, ((s / c) * BLANK_AUTO.factor) >>> 2)
-   else:       t = min(4095, 2 * t + 1)
+   if 2 * c >= n and z > 0:   t = min(4095, ((s / z) * BLANK_AUTO.factor) >>> 2)
+   else:                      t = min(4095, 2 * t + 1)
 
-Here ``s / c`` is the integer quotient, rounded toward zero, and ``t`` on the
+Here ``s / z`` is the integer quotient, rounded toward zero, and ``t`` on the
 right is the threshold in force on the last sample of the window. The new
-threshold is in force from the first sample of the next window. A window in
-which every sample is blanked therefore doubles the threshold, and the +1
-lets a threshold of 0 rise, so a threshold below the noise climbs back
-within a few windows.
+threshold is in force from the first sample of the next window.
+
+The mean of the passed samples measures the noise only when the threshold lies
+above most of it. A window that blanks more than half of its samples says that
+the threshold lies inside the noise, so the threshold is raised instead.
+Samples of magnitude 0 are left out of the mean, because a run of them (an ADC
+dropout, or noise below one ADC step) would pull the mean to 0, and a
+threshold of 0 blanks every other sample. A window that passes only such
+samples raises the threshold as well. A window in which every sample is
+blanked therefore doubles the threshold, and the +1 lets a threshold of 0
+rise, so a threshold below the noise climbs back within a few windows. It
+takes one window per doubling until the threshold passes most of the noise,
+and the mean rule then brings it to its value. While windows blank more than
+half of their samples the threshold keeps rising, so on noise whose level
+holds from window to window it cannot stay at a value that blanks most of the
+noise, whatever the hold.
+
+The rule measures whatever passes. A stream in which more than half of the
+samples carry one small magnitude other than 0 (a dropout that reads
+(-1, -1), for example), or whose level changes from one window to the next,
+can hold the threshold below its louder samples.
+
+The reset factor of 16 puts the threshold at four times the mean magnitude of
+the passed samples above 0. Noise of a few ADC LSB or more seldom crosses it.
+With DC removal off, weaker noise leaves it at 64, four times the smallest
+magnitude above 0. A lower factor puts the threshold inside the noise, where
+every crossing starts a hold. A factor below 8 blanks part of the noise even
+with no hold, and with a long hold a factor below 16 can blank much of it.
+
+A pulse that blanks more than half of a window also raises the threshold, in
+every window that it fills that far, so the rest of a long pulse passes once
+the threshold has risen above it. The window should therefore be long
+against the pulses. At the reset ``W`` of 16 it lasts 1.6 ms.
 
 Every commit restarts the automatic threshold, so ``t`` is
 ``BLANK_CTRL.threshold`` from the committed sample until the first window

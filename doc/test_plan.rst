@@ -406,8 +406,13 @@ Tests
        windows from 1,000
        and from 0, the start at 150 and the burst of
        ``tb/fe_blank_auto_low_start`` and ``tb/fe_blank_auto_burst`` on
-       three noise seeds, and the committed sample of
-       ``tb/fe_blank_commit_restart``
+       three noise seeds, 600 samples of (0, 0) followed by noise of 2 to 4
+       ADC LSB and a start at 0 on noise of 2 to 7 ADC LSB (both with a hold
+       of 0, six seeds each, settled within 20 % of four times the mean
+       magnitude above 0 of the rounded Gaussian samples), noise of 0.1 to
+       32 ADC LSB with holds of 0, 20 and 255 from 0 and from 4,095 (under a
+       quarter of the samples of windows 21 to 40 blanked), and the committed
+       sample of ``tb/fe_blank_commit_restart``
    * - ``tb/fe_dc_removal``
      - DC offsets of 9.3 and -5.6 ADC LSB removed from the stream, with the
        time constant changed and symmetric rounding turned on mid-run
@@ -470,6 +475,30 @@ Tests
        8 on, and the strobes and dumps must then carry the noise as above.
        Each fully blanked window doubles the threshold, so it passes 1,200
        within four windows
+   * - ``tb/fe_blank_auto_dropout``
+     - the automatic threshold settled on noise of 20 ADC LSB per rail from
+       ``BLANK_CTRL`` 2,000 with a hold of 0, factor 16 and windows of 256
+       samples, then 600 samples of (0, 0) from 100 samples into a window and
+       noise of 2 ADC LSB per rail after them. Before the zeros
+       ``BLANK_THRESH`` must lie in the noise band and ``BLANK_WINDOW`` must
+       read at most 4. The window of 100 noise samples and 156 zeros must
+       give the noise value, because zeros are left out of the mean, and the
+       window that holds only zeros must raise the threshold to ``2t + 1``.
+       In the 21 windows after the zeros ``BLANK_THRESH`` must enter the
+       band of the weak noise within four windows and stay in it, and from
+       the window after it enters ``BLANK_WINDOW`` must read at most 4. With
+       ``FE_CTRL`` at 160, the strobes and dumps must then carry the noise
+       as above. No nonzero magnitude lies below 16, so the window that
+       holds the end of the zeros leaves at least 64, and from there the
+       next window reaches the band
+   * - ``tb/fe_blank_auto_zero_start``
+     - ``BLANK_CTRL`` 0 with a hold of 0 and the other settings above, on
+       noise of 4 ADC LSB per rail. ``BLANK_THRESH`` must read exactly 1, 3,
+       7, 15, 31 and 63 after windows 1 to 6, because a threshold below 32
+       passes under 9 % of this noise. It must enter the band within 11
+       windows and stay in it up to window 24, with at most 4 samples
+       blanked in each window after it enters. With ``FE_CTRL`` at 80, the
+       strobes and dumps must then carry the noise as above
    * - ``tb/fe_blank_commit_restart``
      - the automatic threshold settled on the noise from ``BLANK_CTRL``
        3,000, then ``BLANK_CTRL`` 3,000 with a hold of 5 committed on sample
@@ -1238,6 +1267,20 @@ deviations either side. A noise sample lies above that threshold about once
 in 40,000, so a window on noise blanks nothing or a peak or two with their
 holds of 20, at most 42 samples.
 
+``tb/fe_blank_auto_dropout`` and ``tb/fe_blank_auto_zero_start`` also run on
+weak noise of 2 and 4 ADC LSB per rail, where the nonzero magnitudes have a
+mean of 37.6 and 72.9 and a standard deviation of 18.8 and 38.4 input LSB.
+The tests work out their bands from the rounded Gaussian rails as 150 ± 23
+and 292 ± 43, which is four deviations of the threshold over one window plus
+one step of 4 of the integer quotient. The window of 100 noise samples of
+20 ADC LSB before the zeros has the band 1,445 ± 313 in the same way. The
+hold of these tests is 0, so each blanked sample counts once. At the lower
+edge of any of their bands a noise sample lies above the threshold with a
+probability of at most 3.5e-4, under 0.1 per window, so they allow at most 4
+blanked samples in a settled window. Weak noise leaves most strobes (0, 0)
+at the reset scale, so before the stream check the tests set ``FE_CTRL`` to
+160 and 80, which loads the requantizer as the 20 ADC LSB noise does at 16.
+
 The model rows below come from the ``fe-model-selftest`` target of
 ``dv/model/Makefile.inc``. The top-level rows on seed 1 were measured with
 the bench binary of the default ``dv/tb/Makefile`` build as ``cg_tb TEST
@@ -1279,10 +1322,16 @@ cycles/s, about 1 M core cycles and 70 to 250 s each.
        then 4,032. From 150 with a hold of 20 on noise seeds 1 to 3, 301 and
        603 after the first two windows and in the noise band from window 3
        or 4 on, with no sample blanked after window 7. The burst on seeds 1
-       to 3 blanks one whole window, which takes the threshold to 2,633 to
-       2,929 and then 4,095, and nine windows later it reads 1,408 to 1,544
-       with none blanked. The commit of ``tb/fe_blank_commit_restart``
-       gives 3,000 on the committed sample and 8 blanked samples
+       to 3 blanks 156 samples of its first window, more than half, which
+       takes the threshold to 2,809 to 2,929 and then 4,095, and nine windows
+       later it reads 1,412 to 1,548 with none blanked. After the dropout the
+       threshold is in its band from the first whole window of weak noise on
+       (144 to 312, none blanked). From 0 it doubles to 63 or 127 and is in
+       its band from window 7 to 9, with at most 1 sample blanked per window
+       after window 10. Over the noise levels and holds at most 5.0 % of the
+       samples are blanked (2 ADC LSB, hold 255, from 4,095). The commit of
+       ``tb/fe_blank_commit_restart`` gives 3,000 on the committed sample and
+       8 blanked samples
    * - ``tb/fe_notch_two_cw``
      - pass: notch 1 at +6.0198 MHz for the CW at +6.02 MHz, at most
        1,313 Hz off over the window, 91.1 dB (twin 99.7 dB); notch 2 at
@@ -1319,16 +1368,31 @@ cycles/s, about 1 M core cycles and 70 to 250 s each.
        -6.1703 MHz, ``FIFO_OVERFLOW`` stays clear
    * - ``tb/fe_blank_auto_burst``
      - pass: ``BLANK_THRESH`` 1,428 with ``BLANK_WINDOW`` 0 after eight
-       windows, 3,872 with 20 blanked in the first window after the burst,
-       then 1,340 to 1,548 with none blanked, and 1,416 in the ninth;
+       windows, 4,095 with none blanked in the first window after the
+       burst, then 1,340 to 1,560 with none blanked, and 1,424 in the ninth;
        8,099 of 83,840 strobes (0, 0) over the next two dumps; 911,243 core
-       cycles in 16 processor seconds. Seeds 2 and 3 also pass (1,388 and
+       cycles in 17 processor seconds. Seeds 2 and 3 also pass (1,396 and
        1,424 before the burst, 1,480 and 1,524 after it)
    * - ``tb/fe_blank_auto_low_start``
      - pass: 301 and 603 with every sample blanked in the first two
-       windows, 1,344 after the third (234 blanked), then 1,388 to 1,548
-       with none blanked from window 5 to 12; 888,203 core cycles in 15
-       processor seconds. Seeds 2 and 3 also pass
+       windows, 1,207 after the third (234 blanked), 1,432 after the fourth
+       (14 blanked), then 1,388 to 1,548 with none blanked from window 5 to
+       12; 888,203 core cycles in 17 processor seconds. Seeds 2 and 3 also
+       pass
+   * - ``tb/fe_blank_auto_dropout``
+     - pass: 1,428 with none blanked before the zeros, 1,452 after the
+       window that holds 100 noise samples and 156 zeros and 2,905 after
+       the window of zeros; on noise of 2 ADC LSB in the band 150 ± 23 from
+       the first window after the zeros (136 to 160) with none blanked, and
+       3,248 of 83,840 strobes (0, 0) at a requantizer scale of 160;
+       944,533 core cycles in 18 processor seconds. Seeds 2 and 3 also pass,
+       in the band from the first window
+   * - ``tb/fe_blank_auto_zero_start``
+     - pass: 1, 3, 7, 15, 31, 63 and 127 with 145 to 255 blanked, 248 with
+       28 blanked, then 272 to 316 with none blanked from window 9 (band
+       292 ± 43) to 24; 7,104 of 83,840 strobes (0, 0) at a scale of 80;
+       918,933 core cycles in 18 processor seconds. Seeds 2 and 3 also pass,
+       in the band from window 9 and 8
    * - ``tb/fe_blank_commit_restart``
      - pass: automatic threshold 1,428, strobes (0, 0) on ``j - 8`` to
        ``j - 1`` and the requantized (7, ±4) from ``j`` to ``j + 8``,

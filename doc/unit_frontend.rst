@@ -109,15 +109,16 @@ takes the magnitude in its first cycle and decides in its second. It also
 counts its own AGC window, because the automatic threshold has to be ready
 for the first sample of the next window.
 
-At the end of a window the sum of the passed magnitudes and the passed count
-go into a restoring divider that takes two quotient bits per cycle. Every
-window holds exactly ``2^W`` samples, so the passed count is the window
-length less the blanked count. The quotient is at most 2,048, which gives
-12 bits in six cycles, and the product with the factor and the clamp take one
-cycle each. The new threshold is therefore in place nine cycles after the
-compare of the window's last sample, which is the earliest cycle in which
-the next sample can enter the blanker. A window without a passed sample
-sends the doubled threshold through the same clamp.
+At the end of a window the sum of the passed magnitudes and the count of
+passed samples above 0 go into a restoring divider that takes two quotient
+bits per cycle. The quotient is at most 2,048, which gives 12 bits in six
+cycles, and the product with the factor and the clamp take one cycle each.
+The new threshold is therefore in place nine cycles after the compare of the
+window's last sample, which is the earliest cycle in which the next sample
+can enter the blanker. Every window holds exactly ``2^W`` samples, so the
+passed count is the window length less the blanked count, and the raise is
+chosen when that count is at most ``2^(W-1) - 1`` or no passed sample lies
+above 0. The doubled threshold then goes through the same clamp.
 
 A commit clears the automatic threshold in the cycle in which the committed
 word enters the blanker and its settings are loaded, so the committed sample

@@ -329,6 +329,7 @@ void FrontEndModel::take_commit() {
   window_blanked_ = 0;
   window_magnitude_ = 0;
   window_passed_ = 0;
+  window_nonzero_ = 0;
   auto_valid_ = false;
 
   for (int n = 0; n < 2; ++n) {
@@ -484,12 +485,14 @@ void FrontEndModel::end_window() {
     }
   }
 
-  // Automatic blanker threshold from the passed samples, or twice the one in
-  // force when the window passed none
+  // Automatic blanker threshold from the passed samples above 0, or twice
+  // the one in force when the window blanked more than half or passed none
+  // above 0
   const uint64_t factor = active_.blank_auto & 0xFF;
+  const uint64_t samples = uint64_t(1) << w;
   uint64_t next = 0;
-  if (window_passed_ > 0) {
-    next = ((window_magnitude_ / window_passed_) * factor) >> 2;
+  if (2 * window_passed_ >= samples && window_nonzero_ > 0) {
+    next = ((window_magnitude_ / window_nonzero_) * factor) >> 2;
   } else {
     next = 2 * uint64_t(threshold_in_force()) + 1;
   }
@@ -503,6 +506,7 @@ void FrontEndModel::end_window() {
   window_blanked_ = 0;
   window_magnitude_ = 0;
   window_passed_ = 0;
+  window_nonzero_ = 0;
 }
 
 void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
@@ -542,8 +546,10 @@ void FrontEndModel::step(int8_t adc_i, int8_t adc_q) {
     blank_count_ = saturating_increment(blank_count_);
     ++window_blanked_;
   } else {
-    window_magnitude_ += static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
+    const uint64_t m = static_cast<uint64_t>(std::max(std::abs(i), std::abs(q)));
+    window_magnitude_ += m;
     ++window_passed_;
+    window_nonzero_ += m > 0;
   }
   t.blank_i = i;
   t.blank_q = q;

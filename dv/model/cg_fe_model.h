@@ -180,6 +180,7 @@ class FrontEndModel {
   uint32_t window_blanked_ = 0;
   uint64_t window_magnitude_ = 0;  // of the samples the blanker passed
   uint64_t window_passed_ = 0;
+  uint64_t window_nonzero_ = 0;
   uint32_t agc_high_ = 0;
   uint32_t agc_low_ = 0;
   uint32_t blank_window_ = 0;

@@ -414,6 +414,7 @@ class BlankerRule {
     t_ = threshold;
     sum_ = 0;
     passed_ = 0;
+    above_zero_ = 0;
     position_ = 0;
   }
 
@@ -431,12 +432,15 @@ class BlankerRule {
     if (!blanked) {
       sum_ += m;
       ++passed_;
+      if (m != 0) ++above_zero_;
     }
     if (++position_ == window_) {
-      const uint64_t next = passed_ > 0 ? (sum_ / passed_) * factor_ / 4 : 2 * uint64_t(t_) + 1;
+      const bool measured = 2 * passed_ >= window_ && above_zero_ != 0;
+      const uint64_t next = measured ? (sum_ / above_zero_) * factor_ / 4 : 2 * uint64_t(t_) + 1;
       t_ = static_cast<uint32_t>(std::min<uint64_t>(4095, next));
       sum_ = 0;
       passed_ = 0;
+      above_zero_ = 0;
       position_ = 0;
     }
     return blanked;
@@ -446,7 +450,7 @@ class BlankerRule {
 
  private:
   uint32_t threshold_ = 0, hold_setting_ = 0, factor_ = 0, window_ = 256;
-  uint32_t t_ = 0, hold_ = 0, position_ = 0, passed_ = 0;
+  uint32_t t_ = 0, hold_ = 0, position_ = 0, passed_ = 0, above_zero_ = 0;
   uint64_t sum_ = 0;
 };
 
@@ -473,14 +477,43 @@ struct BlankerPair {
   }
 
   // Threshold and blanked count in the middle of the window after n windows
-  void run_windows(tb::Synth &synth, int windows) {
-    for (uint32_t n = 0; n < windows * kWindow; ++n) {
+  void run_windows(tb::Synth &synth, int windows) { run_samples(synth, windows * kWindow); }
+
+  void run_samples(tb::Synth &synth, uint64_t samples) {
+    for (uint64_t n = 0; n < samples; ++n) {
       int8_t i = 0, q = 0;
       synth.next(i, q);
       step(i, q);
     }
   }
 };
+
+// Settled threshold with factor 16 on noise of sigma ADC LSB per rail: four
+// times the mean of m = 16 max(|i|, |q|) of the rounded samples above 0,
+// where P(max <= k) = erf((k + 1/2) / (sigma sqrt 2))^2
+double settled_threshold(double sigma) {
+  double mean = 0.0;
+  double zero = 0.0;
+  for (int k = 0; k < 128; ++k) {
+    const double below = std::erf((k + 0.5) / (sigma * std::sqrt(2.0)));
+    if (k == 0) zero = below * below;
+    mean += 1.0 - below * below;
+  }
+  return 4.0 * 16.0 * mean / (1.0 - zero);
+}
+
+// Weak noise after a low threshold: the threshold must reach 20 % of its
+// settled value and stay there, with few samples blanked. The mean of one
+// window moves it by under 4 % rms at these levels, so 20 % is over five of
+// those.
+struct Settling {
+  int reached = 0;
+  int left = 0;
+  uint32_t worst_window = 0;
+};
+
+constexpr double kSettleBand = 0.2;
+constexpr uint32_t kWeakQuietWindow = 16;
 
 // Full windows of fixed samples: a fully blanked window doubles the
 // threshold and adds 1, and the threshold climbs even from 0
@@ -573,13 +606,19 @@ void test_blank_burst() {
     // The burst starts 100 samples into the ninth window
     const uint64_t first = synth.index() + 100;
     for (uint64_t n = 0; n < 600; ++n) synth.set_sample(first + n, n % 2 == 0 ? 127 : -128, n % 2 == 0 ? 120 : -120);
-    // Follow it over the four windows that hold the burst
+    // Follow it over the four windows that hold the burst. The first of
+    // them blanks the 156 burst samples it holds, more than half, so it
+    // doubles the threshold.
     char trace[256] = "";
-    uint32_t full = 0;
+    uint32_t first_threshold = 0;
+    uint32_t first_blanked = 0;
     for (int n = 0; n < 4; ++n) {
       pair.run_windows(synth, 1);
       const uint32_t blanked = read(pair.model, kBlankWindow);
-      full += blanked == kWindow;
+      if (n == 0) {
+        first_threshold = read(pair.model, kBlankThresh);
+        first_blanked = blanked;
+      }
       std::snprintf(trace + std::strlen(trace), sizeof trace - std::strlen(trace), " %u (%u)",
                     read(pair.model, kBlankThresh), blanked);
     }
@@ -591,11 +630,137 @@ void test_blank_burst() {
                 static_cast<unsigned long long>(seed), before, window_before, trace, after, window_after, pair.differ);
     check(near_noise(before) && window_before == 0, "burst: threshold %g before it, %g blanked", before,
           window_before);
-    check(full >= 1, "burst: %g fully blanked windows", full);
+    check(2 * first_blanked > kWindow && first_threshold == 2 * before + 1,
+          "burst: %g blanked in its first window, then threshold %g", first_blanked, first_threshold);
     check(near_noise(after) && window_after <= kQuietWindow, "burst: threshold %g after it, %g blanked", after,
           window_after);
     check(pair.differ == 0, "burst: %g samples differ from the rule", pair.differ);
   }
+}
+
+// Follow the threshold over some windows of weak noise
+Settling follow_weak_noise(BlankerPair &pair, tb::Synth &synth, int windows, int settle_by, char *trace,
+                           size_t trace_size) {
+  const double expected = settled_threshold(synth.noise_sigma());
+  Settling result;
+  for (int n = 1; n <= windows; ++n) {
+    pair.run_windows(synth, 1);
+    const uint32_t t = read(pair.model, kBlankThresh);
+    const uint32_t blanked = read(pair.model, kBlankWindow);
+    if (n <= 10) std::snprintf(trace + std::strlen(trace), trace_size - std::strlen(trace), " %u (%u)", t, blanked);
+    const bool near = std::abs(t - expected) <= kSettleBand * expected;
+    if (near) {
+      if (result.reached == 0) result.reached = n;
+    } else if (result.reached > 0 && result.left == 0) {
+      result.left = n;
+    }
+    if (n > settle_by) result.worst_window = std::max(result.worst_window, blanked);
+  }
+  return result;
+}
+
+// Noise, then 600 samples of (0, 0) as from an ADC dropout, then weak noise,
+// with a hold of 0. The window of zeros passes no sample above 0, which
+// raises the threshold, so it comes down to the weak noise from above with
+// the mean rule.
+void test_blank_dropout() {
+  constexpr int kWindowsAfter = 21;
+  constexpr int kSettleBy = 4;
+  const double sigmas[] = {2.0, 3.0, 4.0};
+  for (uint64_t seed = 1; seed <= 6; ++seed) {
+    tb::Synth synth(seed);
+    BlankerPair pair;
+    pair.start(2000, 0);
+    pair.run_windows(synth, 8);
+    const uint32_t before = read(pair.model, kBlankThresh);
+    const uint32_t window_before = read(pair.model, kBlankWindow);
+
+    // The zeros start 100 samples into the ninth window and fill the tenth
+    const uint64_t first = synth.index() + 100;
+    for (uint64_t n = 0; n < 600; ++n) synth.set_sample(first + n, 0, 0);
+    pair.run_samples(synth, 400);
+    synth.set_noise_sigma(sigmas[seed % 3]);
+    pair.run_samples(synth, 2 * kWindow - 400);
+    const uint32_t during = read(pair.model, kBlankThresh);
+
+    // Follow the windows from the first one after the zeros on
+    pair.run_windows(synth, 1);
+    char trace[512] = "";
+    const Settling settling = follow_weak_noise(pair, synth, kWindowsAfter, kSettleBy, trace, sizeof trace);
+    std::printf("fe_selftest: blanker dropout, seed %llu: threshold %u before (%u blanked), %u after the window of "
+                "zeros; on %.0f ADC LSB (settled value %.0f) then%s; in the band from window %d, at most %u "
+                "blanked per window after window %d, %d samples off the rule\n",
+                static_cast<unsigned long long>(seed), before, window_before, during, synth.noise_sigma(),
+                settled_threshold(synth.noise_sigma()), trace, settling.reached, settling.worst_window, kSettleBy,
+                pair.differ);
+    check(near_noise(before) && window_before == 0, "dropout: threshold %g before it, %g blanked", before,
+          window_before);
+    check(settling.reached > 0 && settling.reached <= kSettleBy && settling.left == 0,
+          "dropout: settled band from window %g, left in %g", settling.reached, settling.left);
+    check(settling.worst_window <= kWeakQuietWindow, "dropout: %g blanked in a window", settling.worst_window);
+    check(pair.differ == 0, "dropout: %g samples differ from the rule", pair.differ);
+  }
+}
+
+// A start threshold of 0 with a hold of 0 on weak noise. The threshold
+// doubles from 0 while the windows blank more than half of their samples,
+// and reaches the settled value by window 10 on noise of 2 to 7 ADC LSB.
+void test_blank_zero_start() {
+  constexpr int kWindows = 24;
+  constexpr int kSettleBy = 10;
+  for (uint64_t seed = 1; seed <= 6; ++seed) {
+    tb::Synth synth(seed);
+    synth.set_noise_sigma(static_cast<double>(seed + 1));
+    BlankerPair pair;
+    pair.start(0, 0);
+    char trace[512] = "";
+    const Settling settling = follow_weak_noise(pair, synth, kWindows, kSettleBy, trace, sizeof trace);
+    std::printf("fe_selftest: blanker from 0, hold 0, seed %llu, %.0f ADC LSB (settled value %.0f): thresholds%s; "
+                "in the band from window %d, at most %u blanked per window after window %d, %d samples off the "
+                "rule\n",
+                static_cast<unsigned long long>(seed), synth.noise_sigma(), settled_threshold(synth.noise_sigma()),
+                trace, settling.reached, settling.worst_window, kSettleBy, pair.differ);
+    check(settling.reached > 0 && settling.reached <= kSettleBy && settling.left == 0,
+          "start at 0: settled band from window %g, left in %g", settling.reached, settling.left);
+    check(settling.worst_window <= kWeakQuietWindow, "start at 0: %g blanked in a window", settling.worst_window);
+    check(pair.differ == 0, "start at 0: %g samples differ from the rule", pair.differ);
+  }
+}
+
+// Noise levels from 0.1 to 32 ADC LSB, holds of 0, 20 and 255, and start
+// thresholds of 0 and 4,095: over windows 21 to 40 the blanker must pass
+// most samples
+void test_blank_levels() {
+  const double sigmas[] = {0.1, 0.3, 0.5, 1.0, 2.0, 4.0, 8.0, 16.0, 32.0};
+  uint64_t seed = 10;
+  double worst = 0.0;
+  int differ = 0;
+  for (double sigma : sigmas) {
+    for (uint32_t hold : {0u, 20u, 255u}) {
+      for (uint32_t threshold : {0u, 4095u}) {
+        tb::Synth synth(++seed);
+        synth.set_noise_sigma(sigma);
+        BlankerPair pair;
+        pair.start(threshold, hold);
+        pair.run_windows(synth, 20);
+        const uint32_t count_before = read(pair.model, kBlankCount);
+        pair.run_windows(synth, 20);
+        const double share = (read(pair.model, kBlankCount) - count_before) / (20.0 * kWindow);
+        if (share > worst) {
+          std::printf("fe_selftest: blanker on %.1f ADC LSB, hold %u, from %u: %.4f of windows 21 to 40 blanked, "
+                      "threshold %u\n",
+                      sigma, hold, threshold, share, read(pair.model, kBlankThresh));
+        }
+        worst = std::max(worst, share);
+        differ += pair.differ;
+      }
+    }
+  }
+  std::printf("fe_selftest: blanker on noise of 0.1 to 32 ADC LSB: at most %.4f of the samples of windows 21 to 40 "
+              "blanked, %d samples off the rule\n",
+              worst, differ);
+  check(worst < 0.25, "noise levels: %g of the samples blanked", worst);
+  check(differ == 0, "noise levels: %g samples differ from the rule", differ);
 }
 
 // A commit that keeps blank_auto set: the committed sample is compared with
@@ -653,6 +818,9 @@ int main() {
   test_blank_full_window();
   test_blank_low_start();
   test_blank_burst();
+  test_blank_dropout();
+  test_blank_zero_start();
+  test_blank_levels();
   test_blank_commit_restart();
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;

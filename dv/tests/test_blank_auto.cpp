@@ -1,6 +1,7 @@
 // Automatic blanker threshold tests
 
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdlib>
 #include <random>
@@ -52,6 +53,55 @@ constexpr double kReturnBand = 0.2;
 // window blanks nothing or one peak with its hold. Two peaks with holds of
 // 20 (42 samples) is still well below half the window.
 constexpr uint32_t kQuietWindow = 42;
+
+// A window on noise forms factor / 4 times the mean of its nonzero
+// magnitudes m = 16 * max(|i|, |q|). That mean moves the threshold by
+// factor / 4 times the spread of m over the root of their count, so the band
+// is four of those deviations plus one step of the integer quotient.
+struct NoiseBand {
+  uint32_t threshold = 0;
+  uint32_t band = 0;
+
+  bool contains(uint32_t t) const { return t + band >= threshold && t <= threshold + band; }
+};
+
+// Work out the band from the rounded Gaussian rails of the synth, for a
+// window that holds a given number of noise samples
+NoiseBand noise_band(double sigma, uint64_t noise_samples = kWindow) {
+  double zero = 0.0;
+  double sum = 0.0;
+  double square = 0.0;
+  double below = 0.0;
+  for (int k = 0; k <= 127; ++k) {
+    const double rail = std::erf((k + 0.5) / (sigma * std::sqrt(2.0)));
+    const double at_most = rail * rail;
+    const double p = at_most - below;
+    const double m = 16.0 * k;
+    if (k == 0) zero = p;
+    sum += m * p;
+    square += m * m * p;
+    below = at_most;
+  }
+  const double nonzero = 1.0 - zero;
+  const double mean = sum / nonzero;
+  const double spread = std::sqrt(square / nonzero - mean * mean);
+  const double samples = nonzero * static_cast<double>(noise_samples);
+  const double scale = kFactor / 4.0;
+  NoiseBand result;
+  result.threshold = static_cast<uint32_t>(std::lround(scale * mean));
+  result.band = static_cast<uint32_t>(std::lround(4.0 * scale * spread / std::sqrt(samples) + scale));
+  return result;
+}
+
+// With a hold of 0 each blanked sample counts once. At the lower edge of each
+// band of these tests a noise sample exceeds the threshold with a probability
+// of at most 3.5e-4 (a rail 3.75 sigma out), under 0.1 per window, so more
+// than 4 in one window happens about once in 10^7 windows.
+constexpr uint32_t kQuietSamples = 4;
+
+// Requantizer scale that gives weak noise the loading of 20 ADC LSB at the
+// reset scale 16, so that check_stream sees its usual share of (0, 0) strobes
+uint32_t scale_for(double sigma) { return static_cast<uint32_t>(std::lround(16.0 * 20.0 / sigma)); }
 
 // Channels on all four engines, so that their dumps show what the strobes carry
 constexpr int kChannels[] = {2, 15, 27, 38};
@@ -422,6 +472,168 @@ void test_fe_blank_auto_random(Harness &h) {
          static_cast<unsigned long long>(h.dumps_matched_total()));
   h.check(split >= kSplitCommits, "only %d committed samples test the restart, at least %d wanted", split,
           kSplitCommits);
+}
+
+void test_fe_blank_auto_dropout(Harness &h) {
+  constexpr uint64_t kDropout = 600;
+  constexpr uint64_t kDropoutOffset = 100;  // into its first window
+  constexpr double kQuietSigma = 2.0;
+  constexpr int kWindowsAfter = 21;
+
+  // No nonzero magnitude lies below 16, so the window that holds the end of
+  // the zeros leaves at least factor / 4 * 16 = 64, or a raise. From 64 up
+  // the threshold blanks under 5 % of this noise (a rail of 5 ADC LSB or
+  // more), so the mean rule of the next window brings it into the band by
+  // window 2. Two more windows are allowed.
+  constexpr int kClimbWindows = 4;
+  const NoiseBand quiet = noise_band(kQuietSigma);
+  start_noise_channels(h);
+
+  // Blanker with the automatic threshold, committed at once
+  const uint64_t start = commit_now(h, {{reg::kBlankCtrl, blank_ctrl(2000, 0)},
+                                        {reg::kBlankAuto, blank_auto(kFactor, kNoRateLimit)},
+                                        {reg::kAgcCtrl, agc_ctrl(kExponent)},
+                                        {reg::kFeStage, kAutoStage}});
+  h.info("blanker with the automatic threshold from 2,000, hold 0, factor 16, W 8, from sample %llu",
+         static_cast<unsigned long long>(start));
+
+  // Settle on the strong noise
+  h.run_until_sample(start + 8 * kWindow + kWindow / 2);
+  const uint32_t before = h.read(reg::kBlankThresh);
+  const uint32_t blanked_before = h.read(reg::kBlankWindow);
+  h.info("after eight windows: BLANK_THRESH %u, BLANK_WINDOW %u", before, blanked_before);
+  h.check(near_noise(before), "BLANK_THRESH %u on noise, expected %u +- %u", before, kNoiseThreshold, kNoiseBand);
+  h.check(blanked_before <= kQuietSamples, "BLANK_WINDOW %u on noise before the dropout", blanked_before);
+
+  // Zeros from 100 samples into a window, so the window after it holds only zeros
+  const uint64_t first_window = start + (h.sample() + kLead - start + kWindow - 1) / kWindow * kWindow;
+  const uint64_t dropout = first_window + kDropoutOffset;
+  fix_samples(h, dropout, std::vector<Rails>(kDropout, Rails{0, 0}));
+  h.info("dropout of %llu samples of (0, 0) from sample %llu", static_cast<unsigned long long>(kDropout),
+         static_cast<unsigned long long>(dropout));
+
+  // Read the threshold from the part-zero window, then switch to weak noise
+  // while the synth is still drawing zeros
+  h.run_until_sample(first_window + kWindow + kWindow / 2);
+  const uint32_t part_zero = h.read(reg::kBlankThresh);
+  const NoiseBand strong = noise_band(h.synth().noise_sigma(), kDropoutOffset);
+  const uint64_t dropout_end = dropout + kDropout;
+  h.check(h.synth().index() < h.synth_index_of(dropout_end), "synth already past the zeros at sample %llu",
+          static_cast<unsigned long long>(h.sample()));
+  h.synth().set_noise_sigma(kQuietSigma);
+
+  // Zeros stay out of the mean, and a window that passes nothing else must
+  // raise the threshold
+  h.run_until_sample(first_window + 2 * kWindow + kWindow / 2);
+  const uint32_t all_zero = h.read(reg::kBlankThresh);
+  const uint32_t raised = std::min<uint32_t>(4095, 2 * part_zero + 1);
+  h.info("BLANK_THRESH %u after the part-zero window, %u after the window of zeros", part_zero, all_zero);
+  h.check(strong.contains(part_zero), "BLANK_THRESH %u after %llu noise samples and the rest zeros, expected %u +- %u",
+          part_zero, static_cast<unsigned long long>(kDropoutOffset), strong.threshold, strong.band);
+  h.check(all_zero == raised, "BLANK_THRESH %u after a window of zeros, expected 2 * %u + 1 = %u", all_zero,
+          part_zero, raised);
+
+  // Follow the threshold in the middle of each window after the zeros
+  h.info("noise of %.0f ADC LSB per rail after the zeros, band %u +- %u", kQuietSigma, quiet.threshold, quiet.band);
+  const uint64_t next_window = start + (dropout_end - start + kWindow - 1) / kWindow * kWindow;
+  int reached = 0;
+  int left = 0;
+  uint32_t worst = 0;
+  for (int n = 1; n <= kWindowsAfter; ++n) {
+    h.run_until_sample(next_window + (n - 1) * kWindow + kWindow / 2);
+    const uint32_t threshold = h.read(reg::kBlankThresh);
+    const uint32_t blanked = h.read(reg::kBlankWindow);
+    h.info("window %d after the zeros: BLANK_THRESH %u, BLANK_WINDOW %u", n, threshold, blanked);
+
+    // BLANK_WINDOW counts the window before, under the last threshold read
+    const int settled = reached > 0 ? reached : kClimbWindows;
+    if (n > settled) {
+      worst = std::max(worst, blanked);
+      h.check(blanked <= kQuietSamples, "BLANK_WINDOW %u of %llu in window %d after the zeros", blanked,
+              static_cast<unsigned long long>(kWindow), n);
+    }
+    if (quiet.contains(threshold)) {
+      if (reached == 0) reached = n;
+    } else if (reached > 0 && left == 0) {
+      left = n;
+    }
+  }
+  h.info("BLANK_THRESH in the band from window %d after the zeros, then at most %u blanked per window", reached,
+         worst);
+  if (reached == 0) {
+    h.error("BLANK_THRESH never entered %u +- %u in %d windows after the zeros", quiet.threshold, quiet.band,
+            kWindowsAfter);
+  } else {
+    h.check(reached <= kClimbWindows,
+            "BLANK_THRESH entered %u +- %u in window %d after the zeros, expected by window %d", quiet.threshold,
+            quiet.band, reached, kClimbWindows);
+  }
+  h.check(left == 0, "BLANK_THRESH left the band again in window %d after the zeros", left);
+
+  // Scale the weak noise up for the stream check
+  h.check(h.write(reg::kFeCtrl, scale_for(kQuietSigma)), "FE_CTRL write refused");
+  check_stream(h, "after the dropout");
+}
+
+void test_fe_blank_auto_zero_start(Harness &h) {
+  constexpr double kSigma = 4.0;
+  constexpr int kWindows = 24;
+
+  // Below 32 the threshold passes only magnitudes of 0 and 16, under 9 % of
+  // this noise, so windows 1 to 6 must give exactly 1, 3, 7, 15, 31 and 63.
+  // From 63 about 62 % are blanked, so 127 follows, and the mean rule then
+  // takes two more windows into the band, by window 9. Two more windows are
+  // allowed.
+  constexpr int kDoublings = 6;
+  constexpr int kClimbWindows = 11;
+  const NoiseBand band = noise_band(kSigma);
+  h.synth().set_noise_sigma(kSigma);
+  start_noise_channels(h);
+
+  const uint64_t start = commit_now(h, {{reg::kBlankCtrl, blank_ctrl(0, 0)},
+                                        {reg::kBlankAuto, blank_auto(kFactor, kNoRateLimit)},
+                                        {reg::kAgcCtrl, agc_ctrl(kExponent)},
+                                        {reg::kFeStage, kAutoStage}});
+  h.info("blanker with the automatic threshold from 0, hold 0, factor 16, W 8, from sample %llu, band %u +- %u",
+         static_cast<unsigned long long>(start), band.threshold, band.band);
+
+  // Read the threshold in the middle of each window
+  int reached = 0;
+  int left = 0;
+  uint32_t worst = 0;
+  for (int n = 1; n <= kWindows; ++n) {
+    h.run_until_sample(start + n * kWindow + kWindow / 2);
+    const uint32_t threshold = h.read(reg::kBlankThresh);
+    const uint32_t blanked = h.read(reg::kBlankWindow);
+    h.info("window %d: BLANK_THRESH %u, BLANK_WINDOW %u", n, threshold, blanked);
+    if (n <= kDoublings) {
+      const uint32_t doubled = (1u << n) - 1;
+      h.check(threshold == doubled, "BLANK_THRESH %u after %d windows from 0, expected %u", threshold, n, doubled);
+    }
+    const int settled = reached > 0 ? reached : kClimbWindows;
+    if (n > settled) {
+      worst = std::max(worst, blanked);
+      h.check(blanked <= kQuietSamples, "BLANK_WINDOW %u of %llu in window %d", blanked,
+              static_cast<unsigned long long>(kWindow), n);
+    }
+    if (band.contains(threshold)) {
+      if (reached == 0) reached = n;
+    } else if (reached > 0 && left == 0) {
+      left = n;
+    }
+  }
+  h.info("BLANK_THRESH in the band from window %d, then at most %u blanked per window", reached, worst);
+  if (reached == 0) {
+    h.error("BLANK_THRESH never entered %u +- %u in %d windows", band.threshold, band.band, kWindows);
+  } else {
+    h.check(reached <= kClimbWindows, "BLANK_THRESH entered %u +- %u in window %d, expected by window %d",
+            band.threshold, band.band, reached, kClimbWindows);
+  }
+  h.check(left == 0, "BLANK_THRESH left the band again in window %d", left);
+
+  // Scale the weak noise up for the stream check
+  h.check(h.write(reg::kFeCtrl, scale_for(kSigma)), "FE_CTRL write refused");
+  check_stream(h, "after the start at 0");
 }
 
 }  // namespace tb

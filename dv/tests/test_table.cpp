@@ -65,6 +65,8 @@ const std::vector<TestCase> &test_table() {
       {"fe_blank_auto_low_start", test_fe_blank_auto_low_start, 3'000'000},
       {"fe_blank_commit_restart", test_fe_blank_commit_restart, 2'500'000},
       {"fe_blank_auto_random", test_fe_blank_auto_random, 3'000'000},
+      {"fe_blank_auto_dropout", test_fe_blank_auto_dropout, 3'000'000},
+      {"fe_blank_auto_zero_start", test_fe_blank_auto_zero_start, 3'000'000},
       {"loops_galileo_lock", test_loops_galileo_lock, 70'000'000, Build::kFast},
       {"loops_l1c_lock", test_loops_l1c_lock, 70'000'000, Build::kFast},
       {"loops_large_doppler", test_loops_large_doppler, 70'000'000, Build::kFast},

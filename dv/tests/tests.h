@@ -103,6 +103,8 @@ void test_fe_blank_auto_burst(Harness &h);
 void test_fe_blank_auto_low_start(Harness &h);
 void test_fe_blank_commit_restart(Harness &h);
 void test_fe_blank_auto_random(Harness &h);
+void test_fe_blank_auto_dropout(Harness &h);
+void test_fe_blank_auto_zero_start(Harness &h);
 
 // Closed tracking loops
 void test_loops_galileo_lock(Harness &h);

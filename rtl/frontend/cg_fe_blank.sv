@@ -46,6 +46,7 @@ module cg_fe_blank (
   logic                     [        31:0] count_q;
   window_t                                 seen_q;
   window_t                                 blanked_q;
+  window_t                                 nonzero_q;
   sum_t                                    sum_q;
   window_t                                 window_count_q;
   logic                                    rate_evt_q;
@@ -54,7 +55,7 @@ module cg_fe_blank (
   quotient_t                               quotient_q;
   step_t                                   steps_q;
   logic                                    quotient_valid_q;
-  logic                                    empty_q;
+  logic                                    raise_q;
   threshold_t                              last_threshold_q;
   scaled_t                                 scaled_q;
   logic                                    scaled_valid_q;
@@ -67,6 +68,8 @@ module cg_fe_blank (
   logic                                    blank;
   logic                                    closing;
   window_t                                 blanked_next;
+  window_t                                 nonzero_next;
+  logic                                    nonzero;
   window_t                                 passed;
   sum_t                                    sum_next;
   logic                     [   SumBits:0] first_difference;
@@ -140,7 +143,9 @@ module cg_fe_blank (
   assign threshold = (cfg_q.auto_threshold && auto_valid_q) ? auto_q : cfg_q.threshold;
   assign hit = mag_q > threshold;
   assign blank = cfg_q.enable & (hit | (hold_q != '0));
+  assign nonzero = ~blank & (mag_q != '0);
   assign blanked_next = blanked_q + window_t'(blank);
+  assign nonzero_next = nonzero_q + window_t'(nonzero);
   assign sum_next = sum_q + (blank ? '0 : sum_t'(mag_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,7 +177,8 @@ module cg_fe_blank (
 
   // Close the window on its last sample
   // A committed sample opens a new window, so its statistics start from zero. Every window therefore
-  // holds exactly 2^W samples, and the passed count is what the blanked count leaves.
+  // holds exactly 2^W samples, and the passed count is what the blanked count leaves. The mean is
+  // taken over the passed samples above 0 only.
   assign closing = measured_q & ~in_commit_q & (seen_q == last_index);
   assign passed  = last_index - blanked_next + window_t'(1);
 
@@ -180,6 +186,7 @@ module cg_fe_blank (
     if (!rst_n) begin
       seen_q         <= '0;
       blanked_q      <= '0;
+      nonzero_q      <= '0;
       sum_q          <= '0;
       window_count_q <= '0;
       rate_evt_q     <= 1'b0;
@@ -189,16 +196,19 @@ module cg_fe_blank (
         if (in_commit_q) begin
           seen_q    <= window_t'(1);
           blanked_q <= window_t'(blank);
+          nonzero_q <= window_t'(nonzero);
           sum_q     <= blank ? '0 : sum_t'(mag_q);
         end else if (seen_q == last_index) begin
           seen_q         <= '0;
           blanked_q      <= '0;
+          nonzero_q      <= '0;
           sum_q          <= '0;
           window_count_q <= blanked_next;
           rate_evt_q     <= blanked_next > window_t'(cfg_q.rate_limit);
         end else begin
           seen_q    <= seen_q + window_t'(1);
           blanked_q <= blanked_next;
+          nonzero_q <= nonzero_next;
           sum_q     <= sum_next;
         end
       end
@@ -213,7 +223,7 @@ module cg_fe_blank (
   assign second_fits = ~second_difference[SumBits];
   assign second_rest = second_fits ? second_difference[SumBits-1:0] : first_rest;
 
-  // Divide the passed sum by the passed count
+  // Divide the passed sum by the count above 0
   // The quotient is at most 2048, so the divisor starts 11 places up and the division ends after
   // six steps, with the product and the clamp before the next sample can reach the compare.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,16 +233,16 @@ module cg_fe_blank (
       quotient_q       <= '0;
       steps_q          <= '0;
       quotient_valid_q <= 1'b0;
-      empty_q          <= 1'b0;
+      raise_q          <= 1'b0;
       last_threshold_q <= '0;
     end else begin
       quotient_valid_q <= steps_q == step_t'(1);
       if (closing) begin
         remainder_q      <= sum_next;
-        divisor_q        <= sum_t'(passed) << (QuotientBits - 1);
+        divisor_q        <= sum_t'(nonzero_next) << (QuotientBits - 1);
         quotient_q       <= '0;
         steps_q          <= step_t'(DivideSteps);
-        empty_q          <= passed == '0;
+        raise_q          <= passed <= (last_index >> 1) || nonzero_next == '0;
         last_threshold_q <= threshold;
       end else if (steps_q != '0) begin
         remainder_q <= second_rest;
@@ -243,8 +253,10 @@ module cg_fe_blank (
     end
   end
 
-  // Scale the mean, or double the threshold when the whole window was blanked
-  // Both go through the same shift and clamp, so the doubled value is put two places up.
+  // Scale the mean, or double the threshold
+  // The threshold is doubled when the window blanked more than half of its samples or passed none
+  // above 0. Both results go through the same shift and clamp, so the doubled value is put two
+  // places up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scaled_q       <= '0;
@@ -252,7 +264,7 @@ module cg_fe_blank (
     end else begin
       scaled_valid_q <= quotient_valid_q;
       if (quotient_valid_q) begin
-        scaled_q <= empty_q ? scaled_t'({last_threshold_q, 1'b1, 2'b00}) :
+        scaled_q <= raise_q ? scaled_t'({last_threshold_q, 1'b1, 2'b00}) :
             scaled_t'(quotient_q) * scaled_t'(cfg_q.factor);
       end
     end
@@ -303,11 +315,11 @@ module cg_fe_blank (
       check_count_q <= '0;
     end else if (closing) begin
       check_sum_q   <= sum_next;
-      check_count_q <= passed;
+      check_count_q <= nonzero_next;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) quotient_valid_q && !empty_q |->
+  assert property (@(posedge clk) disable iff (!rst_n) quotient_valid_q && check_count_q != '0 |->
                    remainder_q < sum_t'(check_count_q) && sum_t'(quotient_q) * sum_t'(check_count_q)
                    + remainder_q == check_sum_q && quotient_q <= quotient_t'(MaxMagnitude))
   else $error("blanker mean does not divide the window sum");

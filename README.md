@@ -227,7 +227,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Dual-combination invariant on the observed TLP results (CBOC, TMBOC with blanking, TM61) | prompt error at most 0.67 of the weight-rounding bound | `make test` (`tb/dual_combination`) |
 | Notch, one CW 40 dB above the noise, model | 1,182 Hz frequency error, 91.1 dB suppression, +0.28 dB noise (targets 5 kHz, 40 dB, 1 dB) | `make -f dv/model/Makefile.inc fe-model-selftest` |
 | Two notches on two CWs 40 dB above the noise at +6.02 and -6.17 MHz, top level, seeds 1 to 3 | notch 1 within 1,313 Hz and at least 91.0 dB, notch 2 within 1,420 Hz and at least 93.7 dB, noise +0.56 dB (targets 5 kHz, 40 dB, 1 dB) | `make test` (`tb/fe_notch_two_cw`, seed 1) and `make regress` (seeds 2 and 3) |
-| Automatic blanker threshold, top level, noise of 20 ADC LSB rms per rail, W 8, factor 16, seed 1 | 1,428 before a 600-sample full-scale burst and 1,416 nine windows after it with no sample blanked (band 1,444 +- 200); from a start at 150 with a hold of 20 in the band from the fourth window; a commit that keeps `blank_auto` set compares its committed sample with `BLANK_CTRL.threshold`; 24 random commits with every strobe, read and dump bit-exact with the model | `make test` (`tb/fe_blank_auto_burst`, `tb/fe_blank_auto_low_start`, `tb/fe_blank_commit_restart`, `tb/fe_blank_auto_random`) |
+| Automatic blanker threshold, top level, noise of 20 ADC LSB rms per rail, W 8, factor 16, seed 1 | 1,428 before a 600-sample full-scale burst and 1,424 nine windows after it with no sample blanked (band 1,444 +- 200); from a start at 150 with a hold of 20 in the band from the fourth window; after 600 samples of (0, 0) and then noise of 2 ADC LSB rms, with a hold of 0, in the band 150 +- 23 from the first window after the zeros with none blanked; from a start at 0 on noise of 4 ADC LSB rms, with a hold of 0, in the band 292 +- 43 from window 9 with none blanked; a commit that keeps `blank_auto` set compares its committed sample with `BLANK_CTRL.threshold`; 24 random commits with every strobe, read and dump bit-exact with the model | `make test` (`tb/fe_blank_auto_burst`, `tb/fe_blank_auto_low_start`, `tb/fe_blank_auto_dropout`, `tb/fe_blank_auto_zero_start`, `tb/fe_blank_commit_restart`, `tb/fe_blank_auto_random`) |
 | Random front-end commits across every stage, top level, noise with a CW, pulse pairs and a DC offset, three channels dumping | seeds 1 to 19 pass with every strobe, dump and register read bit-exact, 36 commits each (9 immediate, the others on window edges, after pulses or at random samples), 22 processor seconds for seed 1 | `make test` (`tb/fe_commit_random`, seeds 1 and 10), `make regress` (seeds 2 and 3), the bench binary on seeds 4 to 19, outside any make target |
 | Acquisition FFT against a double-precision DFT | 86.5 dB SNR on 16-bit random input; latency 8,246 cycles back to back | `make test` (`model/acq_selftest`, `acq_tb/fft_impulse`) |
 | Acquisition model, pilot alone at 42 dB-Hz with the data at its split, M = 4, N = 1, seeds 1 to 10, L1C with `ACQ_BLANK` on the TMBOC chips | Galileo found on 10 of 10, L1C on 9 of 10 (target 9), every one found also detected | `make test` (`model/acq_trials_galileo_42`, `model/acq_trials_l1c_42`) |
@@ -338,13 +338,27 @@ Acquisition:
 
 Front end:
 
-- A burst that blanks a whole window doubles the automatic threshold, to
-  about 2,800 from about 1,400 on noise of 20 ADC LSB rms, which is above
-  full scale. The rest of a burst longer than one window therefore passes
+- A burst that blanks more than half of a window doubles the automatic
+  threshold, to about 2,800 from about 1,400 on noise of 20 ADC LSB rms,
+  which is above full scale. The rest of such a burst therefore passes
   unblanked in the next window, and the threshold is 4,095 for the window
-  after that before it returns near its noise value. No test runs the
+  after that before it returns near its noise value (`model/fe_selftest`,
+  600 samples from 100 samples into a window of 256). No test runs the
   automatic threshold with the blanker itself off, where every sample
   counts as passed.
+- With a factor below the reset 16 the automatic threshold lies inside the
+  noise, and with a long hold it can blank much of it, as the specification
+  says. Only the factor of 16 is judged against this in the tests
+  (`model/fe_selftest` over noise of 0.1 to 32 ADC LSB rms and holds of 0,
+  20 and 255).
+- A probe of the automatic threshold rule, written from the specification
+  and run outside the project's tests, found inputs that still hold the
+  threshold below most of the noise at factor 16: more than half of the
+  samples at one small value other than 0, such as (-1, -1); noise whose
+  level changes by ten times or more from one window to the next; and dense
+  full-scale pulse trains with a hold of 32 or more. With one rail stuck at
+  0 and a hold of 255, noise crosses the threshold often enough to blank
+  about a quarter of the samples. No project test covers these cases.
 - The specification calls both `FE_STAGE[9:8]` and `[11:10]` and
   `NOTCHn_CTRL[1:0]` the notch mode, and says that `NOTCHn_CTRL.mode`
   chooses what a notch does. The design and the model take the mode from
