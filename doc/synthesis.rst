@@ -496,8 +496,8 @@ lacks these later changes:
 - the reacquisition pattern's start at entry 0 after a restart that
   follows a dropped update, in the channel controller
 - the snapshot gap flag and ``ACQ_BLANK``, in the acquisition engine
-- the divider of the automatic blanker threshold, the committed notch
-  separation and the notch status copies, in the front end
+- the divider of the automatic blanker threshold and its present rule, the
+  committed notch separation and the notch status copies, in the front end
 - the renamed record registers of the dump buffer, the TLP and the lock
   estimators
 
@@ -1718,13 +1718,12 @@ and the front end, which had three.
      - failed, stopped in clock-tree synthesis
      - 2
    * - ``cg_frontend``
-     - passed at 30 % utilization, with its detailed routing run again
-       from the saved global route after the first was stopped to free
-       memory. A run on the design before the second notch took its status
-       copies also passed. Of two earlier runs, one was stopped in detailed
-       placement when the machine was needed and one by the machine's
-       memory limit in detailed routing
-     - 4
+     - passed at 30 % utilization on the present design. Of the earlier
+       runs, two passed on earlier designs and three were stopped (in
+       detailed placement when the machine was needed, by the machine's
+       memory limit in detailed routing, and in global placement when the
+       blanker rule changed)
+     - 6
    * - ``cg_replica``
      - stopped by the machine's memory limit in detailed routing, at
        10.4 GB while three other layouts ran
@@ -1860,15 +1859,15 @@ metrics, tap cells included and fillers left out.
      - 0:49:47
      - ``make pnr-cg_engine_meas``, ``make retime-cg_engine_meas``
    * - ``cg_frontend``
-     - 37,177
-     - 4,607.2
+     - 37,620
+     - 4,656.4
      - 31.7 %
-     - +332.1
-     - +1,053.7
-     - +65.2
-     - +24.5
+     - +353.2
+     - +1,070.9
+     - +38.5
+     - +25.8
      - 0
-     - 0:36:35
+     - 0:51:52
      - ``make pnr-cg_frontend``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847

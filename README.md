@@ -254,7 +254,7 @@ other jobs, was 8,947 s, so the figure varies with the load of the machine.
 | Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,303 cells, 2,524.8 um2, 32.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +45.0 ps WC (`pop_i` to `claim_ok_o`) and +167.1 ps BC, worst hold slack +45.4 ps WC and +37.2 ps BC, 0:42:34 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
 | Layout of `cg_engine_regs` at 20 % utilization, budgets of the connection table | 47,411 cells, 5,778.7 um2, 24.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +15.8 ps WC (`reg_req_i` to `cmd_o`) and +112.5 ps BC, worst hold slack +83.0 ps WC and +37.2 ps BC, 1:38:57 | `make pnr-cg_engine_regs`, `make pnr-table` |
 | Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
-| Layout of `cg_frontend` at 30 % utilization | 37,177 cells, 4,607.2 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +332.1 ps WC (notch 1 step to `z`) and +1,053.7 ps BC, worst hold slack +65.2 ps WC and +24.5 ps BC | `make pnr-cg_frontend`, `make pnr-table` |
+| Layout of `cg_frontend` at 30 % utilization | 37,620 cells, 4,656.4 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +353.2 ps WC (notch 2 step to `z`) and +1,070.9 ps BC, worst hold slack +38.5 ps WC and +25.8 ps BC | `make pnr-cg_frontend`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
