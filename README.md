@@ -189,22 +189,23 @@ SymbiYosys.
 
 | Stage | Processor s | Wall s | Measured by |
 |---|---|---|---|
-| lint | 28 | 101 | `.ci/run` |
-| elab | 21 | 22 | `.ci/run` |
-| test | 2,599 (651 in builds, 1,941 in tests) | 474 | `.ci/run` |
-| coverage | 462 | 504 | `.ci/run` |
-| formal | 220 | 210 | `.ci/run` |
-| mutants | 763 | 269 | `.ci/run` |
-| whole run | 4,093 (about 35 minutes on two cores) | 1,106 | `.ci/run` |
+| lint | 32 | 32 | `.ci/run` |
+| elab | 25 | 25 | `.ci/run` |
+| test | 3,222 (886 in builds, 2,322 in tests) | 896 | `.ci/run` |
+| coverage | 678 | 200 | `.ci/run` |
+| formal | 261 | 245 | `.ci/run` |
+| mutants | 1,116 | 256 | `.ci/run` |
+| whole run | 5,334 (about 45 minutes on two cores) | 1,629 | `.ci/run` |
 
 These figures come from one full `.ci/run` of this design on a clean
-checkout with an empty HOME, on 8 cores, while two layouts ran on six
-cores beside it. Every test of `make test` passed (156), the one listed part
-`model/loop_selftest:galileo_35` failed as listed, coverage reached 96.9 %
-of lines and 97.0 % of branches with 13 of 13 cover points, and the 64
-planted bugs gave 52 killed, 10 proved equivalent and 2 waived. The
-processor time of an earlier full run, at a load average of 10 to 15 from
-other jobs, was 8,947 s, so the figure varies with the load of the machine.
+checkout with an empty HOME, with `CI_CORES=4` on an 8-core machine while
+a `make regress` run used five cores beside it. Every test of `make test`
+passed (158), the one listed part `model/loop_selftest:galileo_35` failed
+as listed, coverage reached 96.9 % of lines and 97.0 % of branches with 13
+of 13 cover points, and the 64 planted bugs gave 52 killed, 10 proved
+equivalent and 2 waived. Earlier full runs took 4,093 processor seconds
+beside two layouts and 8,947 s at a load average of 10 to 15, so the
+figure varies with the load of the machine.
 
 ## Measured results
 
