@@ -3408,18 +3408,13 @@ about 0.47 against ``pli_thresh`` 0.5. The run did not log the PLI, so this
 cause has not been measured. The two model runs took 494 and 479 processor
 seconds beside other jobs.
 
-Both top-level trials were run with the bench binary of the profile-fed
-build as ``cg_tb TEST 1``, outside any make target, and stopped before
-their end. ``tb/pullin_trials_45`` ran 42.8 M
-core cycles (104 ms after the handoff) in 2,028 processor seconds, 21,100
-core cycles per processor second, from a build that did not yet print the
-trial table. By then channels 13, 14, 32, 33 and 38 had reached overlay
-sync, channel 13 (Galileo TM61, +0.060 chip and +14.3 Hz) had entered lock
-104 ms after the handoff, and the other 35 were in pull-in.
-``tb/pullin_trials_35`` ran 16.1 M core cycles (39 ms) in 735 processor
-seconds with all 40 channels in pull-in. Every dump, TLP result and update
-compared in both runs was bit-exact with the model (3,831 and 1,440 dumps
-at the last progress lines).
+Both top-level trials were stopped by the runner's cap of 5,400 s in
+``make regress``, after 188.1 M core cycles (459 ms after the handoff) and
+about 4,800 processor seconds each, at about 35,000 core cycles per
+processor second. ``tb/pullin_trials_45`` then had 29 channels in lock, 2 in
+overlay sync and 9 in pull-in, and ``tb/pullin_trials_35`` had all 40
+channels in pull-in. Every dump, TLP result and update compared up to then
+was bit-exact with the model.
 
 Reported C/N0
 ~~~~~~~~~~~~~

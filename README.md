@@ -460,9 +460,11 @@ Tracking loops:
   every Galileo channel among them. At 35 dB-Hz no channel of the model run
   left pull-in before `PULL_TIMEOUT`. The top-level runs have not been run
   to their end, because with a channel left in pull-in a run lasts about
-  2,000 ms of signal (about 11 hours), beyond the runner's time limit. They
-  were stopped after 104 ms (45 dB-Hz, one channel in lock) and 39 ms
-  (35 dB-Hz), bit-exact with the model up to then.
+  2,000 ms of signal (about 11 hours), beyond the runner's time limit. In
+  `make regress` both were stopped by the runner's 5,400 s cap after
+  459 ms of signal, bit-exact with the model up to then, with 29 channels
+  in lock, 2 in overlay sync and 9 in pull-in at 45 dB-Hz and all 40 in
+  pull-in at 35 dB-Hz.
 - A review of the specification of the time-based lock indicators found
   seven faults that are not fixed (design review, L1 to L7). On
   1 ms pull-in dumps at 35 dB-Hz the PLI averages about 0.47 at zero phase
@@ -499,15 +501,13 @@ Tracking loops:
   grows until the phase lock flag clears. Neither loop slips. In the first
   run the first lock dump, still integrated without the overlay wipe, also
   puts the four-quadrant PLL half a cycle off.
-- `tb/loops_loss_reacq_short` (`make regress`) failed on seed 1, on this
-  design and on the design before the reacquisition and gap changes alike.
-  Channel 6 recovers at sample 1,474,620, long before channel 5 is lost at
-  sample 1,925,273, and is in overlay sync on 4 ms dumps when the test
-  waits for three more of its dumps. That wait was sized for 1 ms dumps
-  (3.2 M core cycles), so the run stopped at core cycle 22,452,954 after
-  58 dumps, every one bit-exact. The wait now allows 21 ms per dump, as
-  the other short runs do, but the test has not been run again since, so
-  it stays a known failure.
+- `tb/loops_loss_reacq_short` (`make regress`) fails on seed 1. Both
+  satellites go off at sample 656,744 once both channels are in lock, and
+  when the satellite of channel 6 returns at sample 984,103 both channels
+  enter reacquisition. Channel 5 is in pull-in from sample 1,311,453, and
+  neither channel reaches lock again before the cycle watchdog stops the
+  run at 60,000,001 core cycles, after 179 dumps that were all bit-exact.
+  The cause has not been looked into.
 - The TLP runs two contexts instead of four. Its latency of 111 cycles fits
   two dumps in flight at one dump every 64 cycles, and four contexts cost
   about 36,800 cells more.
@@ -619,24 +619,15 @@ Replica performance and synthesis:
 
 Other:
 
-- `make regress` has not been run in full since the step-boundary rule,
-  the 40-record dump buffer, the busy coefficient banks and the ADC-port
-  time reference were built. Of its tests, `tb/loops_accuracy_45`,
-  `tb/replica_snr_loss`, `tb/accum_saturation`,
-  `tb/multipath_discriminators`, `tb/dump_periods` and
-  `tb/loops_galileo_lock_short` passed before the lock indicators were put
-  on a time base. With the time-based indicators `tb/loops_accuracy_35_tracked`,
-  `tb/loops_accuracy_45`, `tb/loops_galileo_lock_short`,
-  `tb/loops_half_cycle_short`, `tb/loops_large_doppler_short`,
-  `tb/records_tracking_one`,
-  `tb/records_tracking_all40` and `tb/loops_all40_latency` passed and
-  `tb/loops_stale_lost` failed as listed. The full closed-loop
-  runs, both handoff trials from the ADC port, `tb/loops_accuracy_35`, the
-  other short closed-loop runs and the long acquisition cases were not run
-  on it, so their figures in the results table come from the design before
-  those changes.
+- `make regress` was run in full on this design (JOBS=5, 7,502 s wall,
+  33,303 processor seconds in tests): 47 of its 56 tests passed and the 9
+  listed ones failed as listed (`tb/loops_accuracy_35`,
+  `acq_search/search_review_a2`, `model/acq_trials_review_a2`, both
+  pull-in trials and both pull-in plans, `tb/loops_loss_reacq_short` and
+  two parts of `model/loop_scale_45`). Rows of the results table that name
+  an earlier design still give that design's figures.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
-  in CI's 120 minutes on two cores. The last full run took 4,093
+  in CI's 120 minutes on two cores. The last full run took 5,334
   processor seconds, and an earlier one at a load of 10 to 15 from other
   jobs took 8,947 (see "Running the checks"). The two-level accuracy run
   (about 3,000 processor seconds) and `tb/replica_snr_loss` (about 900)
