@@ -56,7 +56,8 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - ``synth-UNIT`` for every engine layout part in ``ENGINE_PARTS``
    * - ``make pnr``
      - lays out every unit in ``PNR_UNITS`` through to the final database,
-       times it at both corners and checks the routing
+       times it at both corners and checks the routing, and fails on any
+       unit that misses or that ``PNR_UNBUILT`` names
    * - ``make pnr-UNIT``
      - the same for one unit
    * - ``make pnr-table``
@@ -72,16 +73,24 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - ``build/syn`` beside the repository
      - build folder, which must lie outside the repository
    * - ``SYN_CORES``
-     - 2
+     - the cores of the machine divided by ``PNR_JOBS``
      - ``NUM_CORES`` passed to the flow
+   * - ``PNR_JOBS``
+     - one for every 20 GB of memory, at least one
+     - layouts that ``make pnr`` runs side by side
    * - ``SYN_UNITS``
      - the units of ``PNR_UNITS``, the correlator engine, the TLP, the record writer,
        the acquisition FFT and the acquisition engine
      - units for ``synth-units``
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter,
-       replica generator and the parts of ``ENGINE_PARTS``
+       dump queue, channel controller, record writer, replica generator and
+       the parts of ``ENGINE_PARTS``, the largest first
      - units for ``pnr``
+   * - ``PNR_UNBUILT``
+     - the TLP, the lock estimators, the acquisition engine, and the logic
+       of ``cg_top`` and of the engine top outside their units
+     - what has no layout, on which ``pnr`` fails
    * - ``ENGINE_PARTS``
      - the two accumulator parts, the pipeline, the registers, the dump
        buffer, the update store and the measurement latches
@@ -122,14 +131,35 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - 1 2 3 4
      - seeds of ``gate-reset-random``
 
-The correlator engine is too large to lay out whole, so ``PNR_UNITS`` holds
-its parts and its replica generator, and each of them is laid out alone.
-One engine stands for all four, because they differ only in the first
-channel number that ``EngineIndex`` sets in the engine top and the update
-store, and the update store is laid out with its default of 0. The TLP,
-the lock estimators, the channel controller, the record writer, the
-acquisition engine and the glue of ``cg_top`` and of the engine top are not
-in ``PNR_UNITS``.
+The block is laid out unit by unit. Every unit of ``cg_top`` that is
+laid out is laid out whole, with its default parameters, except the
+correlator engine, which is too large and is laid out as its parts and its
+replica generator. One engine stands for all four, because they differ only
+in the first channel number that ``EngineIndex`` sets in the engine top and
+the update store, and the update store is laid out with its default of 0.
+The dump queue, which sits in ``cg_top`` itself, is laid out as a unit of
+its own.
+
+Five entries have no layout, and ``make pnr`` fails on them by name. The
+TLP (92,154 cells) and the lock estimators (68,283 cells) are past 40,000
+cells, and so are their largest parts: the context register files of the
+TLP (75,167 cells) and the lock estimator logic outside its two dividers
+(59,236 cells, from a hierarchical synthesis of each). Either whole would
+need more memory than a machine of 24 GB has, because the registers part
+of 47,411 cells peaked at 18.7 GB in detailed routing. The acquisition
+engine has 287,504 cells and 95 macros, and its units have not been given
+layout builds. The logic of ``cg_top`` and of the engine top outside their
+units (the reset and event synchronizers, update routing and interrupt
+collection of ``cg_top``, and the three selects and the measurement read
+register of the engine top) is timed only in the stitched netlist of
+``make synth``, before placement.
+
+``make pnr`` runs ``PNR_JOBS`` layouts side by side with ``make -k``, the
+largest units first, so a failing unit does not stop the others. Each
+``make pnr-UNIT`` removes ``pnr.pass`` from the unit folder when it starts
+and writes it again only when ``scripts/timing_summary.sh`` passes the
+final report, and ``make pnr`` then lists every unit of ``PNR_UNITS``
+without it and every entry of ``PNR_UNBUILT``.
 
 You can also call the flow directly from a build folder, for instance to
 stop at global routing:
@@ -139,11 +169,11 @@ stop at global routing:
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repository>/syn/config.mk \
         UNIT=cg_frontend NUM_CORES=2 grt
 
-Keep to one flow job at a time on a shared machine. Synthesis of one engine
-takes about six minutes on one core and of ``cg_top`` about 30 minutes, with a
-peak of 4.7 GB. The layout of a unit of 60,000 cells needs about 18 GB, and
-that of an engine part of 26,000 cells about 10 GB, nearly all of it in
-detailed routing. A layout run takes 1 to 2.5 hours on two cores.
+Synthesis of one engine takes about six minutes on one core and of
+``cg_top`` about 30 minutes, with a peak of 4.7 GB. The layout of the
+registers part (47,411 cells) peaked at 18.7 GB, and that of an engine part
+of 26,000 cells at about 10 GB, nearly all of it in detailed routing. A
+layout run takes 1 to 2.5 hours on two cores.
 
 Stitched top
 ------------
@@ -354,14 +384,22 @@ Flow settings
      - at 45 % the boc6 accumulator part was far from routing clean after
        the first pass of detailed routing, and at 30 % both accumulator
        parts routed clean
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_host_if`` and
-       ``cg_dump_arb``
-     - 12 and 0.60, 6 and 0.60
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``cg_host_if``
+     - 12 and 0.60
      - the die is sized by the ports rather than by the cells
-   * - ``HOLD_SLACK_MARGIN`` of ``cg_code_mem``
-     - 40 ps
-     - without a margin the paths into the SRAM pins failed hold at BC
-       after routing
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``IO_PLACER_H``,
+       ``IO_PLACER_V`` of ``cg_dump_arb`` and ``cg_dump_fifo``
+     - 15 and 0.60, 35 and 0.60, ``M4 M6`` and ``M5 M7`` for both
+     - the pins take two layers on each edge, which keeps the die and its
+       clock tree small
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``PLACE_DENSITY`` of
+       ``cg_code_mem``
+     - 55, 1.4 and 0.60
+     - the die is fitted to the four tall macros
+   * - ``CG_HOLD_BUFFER_PERCENT`` of the units of ``CG_HOLD_UNITS``
+     - 60
+     - the hold repair after clock-tree synthesis may insert buffers up to
+       60 % of the instance count instead of the flow's 20 %
 
 The macros have no RTL. The files ``syn/fakeram7_*_blackbox.v`` give slang
 their ports, and the flow replaces them with the Liberty views.
@@ -1711,12 +1749,21 @@ and the front end, which had three.
        to the end with the present ones
      - 3
    * - ``cg_code_mem``
-     - failed, hold at BC on the first run, stopped in clock-tree synthesis
-       on the second
-     - 2
+     - passed on the fitted die with the larger repair allowance. The first
+       run failed hold at BC, the second stopped in clock-tree synthesis,
+       and a fourth, at 45 % and an aspect ratio of 1.2 beside the third,
+       was stopped in detailed routing once the third had passed
+     - 4
    * - ``cg_dump_arb``
-     - failed, stopped in clock-tree synthesis
-     - 2
+     - passed with pins on two layers each way at 15 %. The first run
+       stopped at pin placement, the second in clock-tree synthesis, and a
+       fourth, at 10 % beside the third, was stopped after detailed routing
+       once the third had passed
+     - 4
+   * - ``cg_chan_ctrl``, ``cg_rec_writer``, ``cg_dump_fifo``
+     - first runs not finished, each past clock-tree synthesis with hold
+       repaired (2,743, 6,557 and 2,850 buffers)
+     - 1 each
    * - ``cg_frontend``
      - passed at 30 % utilization on the present design. Of the earlier
        runs, two passed on earlier designs and three were stopped (in
@@ -1869,6 +1916,28 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:51:52
      - ``make pnr-cg_frontend``
+   * - ``cg_code_mem``
+     - 4,900
+     - 366.8
+     - 55.7 %
+     - +804.6
+     - +1,124.6
+     - +71.3
+     - +21.6
+     - 0
+     - 0:44:35
+     - ``make pnr-cg_code_mem``
+   * - ``cg_dump_arb``
+     - 8,383
+     - 993.9
+     - 22.3 %
+     - +163.0
+     - +335.7
+     - +31.6
+     - +47.1
+     - 0
+     - 0:54:58
+     - ``make pnr-cg_dump_arb``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
      - 435.9
@@ -2056,32 +2125,56 @@ the budgets of run 3.
 Small units
 ~~~~~~~~~~~
 
-The host interface and the dump arbiter have far more ports than their
-cells can border at 45 % utilization, so their first runs stopped at pin
-placement (1,382 pins against 1,124 positions, and 4,052 against 1,712).
-``syn/config.mk`` sizes their floorplans by the ports, at 12 % and 6 %.
-
-The timebase's worst setup path is ``sample_i`` to
+The host interface has far more ports than its cells can border at 45 %
+utilization, so its first run stopped at pin placement (1,382 pins against
+1,124 positions). ``syn/config.mk`` sizes its floorplan by the ports, at
+12 %. The timebase's worst setup path is ``sample_i`` to
 ``meas_release_ack_o`` through seven cells against the two port budgets.
-``cg_code_mem`` was routed with no violation and met setup on its first
-run, but 32 endpoints failed hold at BC by up to 18.6 ps, all of them
-data, address and enable pins of the SRAM macros driven from the host and
-refill registers through one or two cells. The same paths kept 2.5 ps at
-WC, so the hold repair left the BC corner short.
 
-The second run repaired hold with a 40 ps margin (``HOLD_SLACK_MARGIN``,
-which ``syn/config.mk`` still sets for this unit) and stopped in
-clock-tree synthesis. Before repair, 189 endpoints were within the margin,
-the worst the removal check of ``alive_q`` at −238.1 ps, the same start as
-in the first run. The repair inserted 1,135 hold buffers, reached the
-resizer's buffer limit with the worst hold slack at −38.6 ps (TNS
-−493.7 ps, on the host and refill registers) and ended the flow. The first
-run had reached +0.2 ps with 936 buffers. The margin spends the buffer
-limit on paths that already meet hold, so a further run needs either a
-smaller margin or hold repair after routing rather than before it.
+Hold and the size of the die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cg_dump_arb`` stopped in clock-tree synthesis on its second run, because
-the hold repair reached its limit of buffers with the output registers
-118 ps short. A likely cause, which has not been checked, is that the 5 %
-minimum input delay is counted from the ideal clock edge while the
-registers see the propagated clock. It has had no further run.
+The minimum input delay of 5 % (122.2 ps) is counted from the ideal clock
+edge at the port, while the flops see the propagated clock. A path from an
+input port to a flop therefore needs as much delay as the clock tree takes
+to reach the flop, less 122.2 ps and the delay of its own cells. In a unit
+whose die is set by its macros or its ports rather than by its cells, the
+tree is long for the number of cells, and the hold buffers of the input
+paths exceed the resizer's default limit of a fifth of the instance count.
+
+The code memory failed this way twice. Its four macros are 20.3 µm wide and
+166.6 µm tall, with their pins along one long side. At 30 % utilization the
+die was 218 µm square, and after clock-tree synthesis the clock reached the
+flops 356 ps after the port at WC (163 ps at the macro clock pins). The
+worst hold paths, before repair, ran from ``rst_n`` and ``reg_req_i`` into
+the port reset and host registers, at −229.6 ps (WC) and −140.4 ps (BC).
+The first run, without a margin, reached +0.2 ps with 936 buffers but left
+32 macro input pins 18.6 ps short at BC after routing. The second, with a
+40 ps margin, reached the buffer limit at 1,135 buffers with hold still
+38.6 ps short.
+
+The dump arbiter stopped the same way. On M4 and M5 alone its 4,052 pins
+needed a die of 110 µm at 6 % utilization, where 820 endpoints, nearly all
+the record register's data inputs, failed hold by up to 192.5 ps, and the
+repair stopped at its limit of 1,828 buffers.
+
+Both now have smaller dies and a larger repair allowance:
+
+* ``cg_code_mem`` is placed at 55 % utilization with an aspect ratio of
+  1.4, a die of 137.7 × 191.2 µm.
+* ``cg_dump_arb`` and ``cg_dump_fifo`` place their pins on M6 and M7 as
+  well as on M4 and M5, which more than doubles the pins an edge can
+  hold. The arbiter's die is 70.9 µm at 15 %, where hold needed 106
+  buffers, against 2,085 at 10 % (85.9 µm) in a run beside it.
+* The units of ``CG_HOLD_UNITS`` (code memory, dump arbiter, dump queue,
+  channel controller and record writer) skip the flow's repair after
+  clock-tree synthesis and run it from ``syn/cts_repair.tcl`` with
+  ``-max_buffer_percent`` set by ``CG_HOLD_BUFFER_PERCENT`` (60), then
+  legalize the placement. The repair targets, the margins and every check
+  are the flow's.
+
+The code memory's 40 ps hold margin is gone. It was a repair target
+rather than a check, and it spent the buffers on paths that already met
+hold. The code memory then needed 876 buffers, and after routing its
+worst hold slack was +21.6 ps at BC, on the host write data into the macro
+of slot group 0.

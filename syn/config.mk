@@ -113,18 +113,29 @@ else ifeq ($(UNIT),cg_host_if)
   export CORE_UTILIZATION ?= 12
   export PLACE_DENSITY ?= 0.60
 else ifeq ($(UNIT),cg_dump_arb)
-  # Size the dump arbiter by its pins
-  # Its four dump inputs and one output give 4,052 ports, which need a perimeter of about
-  # 390 um, against 677 um2 of cells.
-  export CORE_UTILIZATION ?= 6
+  # Size the dump arbiter by its pins, on two layers each way
+  # Its four dump inputs and one output give 4,052 ports. On M4 and M5 alone they need a die of
+  # 110 um, whose clock tree left 820 input paths short of hold by up to 190 ps, more than the
+  # hold repair could mend. With M6 and M7 as well the die is 71 um and 106 buffers mend hold.
+  export CORE_UTILIZATION ?= 15
   export PLACE_DENSITY ?= 0.60
+  export IO_PLACER_H ?= M4 M6
+  export IO_PLACER_V ?= M5 M7
+else ifeq ($(UNIT),cg_dump_fifo)
+  # Give the dump queue's pins two layers each way
+  # Its input and output records give 1,622 ports.
+  export CORE_UTILIZATION ?= 35
+  export PLACE_DENSITY ?= 0.60
+  export IO_PLACER_H ?= M4 M6
+  export IO_PLACER_V ?= M5 M7
 else ifeq ($(UNIT),cg_code_mem)
-  # Repair hold with a margin
-  # Without one the paths into the SRAM pins met hold by 2.5 ps at WC and failed it by 18.6 ps
-  # at BC after routing.
-  export CORE_UTILIZATION ?= 30
-  export PLACE_DENSITY ?= 0.55
-  export HOLD_SLACK_MARGIN ?= 40
+  # Fit the die to the four macros
+  # Each macro is 166.6 um tall with its pins along one side. At 30 % utilization the die was
+  # 218 um wide, the clock reached the flops after 356 ps at WC, and the hold repair of the
+  # input paths stopped at its buffer limit.
+  export CORE_UTILIZATION ?= 55
+  export CORE_ASPECT_RATIO ?= 1.4
+  export PLACE_DENSITY ?= 0.60
 else ifeq ($(UNIT),cg_top)
   export CORE_UTILIZATION ?= 30
   export PLACE_DENSITY ?= 0.55
@@ -134,3 +145,13 @@ else
 endif
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
+
+# Repair hold after the clock tree with a larger buffer allowance
+# The units with macros or with a thousand ports or more have large dies for their cells, so
+# their clock trees are long against the 5 % minimum input delay.
+CG_HOLD_UNITS = cg_code_mem cg_dump_arb cg_dump_fifo cg_chan_ctrl cg_rec_writer
+ifneq ($(filter $(UNIT),$(CG_HOLD_UNITS)),)
+  export CG_HOLD_BUFFER_PERCENT ?= 60
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL = $(CG_SYN_DIR)/cts_repair.tcl
+endif

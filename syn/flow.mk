@@ -3,12 +3,30 @@
 CG_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 SYN_WORK ?= $(abspath $(CG_REPO)/..)/build/syn
-SYN_CORES ?= 2
 SYN_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica cg_corr_engine \
   cg_tlp cg_rec_writer cg_acq_fft cg_acq
-PNR_UNITS ?= cg_frontend cg_timebase cg_host_if cg_code_mem cg_dump_arb cg_replica $(ENGINE_PARTS)
 ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
   cg_engine_dump_buf cg_engine_update cg_engine_meas
+
+# Layout units
+# Every unit of cg_top is laid out alone, the largest first, and the engine by its parts. pnr
+# also fails on every entry of PNR_UNBUILT, which has no layout. The TLP and the lock estimators
+# are over 40,000 cells and so are their largest parts, the acquisition engine is over 280,000
+# cells, and the logic of cg_top and of the engine top outside their units is not a unit.
+PNR_UNITS ?= cg_engine_pipe cg_engine_regs cg_frontend cg_chan_ctrl cg_engine_acc_pilot \
+  cg_engine_acc_boc6 cg_replica cg_engine_dump_buf cg_rec_writer cg_engine_meas cg_dump_fifo \
+  cg_engine_update cg_code_mem cg_dump_arb cg_host_if cg_timebase
+PNR_UNBUILT ?= cg_tlp cg_lock_est cg_acq cg_top cg_corr_engine
+
+# Share the machine between layouts
+# The registers part peaked at 18.7 GB in detailed routing, so one layout runs for every 20 GB
+# of memory, and the cores are split between them.
+ifndef PNR_JOBS
+  PNR_JOBS := $(shell awk '/^MemTotal:/ { jobs = int($$2 / 20000000); print (jobs < 1) ? 1 : jobs }' /proc/meminfo)
+endif
+ifndef SYN_CORES
+  SYN_CORES := $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+endif
 PNR_TABLE_UNITS ?= $(sort $(notdir $(patsubst %/logs,%,$(wildcard $(SYN_WORK)/*/logs))))
 
 # Netlists of the stitched top
@@ -34,6 +52,7 @@ endef
 $(foreach index,$(ENGINE_INDICES),$(eval $(call engine_variant,$(index))))
 build_unit.cg_top_glue := cg_top
 build_boxes.cg_top_glue := $(TOP_UNITS) cg_corr_engine
+
 build_unit = $(or $(build_unit.$(1)),$(1))
 build_flags = UNIT=$(call build_unit,$(1)) CG_BUILD=$(1) WORK_HOME=$(SYN_WORK)/$(1) \
   VERILOG_TOP_PARAMS="$(build_params.$(1))" CG_BOXES="$(build_boxes.$(1))" \
@@ -58,7 +77,7 @@ define syn_timing
 	rm -f $(SYN_WORK)/$(1)/cg_timing_$(2).rpt
 	cd $(SYN_WORK)/$(1) && CG_TIMING_STAGE=$(2) \
 	  CG_TIMING_REPORT=$(SYN_WORK)/$(1)/cg_timing_$(2).rpt \
-	  $(SYN_FLOW) UNIT=$(1) CG_FILE_LIST=$(call unit_file_list,$(1)) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
+	  $(SYN_FLOW) $(call build_flags,$(1)) run RUN_SCRIPT=$(CG_REPO)/syn/unit_timing.tcl \
 	  RUN_LOG_NAME_STEM=cg_timing_$(2)
 endef
 
@@ -296,20 +315,26 @@ gate-reset-random: gate-build
 # Lay out every unit
 # A failing unit does not stop the others, and the target fails at the end.
 pnr: flow-check
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix pnr-,$(PNR_UNITS))
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-$$unit || \
-	    failed="$$failed $$unit"; \
+	  test -f $(SYN_WORK)/$$unit/pnr.pass || failed="$$failed $$unit"; \
 	done; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	echo "pnr: every unit routed and timed"
+	status=0; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; status=1; fi; \
+	if [ -n "$(strip $(PNR_UNBUILT))" ]; then echo "pnr: not laid out: $(strip $(PNR_UNBUILT))"; status=1; fi; \
+	if [ $$status -eq 0 ]; then echo "pnr: every unit routed and timed"; fi; \
+	exit $$status
 
 pnr-%: flow-check
-	@echo "pnr: $* in $(SYN_WORK)/$*"
+	@echo "pnr: $* in $(SYN_WORK)/$*, $(SYN_CORES) cores"
 	mkdir -p $(SYN_WORK)/$*
-	cd $(SYN_WORK)/$* && $(SYN_FLOW) UNIT=$* CG_FILE_LIST=$(call unit_file_list,$*) finish
+	rm -f $(SYN_WORK)/$*/pnr.pass
+	cd $(SYN_WORK)/$* && $(SYN_FLOW) $(call build_flags,$*) finish
 	$(call syn_timing,$*,final)
 	$(CG_REPO)/scripts/timing_summary.sh --require-met $(SYN_WORK)/$*/cg_timing_final.rpt
+	touch $(SYN_WORK)/$*/pnr.pass
 
 # Time a finished layout against the present constraints
 retime-%: flow-check

@@ -152,10 +152,15 @@ make gate-reset         # each unit netlist leaves reset from X in Icarus (outsi
 make gate-build         # Verilator build of the stitched netlist, one library per unit (outside CI)
 make gate-reset-random  # whole netlist leaves reset alike from random start states (outside CI)
 make gate-open-loop     # open_loop_one on the stitched netlist in Verilator (outside CI)
-make pnr       # layout of each unit in PNR_UNITS (outside CI)
+make pnr       # layout of the block unit by unit, PNR_UNITS (outside CI)
 make pnr-table # layout figures of the unit build folders
 make retime-UNIT # time a finished layout against the present constraints
 ```
+
+The block is past 40,000 cells, so `make pnr` lays it out unit by unit
+from one configuration and one SDC, each unit whole with its default
+parameters and the correlator engine as its parts. What has no layout is
+listed under known issues.
 
 The tests come in two tiers. `make test` runs on every landing: every unit
 bench, the model self-tests and the directed and random top-level tests.
@@ -256,6 +261,8 @@ figure varies with the load of the machine.
 | Layout of `cg_engine_regs` at 20 % utilization, budgets of the connection table | 47,411 cells, 5,778.7 um2, 24.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +15.8 ps WC (`reg_req_i` to `cmd_o`) and +112.5 ps BC, worst hold slack +83.0 ps WC and +37.2 ps BC, 1:38:57 | `make pnr-cg_engine_regs`, `make pnr-table` |
 | Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
 | Layout of `cg_frontend` at 30 % utilization | 37,620 cells, 4,656.4 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +353.2 ps WC (notch 2 step to `z`) and +1,070.9 ps BC, worst hold slack +38.5 ps WC and +25.8 ps BC | `make pnr-cg_frontend`, `make pnr-table` |
+| Layout of `cg_code_mem` at 55 % utilization, aspect ratio 1.4, hold repair allowance 60 % | 4,900 cells, 366.8 um2, 55.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +804.6 ps WC and +1,124.6 ps BC, worst hold slack +71.3 ps WC and +21.6 ps BC, 0:44:35 | `make pnr-cg_code_mem`, `make pnr-table` |
+| Layout of `cg_dump_arb` at 15 % utilization, pins on M4 to M7, hold repair allowance 60 % | 8,383 cells, 993.9 um2, 22.3 % utilization, every net routed, 0 router DRC violations, worst setup slack +163.0 ps WC (`in_valid_i` to `in_ready_o`) and +335.7 ps BC, worst hold slack +31.6 ps WC and +47.1 ps BC, 0:54:58 | `make pnr-cg_dump_arb`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -553,38 +560,46 @@ Replica performance and synthesis:
   more spreading, limited to two passes of detailed routing, ended with 352
   router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
   and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
-- `cg_code_mem` has no passing layout after two attempts. The first, without
-  a hold margin, was routed with no violation and met setup, but 32 paths
-  from its host and refill registers into the SRAM macro pins failed hold
-  at BC by up to 18.6 ps (+2.5 ps at WC), with 6,847 cells, 435.9 um2 and a
-  worst setup slack of +815.7 ps (WC) and +1,131.2 ps (BC)
-  (`make pnr-cg_code_mem`, `make pnr-table`). The second, with the 40 ps
-  hold margin that `syn/config.mk` now sets, stopped in clock-tree
-  synthesis when the hold repair reached its buffer limit (1,135 buffers)
-  with hold still failing by 38.6 ps. `cg_dump_arb` has no layout after two
-  attempts: the first stopped at pin placement (4,052 ports), and the
-  second, on a floorplan sized by its ports, stopped in clock-tree
-  synthesis when the hold repair ran out of buffers with its output
-  registers 118 ps short.
 - `cg_engine_acc_pilot` was laid out with its accumulator inputs at 20 %
   of the period, before they moved to 30 %. Its final database was
   re-timed with the present budgets by a separate OpenSTA run, not by
   `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
-- `make pnr` as a whole has not passed. Of `PNR_UNITS`, `cg_timebase`,
-  `cg_host_if`, `cg_engine_update`, `cg_engine_pipe`,
-  `cg_engine_dump_buf` and `cg_engine_regs` pass, `cg_engine_acc_pilot`
-  passes with the earlier budgets (above), and `cg_engine_meas` passes when its layout is re-timed with the present budgets (`make
-  retime-cg_engine_meas`). It was laid out with `read_data_o` due by 70 %
-  of the period and missed setup there by 2.6 ps at WC, so that share
-  moved to 73 %. `cg_frontend` passes at 30 % utilization. The layout of `cg_replica` was stopped by the
-  machine's memory limit in detailed routing at 10.4 GB while three other
-  layouts ran. The pipeline passes with 3.0 ps of
-  setup slack at WC on the dump claim (`claim_ok_i` to `meta_valid_o`).
-  The TLP, lock estimators, channel controller, record writer,
-  acquisition engine and the glue of `cg_top` and of the engine top are
-  not in `PNR_UNITS` and have no layout, and no assembled engine is timed
-  after placement, so the budgets of the connection table are checked
-  only part by part ("Synthesis and layout", "Layout").
+- `make pnr` fails. It lays out the block unit by unit, because the
+  block is past 40,000 cells, and it fails by name on the five entries of
+  `PNR_UNBUILT`, which have no layout. The TLP (92,154 cells) and the lock
+  estimators (68,283 cells) are past 40,000 cells and so are their largest
+  parts (the TLP's context register files, 75,167 cells, and the lock
+  estimator logic outside its dividers, 59,236 cells), and either whole
+  needs more memory than the 24 GB here, since the registers part of
+  47,411 cells peaked at 18.7 GB. The acquisition engine (287,504 cells,
+  95 macros) has no layout builds for its units. The logic of `cg_top`
+  and of the engine top outside their units is timed only in `make
+  synth`, before placement. So no assembled engine or top is timed after
+  placement, and the budgets of the connection table are checked only
+  part by part ("Synthesis and layout", "Layout").
+- Of `PNR_UNITS`, `cg_code_mem` and `cg_dump_arb` pass on the present
+  design (`make pnr-cg_code_mem`, `make pnr-cg_dump_arb`). The channel
+  controller, record writer and dump queue have no finished layout.
+  `cg_timebase`, `cg_host_if`, `cg_engine_update`, `cg_engine_pipe`,
+  `cg_engine_dump_buf`, `cg_engine_regs` and `cg_frontend` passed in
+  earlier runs on the present RTL and were not run again after the flow
+  changes here, which touch only the units of `CG_HOLD_UNITS` in
+  `syn/config.mk`. `cg_engine_acc_pilot` passed with the earlier budgets
+  (above), and `cg_engine_meas` passes when its layout is re-timed with
+  the present budgets (`make retime-cg_engine_meas`). It was laid out
+  with `read_data_o` due by 70 % of the period and missed setup there by
+  2.6 ps at WC, so that share moved to 73 %. The layout of `cg_replica`
+  was stopped by the machine's memory limit in detailed routing at
+  10.4 GB while three other layouts ran. The pipeline passes with 3.0 ps
+  of setup slack at WC on the dump claim (`claim_ok_i` to
+  `meta_valid_o`).
+- The units of `CG_HOLD_UNITS` need many hold buffers on their input
+  paths, because their dies are set by macros or pins and the 5 % minimum
+  input delay is counted from the ideal clock edge: 876 in the code
+  memory (4,900 cells after layout), 2,743 in the channel controller,
+  6,557 in the record writer and 2,850 in the dump queue after clock-tree
+  synthesis. `syn/cts_repair.tcl` lets the repair insert up to 60 % of the
+  instance count.
 - `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
   The Verilator build of `make gate-build` fits the 6 GB limit with every
   unit a library of its own (Verilator's hierarchical mode, `make
