@@ -1760,9 +1760,15 @@ and the front end, which had three.
        fourth, at 10 % beside the third, was stopped after detailed routing
        once the third had passed
      - 4
-   * - ``cg_chan_ctrl``, ``cg_rec_writer``, ``cg_dump_fifo``
-     - first runs not finished, each past clock-tree synthesis with hold
-       repaired (2,743, 6,557 and 2,850 buffers)
+   * - ``cg_dump_fifo``
+     - passed with pins on two layers each way at 35 %, hold repaired with
+       2,850 buffers
+     - 1
+   * - ``cg_chan_ctrl``, ``cg_rec_writer``
+     - not finished. Their first runs repaired hold after clock-tree
+       synthesis with 2,743 and 6,557 buffers and were ended by the
+       machine's memory limit in detailed routing, at 8.8 and 9.1 GB, while
+       four other layouts ran. Each is run again from its global routing
      - 1 each
    * - ``cg_frontend``
      - passed at 30 % utilization on the present design. Of the earlier
@@ -1938,6 +1944,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:54:58
      - ``make pnr-cg_dump_arb``
+   * - ``cg_dump_fifo``
+     - 24,143
+     - 2,906.3
+     - 43.0 %
+     - +300.7
+     - +884.5
+     - +36.1
+     - +47.4
+     - 0
+     - 1:20:19
+     - ``make pnr-cg_dump_fifo``
    * - ``cg_code_mem``, first run, without a hold margin
      - 6,847
      - 435.9
