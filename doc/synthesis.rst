@@ -1745,9 +1745,10 @@ and the front end, which had three.
      - passed with the connection table
      - 2
    * - ``cg_engine_acc_boc6``
-     - passed with the earlier port budgets of 15 % and 85 %, not laid out
-       to the end with the present ones
-     - 3
+     - passed with the connection table at 30 % utilization, in its fourth
+       run. The second passed with the earlier port budgets of 15 % and
+       85 %
+     - 4
    * - ``cg_code_mem``
      - passed on the fitted die with the larger repair allowance. The first
        run failed hold at BC, the second stopped in clock-tree synthesis,
@@ -1797,12 +1798,12 @@ and the front end, which had three.
        die perimeter of 623 um
      - 2
    * - ``cg_engine_meas``
-     - passed when re-timed with the connection table (``make
-       retime-cg_engine_meas``). It was laid out with ``read_data_o`` due
-       by 70 % of the period, where it missed setup by 2.6 ps at WC, and
-       the share moved to 73 %, which leaves the registers part 27 %. A
-       first run at 45 % was stopped in global placement
-     - 2
+     - passed with the connection table in its third run. The second was
+       laid out with ``read_data_o`` due by 70 % of the period, where it
+       missed setup by 2.6 ps at WC, and passed when re-timed after the
+       share moved to 73 % (``make retime-cg_engine_meas``). A first run at
+       45 % was stopped in global placement
+     - 3
 
 The runs column counts the runs started, including those in progress.
 The table below gives the figures of every run that reached the final
@@ -1900,7 +1901,18 @@ metrics, tap cells included and fillers left out.
      - 0
      - 1:38:57
      - ``make pnr-cg_engine_regs``
-   * - ``cg_engine_meas``, re-timed with ``read_data_o`` at 73 %
+   * - ``cg_engine_meas``, third run
+     - 15,185
+     - 2,295.3
+     - 31.7 %
+     - +9.1
+     - +253.2
+     - +38.9
+     - +51.4
+     - 0
+     - 1:07:48
+     - ``make pnr-cg_engine_meas``
+   * - ``cg_engine_meas``, second run, re-timed with ``read_data_o`` at 73 %
      - 15,472
      - 2,333.6
      - 32.2 %
@@ -2031,7 +2043,7 @@ that size. Its worst setup path at WC runs from the register request
 The pipeline, dump buffer and measurement parts take the settings of the
 accumulator parts, the registers part is placed at 20 % utilization to fit
 its 6,490 ports, and every part takes its port delays
-from the connection table. The accumulator parts and the replica keep
+from the connection table. The pilot accumulator part and the replica keep
 the budgets they were laid out with, so their layouts still apply.
 
 A finished layout can be timed against the present constraints with
@@ -2040,9 +2052,11 @@ A finished layout can be timed against the present constraints with
 layout, and checks all four corners and the routing as ``make pnr-UNIT``
 does. Its report is ``cg_timing_retime.rpt``.
 
-The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out three
-times. The first run used the default settings, and the other two placed
-the part at 30 % utilization.
+The smaller accumulator part, ``cg_engine_acc_boc6``, was laid out four
+times. The first run used the default settings, and the others placed
+the part at 30 % utilization. Run 4, with ``make pnr-cg_engine_acc_boc6``
+and the budgets of the connection table, passed, with its worst setup path
+from the saturation flag register to ``saturated_o`` at WC.
 
 .. list-table:: Layout runs of ``cg_engine_acc_boc6``
    :header-rows: 1
@@ -2124,6 +2138,16 @@ place.
      - +49.3
      - 352
      - 0:57:51
+   * - 4
+     - 20,595
+     - 3,147.2
+     - 31.3 %
+     - +134.2
+     - +298.2
+     - +47.4
+     - +49.2
+     - 0
+     - 1:09:19
 
 ``cg_timing_final.rpt`` counts the fillers as well (62,078 cells over the 10,066.5 µm² core in run 2). In both
 runs the worst setup path is ``saturated_o`` against its output budget.

@@ -252,14 +252,14 @@ figure varies with the load of the machine.
 | Verilator build of the stitched netlist, 41 unit libraries and the testbench at `-O0` | 5,177 processor s, largest process 2.52 GB (limit 6 GB) | `make gate-build` |
 | Reset from X in Icarus, each unit netlist of an earlier stitched top alone (ten units and the four engines with their parts), five of its builds older than their sources | every control output known in each of the 400 core cycles after reset | `make gate-reset` |
 | Worst setup slack of units alone, with the port budgets | engine +157 ps (before the step dump), `cg_tlp` +166 ps, `cg_lock_est` +952 ps and `cg_chan_ctrl` +365 ps (both before the time-averaged lock indicators), `cg_rec_writer` +170 ps, `cg_frontend` +749.8 ps (with the blanker's divider, before the notch changes), `cg_acq_fft` +28 ps (15 deep delay-line macros), `cg_acq` +631.2 ps (before the gap flag and `ACQ_BLANK`); the record registers of the engine, TLP and lock estimators were not timed in these runs | `make synth-cg_corr_engine`, `make synth-cg_tlp`, `make synth-cg_lock_est`, `make synth-cg_chan_ctrl`, `make synth-cg_rec_writer`, `make synth-cg_frontend`, `make synth-cg_acq_fft`, `make synth-cg_acq` |
-| Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of 15 % and 85 % | 20,612 cells, 3,144.1 um2, every net routed, 0 router DRC violations, worst setup slack +14.7 ps WC and +176.5 ps BC, worst hold slack +56.7 ps WC and +49.2 ps BC | `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`, `make pnr-table` |
+| Layout of `cg_engine_acc_boc6` at 30 % utilization, budgets of the connection table | 20,595 cells, 3,147.2 um2, 31.3 % utilization, every net routed, 0 router DRC violations, worst setup slack +134.2 ps WC and +298.2 ps BC, worst hold slack +47.4 ps WC and +49.2 ps BC, 1:09:19 | `make pnr-cg_engine_acc_boc6`, `make pnr-table` |
 | Layout of `cg_timebase` and `cg_host_if`, whole | every net routed, 0 router DRC violations; worst setup slack +60.1 and +879.2 ps (WC), +279.8 and +1,201.7 ps (BC); worst hold slack +20.3 and +14.9 ps (WC), +26.4 and +33.7 ps (BC) | `make pnr-cg_timebase`, `make pnr-cg_host_if`, `make pnr-table` |
 | Layout of `cg_engine_acc_pilot` at 30 % utilization | 25,766 cells, 3,945.2 um2, 31.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +100.2 ps WC and +279.1 ps BC, worst hold slack +55.1 ps WC and +45.2 ps BC, 2:29:41 | `make pnr-cg_engine_acc_pilot`, `make pnr-table` |
 | Layout of `cg_engine_update` at 45 % utilization, budgets of the connection table | 8,063 cells, 1,184.2 um2, 54.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +383.5 ps WC and +455.4 ps BC, worst hold slack +40.5 ps WC and +39.0 ps BC, 0:23:53 | `make pnr-cg_engine_update`, `make retime-cg_engine_update`, `make pnr-table` |
 | Layout of `cg_engine_pipe` at 30 % utilization, budgets of the connection table | 49,275 cells, 6,123.2 um2, 35.9 % utilization, every net routed, 0 router DRC violations, worst setup slack +3.0 ps WC (dump claim to `meta_valid_o`) and +119.6 ps BC, worst hold slack +33.1 ps WC and +20.2 ps BC, 1:03:24 | `make pnr-cg_engine_pipe`, `make pnr-table` |
 | Layout of `cg_engine_dump_buf` at 30 % utilization, budgets of the connection table | 17,303 cells, 2,524.8 um2, 32.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +45.0 ps WC (`pop_i` to `claim_ok_o`) and +167.1 ps BC, worst hold slack +45.4 ps WC and +37.2 ps BC, 0:42:34 | `make pnr-cg_engine_dump_buf`, `make pnr-table` |
 | Layout of `cg_engine_regs` at 20 % utilization, budgets of the connection table | 47,411 cells, 5,778.7 um2, 24.6 % utilization, every net routed, 0 router DRC violations, worst setup slack +15.8 ps WC (`reg_req_i` to `cmd_o`) and +112.5 ps BC, worst hold slack +83.0 ps WC and +37.2 ps BC, 1:38:57 | `make pnr-cg_engine_regs`, `make pnr-table` |
-| Layout of `cg_engine_meas` at 30 % utilization, laid out with `read_data_o` due by 70 % and re-timed with the present 73 % | 15,472 cells, 2,333.6 um2, 32.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +70.7 ps WC and +303.1 ps BC (-2.6 ps WC at 70 %), worst hold slack +37.7 ps WC and +51.4 ps BC, 0:49:47 | `make pnr-cg_engine_meas`, `make retime-cg_engine_meas` |
+| Layout of `cg_engine_meas` at 30 % utilization, budgets of the connection table | 15,185 cells, 2,295.3 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +9.1 ps WC (`read_slot_i` to `read_data_o`) and +253.2 ps BC, worst hold slack +38.9 ps WC and +51.4 ps BC, 1:07:48 | `make pnr-cg_engine_meas`, `make pnr-table` |
 | Layout of `cg_frontend` at 30 % utilization | 37,620 cells, 4,656.4 um2, 31.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +353.2 ps WC (notch 2 step to `z`) and +1,070.9 ps BC, worst hold slack +38.5 ps WC and +25.8 ps BC | `make pnr-cg_frontend`, `make pnr-table` |
 | Layout of `cg_code_mem` at 55 % utilization, aspect ratio 1.4, hold repair allowance 60 % | 4,900 cells, 366.8 um2, 55.7 % utilization, every net routed, 0 router DRC violations, worst setup slack +804.6 ps WC and +1,124.6 ps BC, worst hold slack +71.3 ps WC and +21.6 ps BC, 0:44:35 | `make pnr-cg_code_mem`, `make pnr-table` |
 | Layout of `cg_dump_arb` at 15 % utilization, pins on M4 to M7, hold repair allowance 60 % | 8,383 cells, 993.9 um2, 22.3 % utilization, every net routed, 0 router DRC violations, worst setup slack +163.0 ps WC (`in_valid_i` to `in_ready_o`) and +335.7 ps BC, worst hold slack +31.6 ps WC and +47.1 ps BC, 0:54:58 | `make pnr-cg_dump_arb`, `make pnr-table` |
@@ -550,17 +550,6 @@ Replica performance and synthesis:
   synthesis of `cg_top` in one run (`make synth-whole`) has not completed
   on the connected design. The engine's command-issue path has 157 ps of
   slack when the engine is timed alone with its port budgets.
-- `cg_engine_acc_boc6` has not been laid out with the present budgets
-  between engine parts, in which its accumulator inputs arrive at 30 % of
-  the period. With
-  the earlier budgets of 15 % and 85 % it passed
-  `make pnr-cg_engine_acc_boc6 CORE_UTILIZATION=30 PLACE_DENSITY=0.50`:
-  every net routed, no router DRC violation, worst setup slack +14.7 ps
-  (WC) and +176.5 ps (BC), worst hold slack +56.7 ps (WC) and +49.2 ps
-  (BC), from `make pnr-table`. A run with budgets of 20 % and 80 % and
-  more spreading, limited to two passes of detailed routing, ended with 352
-  router violations, worst setup slack +106.7 ps (WC) and +279.8 ps (BC),
-  and worst hold slack +52.9 ps (WC) and +49.3 ps (BC).
 - `cg_engine_acc_pilot` was laid out with its accumulator inputs at 20 %
   of the period, before they moved to 30 %. Its final database was
   re-timed with the present budgets by a separate OpenSTA run, not by
@@ -588,11 +577,11 @@ Replica performance and synthesis:
   `cg_engine_dump_buf`, `cg_engine_regs` and `cg_frontend` passed in
   earlier runs on the present RTL and were not run again after the flow
   changes here, which touch only the units of `CG_HOLD_UNITS` in
-  `syn/config.mk`. `cg_engine_acc_pilot` passed with the earlier budgets
-  (above), and `cg_engine_meas` passes when its layout is re-timed with
-  the present budgets (`make retime-cg_engine_meas`). It was laid out
-  with `read_data_o` due by 70 % of the period and missed setup there by
-  2.6 ps at WC, so that share moved to 73 %. The layout of `cg_replica`
+  `syn/config.mk`. `cg_engine_acc_boc6` and `cg_engine_meas` pass with the budgets of the
+  connection table (`make pnr-cg_engine_acc_boc6`, `make
+  pnr-cg_engine_meas`, +9.1 ps of setup slack at WC from `read_slot_i` to
+  `read_data_o`), and `cg_engine_acc_pilot` passed with the earlier
+  budgets (above). The layout of `cg_replica`
   was stopped by the machine's memory limit in detailed routing at
   10.4 GB while three other layouts ran. The pipeline passes with 3.0 ps
   of setup slack at WC on the dump claim (`claim_ok_i` to
