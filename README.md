@@ -592,10 +592,11 @@ Replica performance and synthesis:
   memory (4,900 cells after layout), 2,743 in the channel controller,
   6,557 in the record writer and 2,850 in the dump queue after clock-tree
   synthesis. `syn/cts_repair.tcl` lets the repair insert up to 60 % of the
-  instance count. In the record writer most of them delay the 256
-  write-data pins of the dump buffer's macro, whose hold time is 50 ps at
-  both corners. Registers on the falling clock edge in front of the macro
-  pins in `cg_ram_sp` would remove those buffers, and have not been tried.
+  instance count. In the record writer, 188 of the 270 endpoints that the
+  repair log samples are write-data pins of the dump buffer's macro, whose
+  hold time is 50 ps at both corners. Registers on the falling clock edge
+  in front of the macro pins in `cg_ram_sp` would remove those buffers,
+  and have not been tried.
 - `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
   The Verilator build of `make gate-build` fits the 6 GB limit with every
   unit a library of its own (Verilator's hierarchical mode, `make
