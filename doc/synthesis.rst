@@ -1765,12 +1765,20 @@ and the front end, which had three.
      - passed with pins on two layers each way at 35 %, hold repaired with
        2,850 buffers
      - 1
-   * - ``cg_chan_ctrl``, ``cg_rec_writer``
-     - not finished. Their first runs repaired hold after clock-tree
-       synthesis with 2,743 and 6,557 buffers and were ended by the
-       machine's memory limit in detailed routing, at 8.8 and 9.1 GB, while
-       four other layouts ran. Each is run again from its global routing
-     - 1 each
+   * - ``cg_chan_ctrl``
+     - passed at the default 45 % utilization, hold repaired with 2,743
+       buffers. The first run was ended by the machine's memory limit in
+       detailed routing at 8.8 GB while four other layouts ran, and the
+       second took it on from global routing. Detailed routing left 9,459
+       and 1,043 violations after its first and third passes, reached 0
+       and peaked at about 12.5 GB
+     - 2
+   * - ``cg_rec_writer``
+     - not finished. Its first run repaired hold after clock-tree synthesis
+       with 6,557 buffers and was ended by the machine's memory limit in
+       detailed routing at 9.1 GB while four other layouts ran. The second
+       takes it on from global routing
+     - 2
    * - ``cg_frontend``
      - passed at 30 % utilization on the present design. Of the earlier
        runs, two passed on earlier designs and three were stopped (in
@@ -1956,6 +1964,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 0:54:58
      - ``make pnr-cg_dump_arb``
+   * - ``cg_chan_ctrl``
+     - 44,477
+     - 5,379.4
+     - 47.2 %
+     - +30.7
+     - +282.1
+     - +57.3
+     - +11.3
+     - 0
+     - 2:38:50
+     - ``make pnr-cg_chan_ctrl``
    * - ``cg_dump_fifo``
      - 24,143
      - 2,906.3
