@@ -1771,7 +1771,7 @@ and the front end, which had three.
        detailed routing at 8.8 GB while four other layouts ran, and the
        second took it on from global routing. Detailed routing left 9,459
        and 1,043 violations after its first and third passes, reached 0
-       and peaked at about 12.5 GB
+       and peaked at 12.9 GB
      - 2
    * - ``cg_rec_writer``
      - not finished. Its first run repaired hold after clock-tree synthesis
