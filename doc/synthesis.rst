@@ -1774,10 +1774,13 @@ and the front end, which had three.
        and peaked at 12.9 GB
      - 2
    * - ``cg_rec_writer``
-     - not finished. Its first run repaired hold after clock-tree synthesis
-       with 6,557 buffers and was ended by the machine's memory limit in
-       detailed routing at 9.1 GB while four other layouts ran. The second
-       takes it on from global routing
+     - passed at the default 45 % utilization, hold repaired with 6,557
+       buffers. The first run was ended by the machine's memory limit in
+       detailed routing at 9.1 GB while four other layouts ran, and the
+       second took it on from global routing. Detailed routing left 8,987
+       and 2,243 violations after its first two passes and one through
+       many stubborn-tile passes, reached 0 after 2 hours 21 minutes and
+       peaked at 9.6 GB
      - 2
    * - ``cg_frontend``
      - passed at 30 % utilization on the present design. Of the earlier
@@ -1975,6 +1978,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 2:38:50
      - ``make pnr-cg_chan_ctrl``
+   * - ``cg_rec_writer``
+     - 27,224
+     - 3,059.1
+     - 50.1 %
+     - +112.8
+     - +314.3
+     - +35.2
+     - +19.9
+     - 0
+     - 2:58:09
+     - ``make pnr-cg_rec_writer``
    * - ``cg_dump_fifo``
      - 24,143
      - 2,906.3

@@ -265,6 +265,7 @@ figure varies with the load of the machine.
 | Layout of `cg_dump_arb` at 15 % utilization, pins on M4 to M7, hold repair allowance 60 % | 8,383 cells, 993.9 um2, 22.3 % utilization, every net routed, 0 router DRC violations, worst setup slack +163.0 ps WC (`in_valid_i` to `in_ready_o`) and +335.7 ps BC, worst hold slack +31.6 ps WC and +47.1 ps BC, 0:54:58 | `make pnr-cg_dump_arb`, `make pnr-table` |
 | Layout of `cg_dump_fifo` at 35 % utilization, pins on M4 to M7, hold repair allowance 60 % | 24,143 cells, 2,906.3 um2, 43.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +300.7 ps WC (`head_q` to `out_o`) and +884.5 ps BC, worst hold slack +36.1 ps WC and +47.4 ps BC, 1:20:19 | `make pnr-cg_dump_fifo`, `make pnr-table` |
 | Layout of `cg_chan_ctrl` at 45 % utilization, hold repair allowance 60 % | 44,477 cells (39,287 after synthesis), 5,379.4 um2, 47.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +30.7 ps WC (`update_ready_i` to `state_change_evt_o`) and +282.1 ps BC, worst hold slack +57.3 ps WC and +11.3 ps BC, 2:38:50 | `make pnr-cg_chan_ctrl`, `make pnr-table` |
+| Layout of `cg_rec_writer` at 45 % utilization, hold repair allowance 60 % | 27,224 cells (16,478 after synthesis), 3,059.1 um2, 50.1 % utilization, every net routed, 0 router DRC violations, worst setup slack +112.8 ps WC (`acq_valid_i` to `acq_taken_o`) and +314.3 ps BC, worst hold slack +35.2 ps WC and +19.9 ps BC, 2:58:09 | `make pnr-cg_rec_writer`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -570,10 +571,8 @@ Replica performance and synthesis:
   part by part ("Synthesis and layout", "Layout").
 - Of `PNR_UNITS`, `cg_code_mem` and `cg_dump_arb` pass on the present
   design (`make pnr-cg_code_mem`, `make pnr-cg_dump_arb`), and so does the
-  dump queue (`make pnr-cg_dump_fifo`) and the channel controller (`make
-  pnr-cg_chan_ctrl`). The record writer has no finished layout: its first
-  run was ended by the machine's memory limit in detailed routing while
-  four other layouts ran.
+  dump queue (`make pnr-cg_dump_fifo`), the channel controller (`make
+  pnr-cg_chan_ctrl`) and the record writer (`make pnr-cg_rec_writer`).
   `cg_timebase`, `cg_host_if`, `cg_engine_update`, `cg_engine_pipe`,
   `cg_engine_dump_buf`, `cg_engine_regs` and `cg_frontend` passed in
   earlier runs on the present RTL and were not run again after the flow
@@ -595,7 +594,8 @@ Replica performance and synthesis:
   synthesis. `syn/cts_repair.tcl` lets the repair insert up to 60 % of the
   instance count. In the record writer, 188 of the 270 endpoints that the
   repair log samples are write-data pins of the dump buffer's macro, whose
-  hold time is 50 ps at both corners. Registers on the falling clock edge
+  hold time is 50 ps at both corners and which take the record from
+  `dump_i` through a few gates. Registers on the falling clock edge
   in front of the macro pins in `cg_ram_sp` would remove those buffers,
   and have not been tried.
 - `open_loop_one` fails on the stitched netlist (`make gate-open-loop`).
