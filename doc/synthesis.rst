@@ -1778,9 +1778,9 @@ and the front end, which had three.
        buffers. The first run was ended by the machine's memory limit in
        detailed routing at 9.1 GB while four other layouts ran, and the
        second took it on from global routing. Detailed routing left 8,987
-       and 2,243 violations after its first two passes and one through
-       many stubborn-tile passes, reached 0 after 2 hours 21 minutes and
-       peaked at 9.6 GB
+       and 2,243 violations after its first two passes, kept a single
+       violation through its stubborn-tile passes, reached 0 after 2 hours
+       21 minutes and peaked at 9.6 GB
      - 2
    * - ``cg_frontend``
      - passed at 30 % utilization on the present design. Of the earlier
