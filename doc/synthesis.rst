@@ -1723,8 +1723,10 @@ Every unit of ``PNR_UNITS`` is laid out whole, and the engine as its
 parts. A unit passes when ``make pnr-UNIT`` finds every net routed, no
 router DRC violation and no failing setup or hold endpoint at either
 corner. The runs used two flow cores each on a machine shared with other
-jobs, except the boc6 accumulator runs and the last runs of the pipeline
-and the front end, which had three.
+jobs, except the boc6 accumulator runs before the fourth and the last runs
+of the pipeline and the front end, which had three. They were started
+one unit at a time with ``make pnr-UNIT``, not by ``make pnr``, which has
+not been run as a whole since it started to run its units side by side.
 
 .. list-table:: Layout state
    :header-rows: 1
