@@ -640,9 +640,10 @@ Other:
   two parts of `model/loop_scale_45`). Rows of the results table that name
   an earlier design still give that design's figures.
 - The whole `.ci/run` must stay within 10,000 processor seconds to finish
-  in CI's 120 minutes on two cores. The last full run took 5,334
-  processor seconds, and an earlier one at a load of 10 to 15 from other
-  jobs took 8,947 (see "Running the checks"). The two-level accuracy run
+  in CI's 120 minutes on two cores. The full run of the table in "Running
+  the checks" took 5,334 processor seconds, an earlier one at a load of 10
+  to 15 from other jobs took 8,947, and the last one, beside two layout
+  jobs, took 8,587 (5,562 of them in `make test`). The two-level accuracy run
   (about 3,000 processor seconds) and `tb/replica_snr_loss` (about 900)
   fit the first figure but not the second, so both stay in `make
   regress`, and `make test` does not measure the tracking-accuracy and
