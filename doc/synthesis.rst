@@ -376,8 +376,8 @@ Flow settings
      - ``fake.*``
      - the macros have no layout view
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 30 and 0.55 with macros, else 45 and 0.60
-     - units with macros need channels between them
+     - 30 and 0.55 for ``cg_top``, else 45 and 0.60
+     - the whole top needs channels between its macros
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of the engine parts, the
        update store left out
      - 30 and 0.50
