@@ -1792,9 +1792,10 @@ not been run as a whole since it started to run its units side by side.
        blanker rule changed)
      - 6
    * - ``cg_replica``
-     - stopped by the machine's memory limit in detailed routing, at
+     - passed at the default 45 % utilization in its second run. The first
+       was stopped by the machine's memory limit in detailed routing, at
        10.4 GB while three other layouts ran
-     - 1
+     - 2
    * - ``cg_engine_pipe``
      - passed with the connection table, after a first run that failed
        setup at its output ports in clock-tree synthesis and a second run
@@ -1980,6 +1981,17 @@ metrics, tap cells included and fillers left out.
      - 0
      - 2:38:50
      - ``make pnr-cg_chan_ctrl``
+   * - ``cg_replica``
+     - 36,456
+     - 4,348.6
+     - 47.0 %
+     - +453.2
+     - +1,242.7
+     - +54.4
+     - +22.7
+     - 0
+     - 1:45:04
+     - ``make pnr-cg_replica``
    * - ``cg_rec_writer``
      - 27,224
      - 3,059.1
@@ -2078,8 +2090,8 @@ that size. Its worst setup path at WC runs from the register request
 The pipeline, dump buffer and measurement parts take the settings of the
 accumulator parts, the registers part is placed at 20 % utilization to fit
 its 6,490 ports, and every part takes its port delays
-from the connection table. The pilot accumulator part and the replica keep
-the budgets they were laid out with, so their layouts still apply.
+from the connection table. The pilot accumulator part keeps
+the budgets it was laid out with, so its layout still applies.
 
 A finished layout can be timed against the present constraints with
 ``make retime-UNIT``, which reads ``6_final.odb`` with

@@ -266,6 +266,7 @@ figure varies with the load of the machine.
 | Layout of `cg_dump_fifo` at 35 % utilization, pins on M4 to M7, hold repair allowance 60 % | 24,143 cells, 2,906.3 um2, 43.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +300.7 ps WC (`head_q` to `out_o`) and +884.5 ps BC, worst hold slack +36.1 ps WC and +47.4 ps BC, 1:20:19 | `make pnr-cg_dump_fifo`, `make pnr-table` |
 | Layout of `cg_chan_ctrl` at 45 % utilization, hold repair allowance 60 % | 44,477 cells (39,287 after synthesis), 5,379.4 um2, 47.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +30.7 ps WC (`update_ready_i` to `state_change_evt_o`) and +282.1 ps BC, worst hold slack +57.3 ps WC and +11.3 ps BC, 2:38:50 | `make pnr-cg_chan_ctrl`, `make pnr-table` |
 | Layout of `cg_rec_writer` at 45 % utilization, hold repair allowance 60 % | 27,224 cells (16,478 after synthesis), 3,059.1 um2, 50.1 % utilization, every net routed, 0 router DRC violations, worst setup slack +112.8 ps WC (`acq_valid_i` to `acq_taken_o`) and +314.3 ps BC, worst hold slack +35.2 ps WC and +19.9 ps BC, 2:58:09 | `make pnr-cg_rec_writer`, `make pnr-table` |
+| Layout of `cg_replica` at 45 % utilization | 36,456 cells, 4,348.6 um2, 47.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +453.2 ps WC and +1,242.7 ps BC, worst hold slack +54.4 ps WC and +22.7 ps BC, 1:45:04 | `make pnr-cg_replica`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -581,9 +582,7 @@ Replica performance and synthesis:
   connection table (`make pnr-cg_engine_acc_boc6`, `make
   pnr-cg_engine_meas`, +9.1 ps of setup slack at WC from `read_slot_i` to
   `read_data_o`), and `cg_engine_acc_pilot` passed with the earlier
-  budgets (above). The layout of `cg_replica`
-  was stopped by the machine's memory limit in detailed routing at
-  10.4 GB while three other layouts ran. The pipeline passes with 3.0 ps
+  budgets (above). `cg_replica` passes (`make pnr-cg_replica`). The pipeline passes with 3.0 ps
   of setup slack at WC on the dump claim (`claim_ok_i` to
   `meta_valid_o`).
 - The units of `CG_HOLD_UNITS` need many hold buffers on their input
