@@ -5,6 +5,7 @@ rtl/tlp/cg_tlp_mul.sv
 rtl/tlp/cg_tlp_alu.sv
 rtl/tlp/cg_tlp_cordic.sv
 rtl/tlp/cg_tlp_div.sv
+rtl/tlp/cg_tlp_regfile_bank.sv
 rtl/tlp/cg_tlp_regfile.sv
 rtl/tlp/cg_tlp_state.sv
 rtl/tlp/cg_tlp_coef.sv
