@@ -27,7 +27,7 @@ lint-slang:
 # that warning is off here only.
 ACQ_UNITS := cg_acq_fft cg_acq_decim cg_acq_snap cg_acq_code cg_acq_cand cg_acq_mix \
              cg_acq_store cg_acq_corr cg_acq_power cg_acq_detect cg_acq_queue cg_acq_plan \
-             cg_acq_search cg_acq
+             cg_acq_search cg_acq cg_acq_decim_front cg_acq_decim_back cg_acq_decim_mac
 lint-acq:
 	@for unit in $(ACQ_UNITS); do \
 	  echo "lint: verilator -Wall and slang on $$unit"; \

@@ -80,6 +80,26 @@ the sum while the history takes the next samples. An output is due every
 capture starts on the sample whose index equals ``S`` and then takes every
 tenth sample, so a pause of the strobes only delays it.
 
+The decimator is split into three parts for layout, and ``cg_acq_decim``
+holds only their instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - ``cg_acq_decim_front``
+     - taps 0 to 100, the front half of the folded copy and the centre tap
+   * - ``cg_acq_decim_back``
+     - taps 101 to 200 and the back half of the folded copy
+   * - ``cg_acq_decim_mac``
+     - capture control, gap counts, step count, products, scaling and clamp
+
+Each signal between the parts is driven by a flop, and no logic path
+crosses two parts. The front passes tap 100 to the back, the control part
+sends its load and shift flags to both halves, and each half sends the first
+two entries of its copy to the pair sums of the product pipeline.
+
 The decimator also watches the tap for gaps. It counts the cycles since the
 last tap sample, stopping one past 32 as the pacer does, and a sample that
 arrives after more than 32 idle cycles follows a gap. A second count holds

@@ -4,6 +4,9 @@ rtl/acq/cg_acq_fft_delay.sv
 rtl/acq/cg_acq_fft_bf.sv
 rtl/acq/cg_acq_fft_twiddle.sv
 rtl/acq/cg_acq_fft.sv
+rtl/acq/cg_acq_decim_front.sv
+rtl/acq/cg_acq_decim_back.sv
+rtl/acq/cg_acq_decim_mac.sv
 rtl/acq/cg_acq_decim.sv
 rtl/acq/cg_acq_snap.sv
 rtl/acq/cg_acq_code.sv
