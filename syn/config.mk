@@ -15,10 +15,11 @@ export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(CG_BUILD)
 export VERILOG_TOP_PARAMS ?=
 
-# Empty the units of a glue build
+# Empty the units of a glue build, or cut them out of a layout partition
 # slang refuses a black box with type parameters, so the units are elaborated and then emptied.
 export CG_BOXES ?=
-ifneq ($(strip $(CG_BOXES)),)
+export CG_CUT ?=
+ifneq ($(strip $(CG_BOXES) $(CG_CUT)),)
   export SYNTH_CANONICALIZE_TCL = $(CG_SYN_DIR)/synth_boxes.tcl
 endif
 
@@ -84,7 +85,31 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 CG_SPREAD_PARTS = cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_regs \
   cg_engine_dump_buf cg_engine_meas
-ifneq ($(filter $(UNIT),$(CG_SPREAD_PARTS)),)
+ifneq ($(strip $(CG_CUT)),)
+  # Give the pins of a layout partition two layers each way
+  # A cut leaves a port for every pin of the removed instances that the partition's own cells
+  # drive or read.
+  ifeq ($(CG_BUILD),cg_corr_engine_own)
+    # Size the engine's own logic by its pins
+    # Its three selects read the settings, commands and updates of every slot, which gives 6,363
+    # ports for 568 um2 of cells. At 4 % the die was 119 um wide and the select fanout missed
+    # setup by 44.6 ps, and the pins need about 90 um.
+    export CORE_UTILIZATION ?= 6
+  else ifeq ($(CG_BUILD),cg_tlp_own)
+    # Fit the die to the coefficient macros, which are 166.6 um tall
+    export CORE_UTILIZATION ?= 28
+    export CORE_ASPECT_RATIO ?= 1.4
+  else ifeq ($(CG_BUILD),cg_acq_own)
+    # Leave room between the 16 snapshot and register macros
+    # At 40 % a clock buffer could not be placed after clock-tree synthesis.
+    export CORE_UTILIZATION ?= 30
+  else
+    export CORE_UTILIZATION ?= 40
+  endif
+  export PLACE_DENSITY ?= 0.60
+  export IO_PLACER_H ?= M4 M6
+  export IO_PLACER_V ?= M5 M7
+else ifneq ($(filter $(UNIT),$(CG_SPREAD_PARTS)),)
   # Give the engine parts room to route
   # At 45 % utilization the boc6 accumulator part still had 4,550 detailed routing violations
   # after the first pass, and at 30 % both accumulator parts routed clean in five passes or
@@ -149,8 +174,9 @@ export CORE_MARGIN ?= 2
 # Repair hold after the clock tree with a larger buffer allowance
 # The units with macros or with a thousand ports or more have large dies for their cells, so
 # their clock trees are long against the 5 % minimum input delay.
+# The layout partitions are repaired the same way, because their ports are set by the cut.
 CG_HOLD_UNITS = cg_code_mem cg_dump_arb cg_dump_fifo cg_chan_ctrl cg_rec_writer
-ifneq ($(filter $(UNIT),$(CG_HOLD_UNITS)),)
+ifneq ($(filter $(UNIT),$(CG_HOLD_UNITS))$(strip $(CG_CUT)),)
   export CG_HOLD_BUFFER_PERCENT ?= 60
   export SKIP_CTS_REPAIR_TIMING = 1
   export POST_CTS_TCL = $(CG_SYN_DIR)/cts_repair.tcl

@@ -20,6 +20,14 @@ proc cg_port_base {port} {
   return $base
 }
 
+# Name the domain of a port by its unit port
+# A layout partition names a port after the pin of the instance it cut, as in
+# u_frontend__rst_adc_n.
+proc cg_port_domain_name {port} {
+  regsub {^.*__} [cg_port_base $port] {} name
+  return $name
+}
+
 # Match cells by the full instance name
 # A flat netlist joins the hierarchy with dots and a hierarchical one with slashes, so every
 # pattern uses [./] as the separator. The word narrows the search before the pattern is tried.
@@ -104,7 +112,7 @@ if {$has_adc_clock} {
 set core_inputs {}
 set adc_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[regexp $adc_port_pattern [cg_port_base $port]]} {
+  if {[regexp $adc_port_pattern [cg_port_domain_name $port]]} {
     lappend adc_inputs $port
   } else {
     lappend core_inputs $port
@@ -114,7 +122,7 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs {}
 set adc_outputs {}
 foreach port [all_outputs] {
-  if {[regexp $adc_port_pattern [cg_port_base $port]]} {
+  if {[regexp $adc_port_pattern [cg_port_domain_name $port]]} {
     lappend adc_outputs $port
   } else {
     lappend core_outputs $port

@@ -9,14 +9,18 @@ ENGINE_PARTS ?= cg_engine_acc_pilot cg_engine_acc_boc6 cg_engine_pipe cg_engine_
   cg_engine_dump_buf cg_engine_update cg_engine_meas
 
 # Layout units
-# Every unit of cg_top is laid out alone, the largest first, and the engine by its parts. pnr
-# also fails on every entry of PNR_UNBUILT, which has no layout. The TLP and the lock estimators
-# are over 40,000 cells and so are their largest parts, the acquisition engine is over 280,000
-# cells, and the logic of cg_top and of the engine top outside their units is not a unit.
-PNR_UNITS ?= cg_engine_pipe cg_engine_regs cg_frontend cg_chan_ctrl cg_engine_acc_pilot \
-  cg_engine_acc_boc6 cg_replica cg_engine_dump_buf cg_rec_writer cg_engine_meas cg_dump_fifo \
-  cg_engine_update cg_code_mem cg_dump_arb cg_host_if cg_timebase
-PNR_UNBUILT ?= cg_tlp cg_lock_est cg_acq cg_top cg_corr_engine
+# Every unit of cg_top is laid out alone, the largest first, and the engine by its parts. The
+# TLP, the acquisition engine and the logic of cg_top and of the engine top outside their units
+# are laid out as the partitions and units below. pnr also fails on every entry of PNR_UNBUILT,
+# which has no layout.
+PNR_UNITS ?= cg_engine_pipe cg_engine_regs cg_chan_ctrl cg_acq_corr cg_tlp_regfile_bank \
+  cg_frontend cg_acq_fft_0_3 cg_acq_fft_4_6 cg_acq_fft_7_9 cg_acq_fft_10_12 cg_replica \
+  cg_acq_search_own cg_engine_acc_pilot cg_rec_writer cg_dump_fifo cg_acq_decim_front \
+  cg_acq_decim_back cg_engine_acc_boc6 cg_acq_sum_own cg_tlp_own cg_engine_dump_buf \
+  cg_engine_meas cg_acq_decim_mac cg_acq_cand cg_acq_detect cg_tlp_alu cg_dump_arb \
+  cg_timebase cg_engine_update cg_tlp_cordic cg_tlp_div cg_acq_own cg_code_mem cg_tlp_mul \
+  cg_corr_engine_own cg_host_if cg_top_own
+PNR_UNBUILT ?= cg_lock_est
 
 # Share the machine between layouts
 # The registers part peaked at 18.7 GB in detailed routing, so one layout runs for every 20 GB
@@ -53,10 +57,42 @@ $(foreach index,$(ENGINE_INDICES),$(eval $(call engine_variant,$(index))))
 build_unit.cg_top_glue := cg_top
 build_boxes.cg_top_glue := $(TOP_UNITS) cg_corr_engine
 
+# Units laid out inside the TLP and the decimator
+# The two context banks of the TLP are the same module without parameters, so one layout stands
+# for both, and so do the two multipliers. The decimator itself holds only its three parts.
+TLP_UNITS = cg_tlp_regfile_bank cg_tlp_alu cg_tlp_cordic cg_tlp_div cg_tlp_mul
+DECIM_UNITS = cg_acq_decim_front cg_acq_decim_back cg_acq_decim_mac
+
+# Layout partitions
+# A partition is a unit with some of its instances cut out, and the pins of those instances
+# become its ports. Each cut pattern names the module of the instances and their path from the
+# unit, with ? for the $ between them and for the brackets of a generate scope. The FFT is laid
+# out as four partitions of its stages, and each holds the FFT's own counters as well.
+FFT_STAGES = 0 1 2 3 4 5 6 7 8 9 10 11 12
+FFT_TWIDDLE_STAGES = 1 3 5 7 9 11
+fft_stage_cut = cg_acq_fft_bf?cg_acq_fft.gen_stage?$(1)?.u_butterfly \
+  $(if $(filter $(1),$(FFT_TWIDDLE_STAGES)),cg_acq_fft_twiddle?cg_acq_fft.gen_stage?$(1)?.gen_twiddle.u_twiddle)
+fft_keep = $(foreach stage,$(filter-out $(1),$(FFT_STAGES)),$(call fft_stage_cut,$(stage)))
+
+define partition
+build_unit.$(1) := $(2)
+build_cut.$(1) := $(3)
+endef
+$(eval $(call partition,cg_top_own,cg_top,$(foreach unit,$(TOP_UNITS) cg_corr_engine cg_dump_fifo,$(unit)?cg_top.*)))
+$(eval $(call partition,cg_corr_engine_own,cg_corr_engine,$(foreach part,$(ENGINE_BLOCKS) cg_engine_update,$(part)?cg_corr_engine.*)))
+$(eval $(call partition,cg_tlp_own,cg_tlp,$(foreach unit,$(TLP_UNITS),$(unit)?cg_tlp.*)))
+$(eval $(call partition,cg_acq_own,cg_acq,cg_acq_search?cg_acq.* $(foreach unit,$(DECIM_UNITS),$(unit)?cg_acq.*)))
+$(eval $(call partition,cg_acq_search_own,cg_acq_search,$(foreach unit,cg_acq_fft cg_acq_sum cg_acq_cand cg_acq_detect,$(unit)?cg_acq_search.*)))
+$(eval $(call partition,cg_acq_sum_own,cg_acq_sum,cg_acq_corr?cg_acq_sum.*))
+$(eval $(call partition,cg_acq_fft_0_3,cg_acq_fft,$(call fft_keep,0 1 2 3)))
+$(eval $(call partition,cg_acq_fft_4_6,cg_acq_fft,$(call fft_keep,4 5 6)))
+$(eval $(call partition,cg_acq_fft_7_9,cg_acq_fft,$(call fft_keep,7 8 9)))
+$(eval $(call partition,cg_acq_fft_10_12,cg_acq_fft,$(call fft_keep,10 11 12)))
+
 build_unit = $(or $(build_unit.$(1)),$(1))
 build_flags = UNIT=$(call build_unit,$(1)) CG_BUILD=$(1) WORK_HOME=$(SYN_WORK)/$(1) \
   VERILOG_TOP_PARAMS="$(build_params.$(1))" CG_BOXES="$(build_boxes.$(1))" \
-  CG_FILE_LIST=$(call unit_file_list,$(call build_unit,$(1)))
+  CG_CUT="$(build_cut.$(1))" CG_FILE_LIST=$(call unit_file_list,$(call build_unit,$(1)))
 
 # Rebuild a netlist when any source or flow file changes
 STITCH_INPUTS := $(wildcard $(CG_REPO)/rtl/*.f $(CG_REPO)/rtl/*/*.f $(CG_REPO)/rtl/*/*.sv) \

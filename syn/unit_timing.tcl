@@ -264,7 +264,10 @@ if {$stage ni {final retime}} {
 # Each group gives a label, a word that every cell name on that side contains, and the
 # patterns of the start and end cells (empty for any). A group that matches no cell or no
 # path stops the report.
+# The groups belong to a build rather than a module, because a layout partition of a unit lacks
+# the instances that it cuts out.
 set design_name [current_design]
+set build_name [expr {[info exists ::env(DESIGN_NICKNAME)] ? $::env(DESIGN_NICKNAME) : $design_name}]
 set named_paths {
   cg_acq {
     {"spectrum bank read" u_macro {u_search[./]u_sum[./]gen_(signal|code)_bank.*u_macro$} {}}
@@ -319,8 +322,8 @@ foreach check $checks {
   # Time the named path groups of the unit
   section "named paths $corner $kind"
   puts $out "slack_ps|depth|group|start|end"
-  if {[dict exists $named_paths $design_name]} {
-    foreach group [dict get $named_paths $design_name] {
+  if {[dict exists $named_paths $build_name]} {
+    foreach group [dict get $named_paths $build_name] {
       lassign $group label word from_pattern to_pattern
       set ends {}
       foreach {side pattern} [list -from $from_pattern -to $to_pattern] {
