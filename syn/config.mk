@@ -97,8 +97,12 @@ ifneq ($(strip $(CG_CUT)),)
     export CORE_UTILIZATION ?= 6
   else ifeq ($(CG_BUILD),cg_tlp_own)
     # Fit the die to the coefficient macros, which are 166.6 um tall
+    # Its 1,905 pins fit on M4 and M5. With M6 as well, global routing overflowed on M6 along
+    # the edges.
     export CORE_UTILIZATION ?= 28
     export CORE_ASPECT_RATIO ?= 1.4
+    export IO_PLACER_H ?= M4
+    export IO_PLACER_V ?= M5
   else ifeq ($(CG_BUILD),cg_acq_own)
     # Leave room between the 16 snapshot and register macros
     # At 40 % a clock buffer could not be placed after clock-tree synthesis.
