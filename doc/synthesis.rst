@@ -84,13 +84,22 @@ the repository (``SYN_WORK``), one subfolder per unit.
      - units for ``synth-units``
    * - ``PNR_UNITS``
      - the front end, timebase, host interface, code memory, dump arbiter,
-       dump queue, channel controller, record writer, replica generator and
-       the parts of ``ENGINE_PARTS``, the largest first
-     - units for ``pnr``
+       dump queue, channel controller, record writer, replica generator, the
+       parts of ``ENGINE_PARTS``, and the partitions and units of the TLP,
+       the acquisition engine and the two top modules, the largest first
+     - units and partitions for ``pnr``
    * - ``PNR_UNBUILT``
-     - the TLP, the lock estimators, the acquisition engine, and the logic
-       of ``cg_top`` and of the engine top outside their units
+     - the lock estimators
      - what has no layout, on which ``pnr`` fails
+   * - ``TLP_UNITS``, ``DECIM_UNITS``
+     - the register bank, ALU, CORDIC, divider and multiplier of the TLP,
+       and the three parts of the decimator
+     - units laid out alone inside the TLP and the acquisition engine
+   * - ``CG_CUT``
+     - empty, and set by each partition
+     - the instances that a build cuts out, as module patterns with their
+       path from the unit, with ``?`` for the ``$`` that joins them and for
+       the brackets of a generate scope
    * - ``ENGINE_PARTS``
      - the two accumulator parts, the pipeline, the registers, the dump
        buffer, the update store and the measurement latches
@@ -140,19 +149,80 @@ the update store, and the update store is laid out with its default of 0.
 The dump queue, which sits in ``cg_top`` itself, is laid out as a unit of
 its own.
 
-Five entries have no layout, and ``make pnr`` fails on them by name. The
-TLP (92,154 cells) and the lock estimators (68,283 cells) are past 40,000
-cells, and so are their largest parts: the context register files of the
-TLP (75,167 cells) and the lock estimator logic outside its two dividers
-(59,236 cells, from a hierarchical synthesis of each). Either whole would
-need more memory than a machine of 24 GB has, because the registers part
-of 47,411 cells peaked at 18.7 GB in detailed routing. The acquisition
-engine has 287,504 cells and 95 macros, and its units have not been given
-layout builds. The logic of ``cg_top`` and of the engine top outside their
-units (the reset and event synchronizers, update routing and interrupt
-collection of ``cg_top``, and the three selects and the measurement read
-register of the engine top) is timed only in the stitched netlist of
-``make synth``, before placement.
+The TLP, the lock estimators and the acquisition engine are past 40,000
+cells, and the logic of ``cg_top`` and of the engine top outside their
+units is not a unit. They are laid out as partitions and as units of their
+own, listed below. A partition is a build of a unit with some of its
+instances cut out (``CG_CUT``). ``syn/synth_boxes.tcl`` flattens the unit
+around those instances and turns every pin of a cut instance into a port
+of the partition with the Yosys ``expose`` command. A port that only passes
+a signal through, such as a clock or a net between two cut instances, has
+no cell to lay out, so it is dropped, and so is an input that nothing
+reads. The new ports are named after the instance and its pin, with the
+bit index at the end (``u_regfile__alu_data_o_57``), and each takes the
+clock domain of the pin it replaces. Every port of a partition or of a
+unit laid out alone has the default budgets of a unit port, 40 % of the
+period on each side.
+
+.. list-table:: Partitions and the units laid out inside other units
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - What it holds
+   * - ``cg_top_own``
+     - ``cg_top``
+     - the reset and event synchronizers, the update routing, the
+       interrupt collection and the select of the acquisition reads, with
+       every unit, engine, code memory and the dump queue cut out
+   * - ``cg_corr_engine_own``
+     - ``cg_corr_engine``
+     - the three selects, the measurement read register and the dump
+       record of the engine top, with its parts and replica generator cut
+       out
+   * - ``cg_tlp_own``
+     - ``cg_tlp``
+     - the sequencer, the normalizer, the loop state, the coefficient store
+       and the write enables and context selects of the register file, with
+       the units of ``TLP_UNITS`` cut out
+   * - ``cg_tlp_regfile_bank``, ``cg_tlp_alu``, ``cg_tlp_cordic``,
+       ``cg_tlp_div``, ``cg_tlp_mul``
+     - the unit itself (``TLP_UNITS``)
+     - one context bank of the register file, the ALU, the CORDIC, the
+       divider and one multiplier. The two banks and the two multipliers
+       are the same modules without parameters, so one layout stands for
+       both
+   * - ``cg_acq_own``
+     - ``cg_acq``
+     - the registers, the start check and the snapshot, with the search
+       and the decimator parts cut out
+   * - ``cg_acq_decim_front``, ``cg_acq_decim_back``,
+       ``cg_acq_decim_mac``
+     - the unit itself (``DECIM_UNITS``)
+     - the two halves of the decimator's history and its filter. The
+       decimator has no logic of its own
+   * - ``cg_acq_search_own``
+     - ``cg_acq_search``
+     - the search control and queues, the mixer, the planner, the
+       non-coherent row, the spectrum store and the code generator, with
+       the FFT, the product sums, the candidate list and the detection test
+       cut out
+   * - ``cg_acq_cand``, ``cg_acq_detect``, ``cg_acq_corr``
+     - the unit itself
+     - the candidate list, the detection test and the products of the
+       product sums
+   * - ``cg_acq_sum_own``
+     - ``cg_acq_sum``
+     - the product sums and spectrum banks without ``cg_acq_corr``
+   * - ``cg_acq_fft_0_3``, ``cg_acq_fft_4_6``, ``cg_acq_fft_7_9``,
+       ``cg_acq_fft_10_12``
+     - ``cg_acq_fft``
+     - the butterflies and twiddle multipliers of stages 0 to 3, 4 to 6, 7
+       to 9 and 10 to 12, with the other stages cut out. The counters of
+       the FFT are in every one of the four
+
+The lock estimators are not split yet and have no layout, so ``make pnr``
+fails on ``cg_lock_est`` by name (``PNR_UNBUILT``).
 
 ``make pnr`` runs ``PNR_JOBS`` layouts side by side with ``make -k``, the
 largest units first, so a failing unit does not stop the others. Each
@@ -526,21 +596,12 @@ only.
 Stitched top
 ~~~~~~~~~~~~
 
-The figures below come from ``make synth`` on an earlier design, which
-lacks these later changes:
-
-- the lock indicators averaged over time, in the lock estimators and the
-  channel controller
-- the reacquisition pattern's start at entry 0 after a restart that
-  follows a dropped update, in the channel controller
-- the snapshot gap flag and ``ACQ_BLANK``, in the acquisition engine
-- the divider of the automatic blanker threshold and its present rule, the
-  committed notch separation and the notch status copies, in the front end
-- the renamed record registers of the dump buffer, the TLP and the lock
-  estimators
-
-In that run the synchronizer exception also covered the paths into those
-record registers, so those paths were not timed. No timed path fails.
+The figures below come from ``make synth`` on the present design, with the
+TLP register file in two banks and the decimator in three parts. The 26
+netlists were synthesized two at a time with one core each on a machine
+shared with layouts. The first stitched timing was ended by the machine's
+memory limit, and the second, which rebuilt nothing, passed. The instance
+table below is from an earlier run. No timed path fails.
 
 .. list-table:: ``cg_top`` from ``make synth``
    :header-rows: 1
@@ -548,24 +609,24 @@ record registers, so those paths were not timed. No timed path fails.
    * - Figure
      - Value
    * - Standard cells
-     - 1,312,861, of which 206,254 are flops
+     - 1,334,678, of which 207,041 are flops
    * - Macros
      - 120 (109 ``fakeram7_2048x39``, 2 ``fakeram7_256x256`` and 9
        ``fakeram7_64x256``), 8,984,576 bits
    * - Area
-     - 572,405.2 µm², of which 388,771.5 µm² is macros
+     - 574,413.6 µm², of which 388,771.5 µm² is macros
    * - Worst setup slack
-     - +381.6 ps, inside the channel controller, from the overlay match
+     - +435.7 ps, inside the channel controller, from the overlay match
        confirmation (``u_overlay.confirm_2q``) to the winning rotation
-       (``u_overlay.winner_o``), 44 cells
+       (``u_overlay.winner_o``), 41 cells
    * - Worst path between units
-     - +807.8 ps, from the settling counter of the timebase
+     - +887.2 ps, from the settling counter of the timebase
        (``settle_q``) to the ring registers of the record writer
-       (``u_regs.next_o``), 31 cells
+       (``u_regs.next_o``), 33 cells
    * - Failing endpoints, paths through reset nets, unsynchronized
        crossings, unconstrained endpoints
      - none
-   * - Run time
+   * - Run time of the earlier run
      - 102 minutes of Yosys over the 26 builds, one at a time on a loaded
        machine, 44 of them for the acquisition engine, at most 0.9 GB,
        then 12.5 minutes and 8.8 GB to stitch and time
@@ -1719,14 +1780,19 @@ insertion delay to its registered outputs.
 Layout
 ------
 
-Every unit of ``PNR_UNITS`` is laid out whole, and the engine as its
-parts. A unit passes when ``make pnr-UNIT`` finds every net routed, no
+Every unit of ``PNR_UNITS`` is laid out whole, the engine as its parts,
+and the TLP, the acquisition engine and the two top modules as the
+partitions and units described under "Running the flow". A unit passes when ``make pnr-UNIT`` finds every net routed, no
 router DRC violation and no failing setup or hold endpoint at either
 corner. The runs used two flow cores each on a machine shared with other
 jobs, except the boc6 accumulator runs before the fourth and the last runs
 of the pipeline and the front end, which had three. They were started
 one unit at a time with ``make pnr-UNIT``, not by ``make pnr``, which has
 not been run as a whole since it started to run its units side by side.
+The partitions and the units inside the TLP and the acquisition engine
+were run with one or two flow cores, up to eight side by side, and three
+of their detailed routes were ended by the machine's memory limit, so no
+more than about 20 GB of layouts should run at once.
 
 .. list-table:: Layout state
    :header-rows: 1
@@ -1818,6 +1884,63 @@ not been run as a whole since it started to run its units side by side.
        share moved to 73 % (``make retime-cg_engine_meas``). A first run at
        45 % was stopped in global placement
      - 3
+   * - ``cg_top_own``
+     - passed
+     - 1
+   * - ``cg_tlp_alu``, ``cg_tlp_cordic``, ``cg_tlp_div``, ``cg_tlp_mul``
+     - passed
+     - 1 each
+   * - ``cg_acq_cand``, ``cg_acq_detect``, ``cg_acq_decim_mac``
+     - passed
+     - 1 each
+   * - ``cg_tlp_regfile_bank``
+     - failed setup. After clock-tree synthesis and the resizer's repair,
+       450 read-port outputs (``alu_data_o``, ``factor_data_o``) missed
+       setup at WC by up to 222.9 ps (TNS −14,837.6 ps), and the run was
+       stopped there to free the machine. The read paths run from the
+       address ports through the register multiplexers to the data ports,
+       and the unit-port budgets leave them 20 % of the period
+     - 1
+   * - ``cg_corr_engine_own``
+     - failed setup twice on the fanout of the read select through the
+       three selects, every net routed and no router violation. Its die is
+       set by its 6,363 ports. At 4 % utilization (119 um) the worst setup
+       slack at WC was −44.6 ps with 185 failing outputs, and at 6 % it is
+       −13.7 ps with 11 (``read_select_o`` of the pipeline to its
+       ``update_i``). The second run's detailed route was ended once by the
+       memory limit and taken on from global routing
+     - 2
+   * - ``cg_tlp_own``
+     - not finished. The first run stopped at floorplan, because the
+       166.6 um coefficient macros did not fit a die at 40 %, and the
+       second in global routing, with 245 overflowing edges, 208 of them on
+       M6 along the pin edges. The third, with the pins on M4 and M5, was
+       ended twice by the machine's memory limit in detailed routing at
+       9.2 and 10.0 GB while other layouts ran, and was taken on from
+       global routing once more
+     - 3
+   * - ``cg_acq_own``
+     - failed twice. At 40 % utilization a clock buffer could not be
+       legalized after clock-tree synthesis. At 30 %, on a die of
+       183,488 um2 set by its 16 macros, global routing ended with 32,792
+       overflowing edges on M2 to M7 at 3.7 % average usage
+     - 2
+   * - ``cg_acq_corr``
+     - ended by the machine's memory limit in detailed routing at 10.6 GB
+       while three other layouts ran, and not run again
+     - 1
+   * - ``cg_acq_sum_own``
+     - stopped in the repair of global routing after 80 minutes at 6 GB to
+       free memory for the TLP partition
+     - 1
+   * - ``cg_acq_decim_front``
+     - stopped in detailed routing, with 3,735 violations after its first
+       pass and 7.1 GB, to free memory for ``make synth``
+     - 1
+   * - ``cg_acq_search_own``, ``cg_acq_decim_back``, ``cg_acq_fft_0_3``,
+       ``cg_acq_fft_4_6``, ``cg_acq_fft_7_9``, ``cg_acq_fft_10_12``
+     - not run
+     - 0
 
 The runs column counts the runs started, including those in progress.
 The table below gives the figures of every run that reached the final
@@ -2025,6 +2148,105 @@ metrics, tap cells included and fillers left out.
      - 0
      - 1:09:55
      - ``make pnr-cg_code_mem``
+   * - ``cg_top_own``
+     - 689
+     - 54.2
+     - 66.7 %
+     - +137.2
+     - +335.0
+     - +65.7
+     - +30.1
+     - 0
+     - 0:07:22
+     - ``make pnr-cg_top_own``
+   * - ``cg_tlp_alu``
+     - 3,515
+     - 450.6
+     - 49.9 %
+     - +140.3
+     - +846.7
+     - +9.1
+     - +25.9
+     - 0
+     - 0:29:00
+     - ``make pnr-cg_tlp_alu``
+   * - ``cg_tlp_cordic``
+     - 19,905
+     - 2,659.8
+     - 46.4 %
+     - +271.6
+     - +903.7
+     - +42.2
+     - +26.5
+     - 0
+     - 1:29:41
+     - ``make pnr-cg_tlp_cordic``
+   * - ``cg_tlp_div``
+     - 12,911
+     - 1,778.3
+     - 47.6 %
+     - +1,109.9
+     - +1,286.4
+     - +34.7
+     - +23.1
+     - 0
+     - 0:59:30
+     - ``make pnr-cg_tlp_div``
+   * - ``cg_tlp_mul``
+     - 2,727
+     - 320.5
+     - 46.5 %
+     - +365.2
+     - +951.1
+     - +34.9
+     - +27.4
+     - 0
+     - 0:17:51
+     - ``make pnr-cg_tlp_mul``
+   * - ``cg_acq_cand``
+     - 9,946
+     - 1,140.8
+     - 46.1 %
+     - +553.0
+     - +1,068.1
+     - +24.7
+     - +44.3
+     - 0
+     - 1:30:33
+     - ``make pnr-cg_acq_cand``
+   * - ``cg_acq_detect``
+     - 10,818
+     - 1,262.9
+     - 47.7 %
+     - +95.5
+     - +839.8
+     - +17.9
+     - +44.1
+     - 0
+     - 0:39:39
+     - ``make pnr-cg_acq_detect``
+   * - ``cg_acq_decim_mac``
+     - 11,661
+     - 1,369.3
+     - 46.3 %
+     - +748.8
+     - +1,164.7
+     - +25.7
+     - +30.0
+     - 0
+     - 0:55:02
+     - ``make pnr-cg_acq_decim_mac``
+   * - ``cg_corr_engine_own``, second run, failed
+     - 12,108
+     - 1,103.2
+     - 11.7 %
+     - −13.7
+     - +204.7
+     - +72.3
+     - +50.8
+     - 0
+     - 1:12:36
+     - ``make pnr-cg_corr_engine_own``
 
 The run times add up the flow steps from synthesis to the final report.
 The boc6 accumulator part has its own table below.

@@ -159,8 +159,12 @@ make retime-UNIT # time a finished layout against the present constraints
 
 The block is past 40,000 cells, so `make pnr` lays it out unit by unit
 from one configuration and one SDC, each unit whole with its default
-parameters and the correlator engine as its parts. What has no layout is
-listed under known issues.
+parameters and the correlator engine as its parts. The TLP, the
+acquisition engine and the logic of `cg_top` and of the engine top outside
+their units are laid out as partitions, in which the large instances are
+cut out and laid out alone, and the TLP register bank, multiplier and
+engine each stand for their identical copies ("Synthesis and layout").
+What has no layout is listed under known issues.
 
 The tests come in two tiers. `make test` runs on every landing: every unit
 bench, the model self-tests and the directed and random top-level tests.
@@ -210,7 +214,10 @@ as listed, coverage reached 96.9 % of lines and 97.0 % of branches with 13
 of 13 cover points, and the 64 planted bugs gave 52 killed, 10 proved
 equivalent and 2 waived. Earlier full runs took 4,093 processor seconds
 beside two layouts and 8,947 s at a load average of 10 to 15, so the
-figure varies with the load of the machine.
+figure varies with the load of the machine. The last full run, on the
+design with the TLP register file and the decimator split and beside one
+layout, passed all six stages in 2,021 s of wall time and 7,518 processor
+seconds.
 
 ## Measured results
 
@@ -267,6 +274,7 @@ figure varies with the load of the machine.
 | Layout of `cg_chan_ctrl` at 45 % utilization, hold repair allowance 60 % | 44,477 cells (39,287 after synthesis), 5,379.4 um2, 47.2 % utilization, every net routed, 0 router DRC violations, worst setup slack +30.7 ps WC (`update_ready_i` to `state_change_evt_o`) and +282.1 ps BC, worst hold slack +57.3 ps WC and +11.3 ps BC, 2:38:50 | `make pnr-cg_chan_ctrl`, `make pnr-table` |
 | Layout of `cg_rec_writer` at 45 % utilization, hold repair allowance 60 % | 27,224 cells (16,478 after synthesis), 3,059.1 um2, 50.1 % utilization, every net routed, 0 router DRC violations, worst setup slack +112.8 ps WC (`acq_valid_i` to `acq_taken_o`) and +314.3 ps BC, worst hold slack +35.2 ps WC and +19.9 ps BC, 2:58:09 | `make pnr-cg_rec_writer`, `make pnr-table` |
 | Layout of `cg_replica` at 45 % utilization | 36,456 cells, 4,348.6 um2, 47.0 % utilization, every net routed, 0 router DRC violations, worst setup slack +453.2 ps WC and +1,242.7 ps BC, worst hold slack +54.4 ps WC and +22.7 ps BC, 1:45:04 | `make pnr-cg_replica`, `make pnr-table` |
+| Layout of the partition `cg_top_own` and of the units `cg_tlp_alu`, `cg_tlp_cordic`, `cg_tlp_div`, `cg_tlp_mul`, `cg_acq_cand`, `cg_acq_detect` and `cg_acq_decim_mac`, 40 % and 45 % utilization | every net routed, 0 router DRC violations; worst setup slack at WC from +95.5 ps (`cg_acq_detect`) to +1,109.9 ps (`cg_tlp_div`); lowest worst hold slack +9.1 ps at WC (`cg_tlp_alu`) and +23.1 ps at BC (`cg_tlp_div`); 689 to 19,905 cells | `make pnr-UNIT`, `make pnr-table` |
 | Port budgets between engine parts, every connection of the SDC's table, each part synthesized alone | every connection sums to at most one period; worst setup slack `cg_engine_pipe` +174.0 ps, `cg_engine_regs` +115.0, `cg_engine_update` +268.4, `cg_engine_dump_buf` +117.7, `cg_engine_meas` +219.3, `cg_engine_acc_pilot` +341.9, `cg_engine_acc_boc6` +315.4 | `make synth-cg_engine_pipe` and the other parts' `make synth-PART` |
 | Planted test bugs (69), deliberate faults applied to copies of the RTL | the 64 rows of CI: 52 killed, 10 proved equivalent, 2 waived. Rows M65 to M69 of the `ACQ_BLANK` mask, outside CI: 3 killed by `acq_tb/code_blocks` (M65 to M67), 2 survived `acq_top_tb/blank_regs` with their eqy proofs stopped undecided (M68, M69) | `make mutants`, and `make mutants MUTANTS=all` on a table of rows M65 to M69 |
 | Coverage of the RTL from the coverage builds of nine suites (`time_tb`, `rec_tb` and the model left out), exclusions of `dv/cover/exclusions.tsv` out | 96.9 % of lines and 97.0 % of branches (target 90 % each), or 92.9 % and 96.1 % with every point in, 13 of 13 cover points hit, in 462 processor seconds (budget 1,200). Front end 95.4 % and 95.5 %, record path 86.7 % and 95.0 %, top level with the dump arbiter and queue 100 % and 100 %, timebase 100 % and 95.0 % | `make coverage` |
@@ -558,18 +566,44 @@ Replica performance and synthesis:
   re-timed with the present budgets by a separate OpenSTA run, not by
   `make pnr-cg_engine_acc_pilot`, and kept the same worst slacks.
 - `make pnr` fails. It lays out the block unit by unit, because the
-  block is past 40,000 cells, and it fails by name on the five entries of
-  `PNR_UNBUILT`, which have no layout. The TLP (92,154 cells) and the lock
-  estimators (68,283 cells) are past 40,000 cells and so are their largest
-  parts (the TLP's context register files, 75,167 cells, and the lock
-  estimator logic outside its dividers, 59,236 cells), and either whole
-  needs more memory than the 24 GB here, since the registers part of
-  47,411 cells peaked at 18.7 GB. The acquisition engine (287,504 cells,
-  95 macros) has no layout builds for its units. The logic of `cg_top`
-  and of the engine top outside their units is timed only in `make
-  synth`, before placement. So no assembled engine or top is timed after
-  placement, and the budgets of the connection table are checked only
-  part by part ("Synthesis and layout", "Layout").
+  block is past 40,000 cells, and the TLP, the acquisition engine and the
+  logic of `cg_top` and of the engine top outside their units as the
+  partitions of "Synthesis and layout". It fails by name on the lock
+  estimators (`PNR_UNBUILT`, 68,283 cells), which are not split and have
+  no layout. Of the new builds, `cg_top_own`, `cg_tlp_alu`,
+  `cg_tlp_cordic`, `cg_tlp_div`, `cg_tlp_mul`, `cg_acq_cand`,
+  `cg_acq_detect` and `cg_acq_decim_mac` pass (`make pnr-UNIT`). These
+  miss:
+  - `cg_tlp_regfile_bank` (38,289 cells) fails setup on its read ports,
+    by up to 222.9 ps at WC with 450 failing outputs after clock-tree
+    synthesis, where the run was stopped. The read path runs from the
+    sequencer's instruction register through the bank into the ALU and the
+    multipliers in one cycle, and the unit-port budgets of 40 % on each
+    side leave the bank a fifth of the period. A budget table for the TLP
+    like the engine's connection table has not been made.
+  - `cg_corr_engine_own`, the engine top's own logic, fails setup at WC
+    by 13.7 ps on 11 outputs in its second run (44.6 ps at 4 %
+    utilization in the first), from the pipeline's read select through
+    the slot selects. Its 6,363 ports set a die of about 100 um for
+    568 um2 of cells, and the select fans out across it. The engine's
+    connection table gives these selects only 10 % of the period, and the
+    partition was laid out with the default 20 %.
+  - `cg_tlp_own` has no finished layout. The coefficient macros needed a
+    fitted die, global routing overflowed on M6 with pins on M4 to M7,
+    and with pins on M4 and M5 detailed routing was ended twice by the
+    memory limit while other layouts ran.
+  - `cg_acq_own` failed twice: a clock buffer could not be legalized after
+    clock-tree synthesis at 40 % utilization, and global routing overflowed
+    between its 16 macros at 30 % (32,792 edges).
+  - `cg_acq_corr` was ended by the memory limit in detailed routing at
+    10.6 GB, and `cg_acq_sum_own` and `cg_acq_decim_front` were stopped in
+    global and detailed routing to free memory. `cg_acq_search_own`,
+    `cg_acq_decim_back` and the four FFT partitions have not been run. So
+    the acquisition engine has no complete layout.
+  - Every port of a partition or of a unit laid out inside another has the
+    default unit-port budgets, so a path through two of them is checked
+    against budgets that do not add up to one period. Such paths are timed
+    whole only in `make synth`, before placement.
 - Of `PNR_UNITS`, `cg_code_mem` and `cg_dump_arb` pass on the present
   design (`make pnr-cg_code_mem`, `make pnr-cg_dump_arb`), and so does the
   dump queue (`make pnr-cg_dump_fifo`), the channel controller (`make
@@ -577,8 +611,9 @@ Replica performance and synthesis:
   `cg_timebase`, `cg_host_if`, `cg_engine_update`, `cg_engine_pipe`,
   `cg_engine_dump_buf`, `cg_engine_regs` and `cg_frontend` passed in
   earlier runs on the present RTL and were not run again after the flow
-  changes here, which touch only the units of `CG_HOLD_UNITS` in
-  `syn/config.mk`. `cg_engine_acc_boc6` and `cg_engine_meas` pass with the budgets of the
+  changes here. None of the units of `PNR_UNITS` that passed before was
+  run again after the partitions were added, which change the settings of
+  partitions only. `cg_engine_acc_boc6` and `cg_engine_meas` pass with the budgets of the
   connection table (`make pnr-cg_engine_acc_boc6`, `make
   pnr-cg_engine_meas`, +9.1 ps of setup slack at WC from `read_slot_i` to
   `read_data_o`), and `cg_engine_acc_pilot` passed with the earlier
